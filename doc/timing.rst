@@ -1,0 +1,182 @@
+Timing
+======
+
+Every instruction's cost in Amidships-MCU is a fixed number that follows from
+the program alone. This page gives the rules that fix it. The reference model
+applies exactly these rules, and the testbench compares the cycle in which every
+instruction commits, as well as every value read from ``mcycle``.
+
+Cycles and stages
+-----------------
+
+Cycles are numbered from the hart's first fetch cycle, which is cycle 0. That
+is the first cycle in which the TCM initializer has finished and the hart's
+reset has been released (see the reset section of the interface
+specification). ``mcycle`` reads as the cycle number unless software writes or
+inhibits it.
+
+An instruction that *issues* in cycle ``c`` is in EX in ``c+1``, in MEM in
+``c+2`` and in WB in ``c+3``, where it commits. Nothing below ID stalls for
+TCM code, so these offsets hold for every instruction except the divide
+(which commits in ``c+18``) and, once the master port is built, peripheral
+accesses. Traps are taken in WB.
+
+Issue groups
+------------
+
+ID looks at the two oldest instructions that the fetch unit offers, slot A
+(older) and slot B. Slot A issues when all of these hold:
+
+* it is available and its stream has been released (see below);
+* its source registers are ready (see use latencies);
+* the cycle is not frozen and no divide is running;
+* it is not a load or store in the cycle right after a store issued.
+
+Slot B issues together with slot A when slot A issues and also:
+
+* slot A is not one of the instructions that issue alone, and neither is
+  slot B. These are CSR instructions, ``fence``, ``fence.i``, ``ecall``,
+  ``ebreak``, ``mret``, ``wfi``, illegal instructions and instructions that
+  carry an instruction access fault;
+* slot A does not end its group. A predicted-taken transfer (``jal``,
+  ``c.j``, ``c.jal``, backward conditional branch), a ``jalr`` (``c.jr``,
+  ``c.jalr``) and a divide or remainder end their group;
+* the pair holds at most one load or store, at most one multiply or divide,
+  and at most one branch or jump;
+* slot B neither reads nor writes the register that slot A writes
+  (``x0`` excepted);
+* slot B's own source registers are ready and the store rule above allows it.
+
+The first instruction of a new stream is always a slot A, because every
+redirect ends the group that caused it.
+
+Use latencies
+-------------
+
+A result has use latency ``L`` when an instruction that reads it can issue no
+earlier than ``p + 1 + L``, where ``p`` is the producer's issue cycle. All
+operands, store data included, are read in EX.
+
+===============================================  ================
+producer                                         use latency
+===============================================  ================
+ALU, ``lui``, ``auipc``, ``jal`` and ``jalr`` link 0
+load from ITCM or DTCM                           1
+multiply (``mul``, ``mulh``, ``mulhsu``, ``mulhu``) 2
+CSR read (the old value written to ``rd``)       2
+divide and remainder                             18, and nothing issues in ``p+1`` to ``p+18``
+===============================================  ================
+
+A divide that issues in cycle ``p`` commits in ``p+18`` and the next
+instruction issues in ``p+19`` at the earliest.
+
+Frozen cycles
+-------------
+
+Some cycles stop issue because a data access takes the ITCM from fetch. A load
+to ITCM that issues in cycle ``c`` freezes cycle ``c+2``. A store to ITCM
+freezes ``c+2`` and ``c+3``, since its read and its write each take a cycle.
+No instruction issues in a frozen cycle. An access that is killed in EX by an
+older redirect in its own group, that is misaligned, or that lies outside the
+address map makes no access and freezes nothing. Once a WB redirect happens in
+cycle ``w``, every freeze due after ``w`` is cancelled, because the
+instruction behind it is flushed.
+
+Data accesses to DTCM freeze nothing.
+
+Release rule and redirect costs
+-------------------------------
+
+Every redirect starts a new stream. Its first instruction may issue in cycle
+``t`` only when at least ``K`` unfrozen cycles lie strictly between the anchor
+cycle ``a`` and ``t``.
+
+==========================================  ===================================  ====
+redirect                                    anchor ``a``                         K
+==========================================  ===================================  ====
+predicted-taken transfer, BTIC hit          issue cycle of the transfer          0
+predicted-taken transfer, BTIC miss         issue cycle of the transfer          2
+EX redirect (mispredict, every ``jalr``)    issue cycle of the branch or jalr    4
+WB redirect (trap, ``mret``, ``fence.i``,   WB cycle of the instruction          3
+refetching CSR write)
+hart start                                  cycle -1                             3
+==========================================  ===================================  ====
+
+Without frozen cycles this gives the familiar costs. A jal that issues in
+cycle ``c`` is followed by its target in ``c+3`` (2 cycles lost), a
+mispredicted branch or a jalr by its target in ``c+5`` (4 cycles lost), and a
+trap taken in WB cycle ``w`` by the handler's first instruction in ``w+4``.
+The first instruction of the program issues in cycle 3.
+
+A conditional branch that the static rule predicts correctly costs nothing
+beyond its own issue slot. A forward branch that is taken, or a backward branch
+that is not taken, is a mispredict. Until the BTIC is built every
+predicted-taken transfer counts as a BTIC miss.
+
+Note that frozen cycles count for every kind, so an ITCM store paired with a
+jalr costs the jalr's 4 cycles plus the store's 2.
+
+WB redirects
+------------
+
+``ecall``, ``ebreak``, every exception, ``mret`` and ``fence.i`` redirect from
+WB. So does a CSR instruction that writes (``csrrw`` and ``csrrwi`` always,
+the set and clear forms when their operand field is not zero) any of these
+CSRs: ``mstatus``, ``mstatush``, ``mie``, ``pmpcfg0`` to ``pmpcfg3``,
+``pmpaddr0`` to ``pmpaddr15``, and every custom CSR in the ranges
+``0x7C0`` to ``0x7FF`` and ``0xBC0`` to ``0xBFF``. The new stream starts at the
+trap vector, at ``mepc`` for ``mret``, and at the next instruction otherwise.
+
+CSR instructions
+----------------
+
+A CSR instruction reads and writes its CSR in WB. The value it writes to
+``rd`` is ready for an instruction that issues three cycles after it (use
+latency 2). In WB cycle ``w``:
+
+* ``mcycle`` reads as its value in cycle ``w``, which is ``w`` when software
+  has neither written nor inhibited it. A write in cycle ``w`` makes the
+  counter hold the written value in ``w+1`` and count on from there.
+* ``minstret`` reads as the number of instructions retired before cycle
+  ``w``. A write sets it, and the writing instruction itself is not counted.
+* ``mhpmcounter3`` to ``mhpmcounter6`` count their events in the cycles
+  before ``w``, the same way.
+
+Exceptions
+----------
+
+An exception is taken when its instruction is in WB. The older instruction of
+a pair commits in the same cycle if it has no exception of its own. Everything
+younger is flushed, and a store in MEM does not write.
+
+================================  ==========  ======================================
+exception                         ``mcause``  ``mtval``
+================================  ==========  ======================================
+instruction access fault          1           ``pc``, or ``pc+2`` when only the second halfword faults
+illegal instruction               2           the instruction bits (16-bit forms zero-extended)
+breakpoint (``ebreak``)           3           ``pc``
+load address misaligned           4           the address
+load access fault                 5           the address
+store address misaligned          6           the address
+store access fault                7           the address
+environment call from U-mode      8           0
+environment call from M-mode      11          0
+================================  ==========  ======================================
+
+Within one instruction the order is instruction access fault, illegal
+instruction, breakpoint or environment call, misaligned address, access fault.
+
+Example
+-------
+
+This loop runs from ITCM with ``a2`` holding 0x8010_0000::
+
+    loop: lw   a0, 0(a2)      # c
+          addi a2, a2, 4      # c      paired with the load
+          add  a1, a1, a0     # c+2    load use latency 1
+          addi a3, a3, -1     # c+2    paired
+          bnez a3, loop       # c+3    backward, predicted taken, ends group
+                              # lw issues in c+6 (BTIC miss, K = 2)
+
+One iteration takes 6 cycles, and each ``mcycle`` read inside it agrees with
+the reference model to the cycle.
