@@ -1,0 +1,3 @@
+# Team tool flow: simulator and synthesis front end
+SIM  := tools/sim
+ELAB := tools/elab
