@@ -1,0 +1,50 @@
+# Amidships-MCU: lint, test and elaboration
+#
+#   make lint    Verilator -Wall and slang on the full-size and the small build
+#   make test    unit tests and top-level programs against the reference model
+#   make elab    synthesis front end reads the whole design (latches, loops, drivers)
+#   make ipc     IPC of the field-oriented-control step
+
+BUILD_DIR ?= build
+SHELL := /bin/bash
+
+# Tool commands of the team flow (simulator, synthesis) live in tools/
+include tools/tools.mk
+
+RTL_FILES      := rtl/ams.f
+RTL_SIM_FILES  := rtl/ams_sim.f
+TOP            := ams_top
+
+# Small sizes used by the formal proofs
+SMALL_PARAMS   := -GBTIC_ENTRIES=4 -GFETCH_QUEUE_DEPTH=2 -GNUM_IRQ=8
+
+UNIT_TESTS :=
+include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/sw/sw.mk
+-include dv/model/model.mk
+-include dv/tb/tb.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+# Lint
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_FILES) rtl/lint/waivers.vlt
+	verilator --lint-only -Wall --top-module $(TOP) $(SMALL_PARAMS) -f $(RTL_FILES) rtl/lint/waivers.vlt
+
+lint-slang:
+	slang --quiet --top $(TOP) -f $(RTL_FILES)
+	slang --quiet --top $(TOP) $(SMALL_PARAMS) -f $(RTL_FILES)
+
+# Tests
+test: $(UNIT_TESTS) $(TOP_TESTS)
+
+# Elaboration check by the synthesis front end
+elab:
+	$(ELAB) $(TOP) $(RTL_FILES)
+
+clean:
+	rm -rf $(BUILD_DIR)

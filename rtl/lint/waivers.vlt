@@ -1,0 +1,8 @@
+`verilator_config
+// The package holds shared constants; no single build uses all of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ams_pkg.sv"
+// Address decode helpers look only at the upper address bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ams_pkg.sv" -match "*'addr'*"
+// Parameters kept for units that are not built yet (BTIC, interrupt controller)
+lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*BTIC_ENTRIES*"
+lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*NUM_IRQ*"
