@@ -1,0 +1,1 @@
+rtl/core/ams_regfile_checker.sv
