@@ -1,0 +1,192 @@
+/* Amidships-MCU: address map, CSR numbers and fields as seen by software */
+#ifndef AMS_REGS_H
+#define AMS_REGS_H
+
+/* Address map */
+#define AMS_ITCM_BASE          0x80000000u
+#define AMS_ITCM_SIZE          0x00010000u
+#define AMS_DTCM_BASE          0x80100000u
+#define AMS_DTCM_SIZE          0x00008000u
+#define AMS_PERIPH_BASE        0x40000000u
+#define AMS_PERIPH_LAST        0x7FFFFFFFu
+
+/* TCM words: 64 data bits and 8 check bits */
+#define AMS_TCM_WORD_BYTES     8u
+#define AMS_ITCM_WORDS         8192u
+#define AMS_DTCM_WORDS         4096u
+
+/* Standard machine CSRs */
+#define CSR_MSTATUS            0x300
+#define CSR_MISA               0x301
+#define CSR_MIE                0x304
+#define CSR_MTVEC              0x305
+#define CSR_MCOUNTEREN         0x306
+#define CSR_MSTATUSH           0x310
+#define CSR_MCOUNTINHIBIT      0x320
+#define CSR_MHPMEVENT3         0x323
+#define CSR_MHPMEVENT4         0x324
+#define CSR_MHPMEVENT5         0x325
+#define CSR_MHPMEVENT6         0x326
+#define CSR_MSCRATCH           0x340
+#define CSR_MEPC               0x341
+#define CSR_MCAUSE             0x342
+#define CSR_MTVAL              0x343
+#define CSR_MIP                0x344
+#define CSR_PMPCFG0            0x3A0
+#define CSR_PMPCFG1            0x3A1
+#define CSR_PMPCFG2            0x3A2
+#define CSR_PMPCFG3            0x3A3
+#define CSR_PMPADDR0           0x3B0
+#define CSR_PMPADDR(n)         (0x3B0 + (n))
+#define CSR_PMPADDR15          0x3BF
+#define CSR_MCYCLE             0xB00
+#define CSR_MINSTRET           0xB02
+#define CSR_MHPMCOUNTER3       0xB03
+#define CSR_MHPMCOUNTER4       0xB04
+#define CSR_MHPMCOUNTER5       0xB05
+#define CSR_MHPMCOUNTER6       0xB06
+#define CSR_MCYCLEH            0xB80
+#define CSR_MINSTRETH          0xB82
+#define CSR_MHPMCOUNTER3H      0xB83
+#define CSR_MHPMCOUNTER4H      0xB84
+#define CSR_MHPMCOUNTER5H      0xB85
+#define CSR_MHPMCOUNTER6H      0xB86
+#define CSR_MVENDORID          0xF11
+#define CSR_MARCHID            0xF12
+#define CSR_MIMPID             0xF13
+#define CSR_MHARTID            0xF14
+#define CSR_MCONFIGPTR         0xF15
+
+/* User counter shadows */
+#define CSR_CYCLE              0xC00
+#define CSR_INSTRET            0xC02
+#define CSR_HPMCOUNTER3        0xC03
+#define CSR_HPMCOUNTER4        0xC04
+#define CSR_HPMCOUNTER5        0xC05
+#define CSR_HPMCOUNTER6        0xC06
+#define CSR_CYCLEH             0xC80
+#define CSR_INSTRETH           0xC82
+#define CSR_HPMCOUNTER3H       0xC83
+#define CSR_HPMCOUNTER4H       0xC84
+#define CSR_HPMCOUNTER5H       0xC85
+#define CSR_HPMCOUNTER6H       0xC86
+
+/* Custom machine CSRs, built */
+#define CSR_MTCMARB            0x7C8
+#define CSR_MITCMERR           0x7D0
+#define CSR_MITCMSYN           0x7D1
+#define CSR_MDTCMERR           0x7D2
+#define CSR_MDTCMSYN           0x7D3
+#define CSR_MSLOTCNT           0xFC0
+
+/* Reserved for units not built yet; an access is an illegal instruction today */
+#define CSR_TSELECT            0x7A0
+#define CSR_DCSR               0x7B0
+#define CSR_DPC                0x7B1
+#define CSR_DSCRATCH0          0x7B2
+#define CSR_MBTICSEL           0x7C0
+#define CSR_MBTICTAG           0x7C1
+#define CSR_MBPADDR0           0x7E0
+#define CSR_MBPADDR1           0x7E1
+#define CSR_MBPADDR2           0x7E2
+#define CSR_MBPADDR3           0x7E3
+#define CSR_MBPCTRL            0x7E4
+#define CSR_MIRQEN0            0xBC0
+#define CSR_MIRQEN1            0xBC1
+#define CSR_MIRQPEND0          0xBC2
+#define CSR_MIRQPEND1          0xBC3
+#define CSR_MIRQTRIG0          0xBC4
+#define CSR_MIRQTRIG1          0xBC5
+#define CSR_MIRQTHRESH         0xBC6
+#define CSR_MIRQLEVEL          0xBC7
+#define CSR_MIRQVEC            0xBC8
+#define CSR_MIRQPRIO0          0xBD0
+#define CSR_MIRQPRIO(n)        (0xBD0 + (n))
+#define CSR_MIRQPRIO7          0xBD7
+
+/* mstatus */
+#define MSTATUS_MIE_SHIFT      3
+#define MSTATUS_MIE            (1u << MSTATUS_MIE_SHIFT)
+#define MSTATUS_MPIE_SHIFT     7
+#define MSTATUS_MPIE           (1u << MSTATUS_MPIE_SHIFT)
+#define MSTATUS_MPP_SHIFT      11
+#define MSTATUS_MPP_MASK       (3u << MSTATUS_MPP_SHIFT)
+#define MSTATUS_MPP_U          (0u << MSTATUS_MPP_SHIFT)
+#define MSTATUS_MPP_M          (3u << MSTATUS_MPP_SHIFT)
+#define MSTATUS_MPRV_SHIFT     17
+#define MSTATUS_MPRV           (1u << MSTATUS_MPRV_SHIFT)
+
+/* misa, fixed */
+#define MISA_VALUE             0x40101104u
+
+/* mie and mip */
+#define MIE_MEIE_SHIFT         11
+#define MIE_MEIE               (1u << MIE_MEIE_SHIFT)
+#define MIP_MEIP_SHIFT         11
+#define MIP_MEIP               (1u << MIP_MEIP_SHIFT)
+
+/* mtvec, direct mode only */
+#define MTVEC_BASE_MASK        0xFFFFFFFCu
+
+/* mcounteren and mcountinhibit */
+#define COUNTER_CY             (1u << 0)
+#define COUNTER_IR             (1u << 2)
+#define COUNTER_HPM(n)         (1u << (n))
+#define COUNTER_MASK           0x0000007Du
+
+/* mhpmevent3 to mhpmevent6, read only event numbers */
+#define HPM_EVENT_BTIC_MISS    1u
+#define HPM_EVENT_EX_REDIRECT  2u
+#define HPM_EVENT_ECC_CORRECTED 3u
+#define HPM_EVENT_SLOT_USED    4u
+
+/* mcause */
+#define MCAUSE_INTERRUPT       0x80000000u
+#define MCAUSE_CODE_MASK       0x0000001Fu
+#define CAUSE_INSTR_MISALIGNED 0u
+#define CAUSE_INSTR_ACCESS     1u
+#define CAUSE_ILLEGAL_INSTR    2u
+#define CAUSE_BREAKPOINT       3u
+#define CAUSE_LOAD_MISALIGNED  4u
+#define CAUSE_LOAD_ACCESS      5u
+#define CAUSE_STORE_MISALIGNED 6u
+#define CAUSE_STORE_ACCESS     7u
+#define CAUSE_ECALL_U          8u
+#define CAUSE_ECALL_M          11u
+
+/* pmpcfg: four 8-bit entries per CSR */
+#define PMPCFG_R               (1u << 0)
+#define PMPCFG_W               (1u << 1)
+#define PMPCFG_X               (1u << 2)
+#define PMPCFG_A_SHIFT         3
+#define PMPCFG_A_MASK          (3u << PMPCFG_A_SHIFT)
+#define PMPCFG_A_OFF           (0u << PMPCFG_A_SHIFT)
+#define PMPCFG_A_TOR           (1u << PMPCFG_A_SHIFT)
+#define PMPCFG_A_NA4           (2u << PMPCFG_A_SHIFT)
+#define PMPCFG_A_NAPOT         (3u << PMPCFG_A_SHIFT)
+#define PMPCFG_L               (1u << 7)
+#define PMPCFG_ENTRY_SHIFT(n)  (8u * ((n) & 3u))
+
+/* pmpaddr holds address bits 33:2; bits 31:30 read 0 */
+#define PMPADDR_MASK           0x3FFFFFFFu
+#define PMPADDR_SHIFT          2
+
+/* mtcmarb */
+#define MTCMARB_SLOT_MODE      (1u << 0)
+
+/* mitcmerr and mdtcmerr */
+#define TCMERR_VALID           (1u << 31)
+#define TCMERR_UNCORRECTABLE   (1u << 30)
+#define TCMERR_OVERFLOW        (1u << 29)
+#define TCMERR_WORD_MASK       0x00001FFFu
+#define TCMERR_WORD_SHIFT      0
+#define TCMERR_WORD_TO_OFFSET  3 /* byte offset in the TCM = word << 3 */
+
+/* mitcmsyn and mdtcmsyn */
+#define TCMSYN_SYNDROME_MASK   0x000000FFu
+
+/* mslotcnt */
+#define MSLOTCNT_COUNT_MASK    0x0000000Fu
+#define MSLOTCNT_SLOT          15u
+
+#endif /* AMS_REGS_H */
