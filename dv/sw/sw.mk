@@ -1,0 +1,46 @@
+# Test programs: every .S or .c under dv/tests/cases/<group>/ builds into
+# $(SW_BUILD)/<name>.elf and <name>.hex, and so does every generated source
+# in $(SW_BUILD)/gen.
+
+BUILD_DIR ?= build
+SW_BUILD = $(BUILD_DIR)/sw
+RISCV_PREFIX ?= riscv64-unknown-elf-
+RISCV_CC = $(RISCV_PREFIX)gcc
+RISCV_OBJCOPY = $(RISCV_PREFIX)objcopy
+RISCV_OBJDUMP = $(RISCV_PREFIX)objdump
+
+SW_CFLAGS = -march=rv32imc_zicsr_zifencei -mabi=ilp32 -O2 -nostdlib -nostartfiles \
+            -T dv/sw/link.ld -Wl,--no-warn-rwx-segments -Idv/sw -Wall
+SW_COMMON = dv/sw/crt0.S dv/sw/ams_test.h dv/sw/link.ld
+SW_GROUPS = $(notdir $(wildcard dv/tests/cases/*))
+
+define SW_GROUP_RULES
+$$(SW_BUILD)/%.elf: dv/tests/cases/$(1)/%.S $$(SW_COMMON)
+	@mkdir -p $$(@D)
+	$$(RISCV_CC) $$(SW_CFLAGS) -o $$@ dv/sw/crt0.S $$<
+
+$$(SW_BUILD)/%.elf: dv/tests/cases/$(1)/%.c $$(SW_COMMON)
+	@mkdir -p $$(@D)
+	$$(RISCV_CC) $$(SW_CFLAGS) -o $$@ dv/sw/crt0.S $$<
+endef
+$(foreach group,$(SW_GROUPS),$(eval $(call SW_GROUP_RULES,$(group))))
+
+$(SW_BUILD)/%.elf: $(SW_BUILD)/gen/%.S $(SW_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(SW_CFLAGS) -o $@ dv/sw/crt0.S $<
+
+$(SW_BUILD)/%.hex: $(SW_BUILD)/%.elf
+	$(RISCV_OBJCOPY) -O verilog $< $@
+
+$(SW_BUILD)/%.dis: $(SW_BUILD)/%.elf
+	$(RISCV_OBJDUMP) -d $< > $@
+
+.PRECIOUS: $(SW_BUILD)/%.elf $(SW_BUILD)/%.hex
+
+# Directed ISA programs
+ISA_SOURCES = $(wildcard dv/tests/cases/isa/*.S dv/tests/cases/isa/*.c)
+ISA_PROGRAMS = $(sort $(basename $(notdir $(ISA_SOURCES))))
+ISA_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(ISA_PROGRAMS)))
+
+.PHONY: sw-isa
+sw-isa: $(ISA_HEX)
