@@ -1,0 +1,4 @@
+rtl/core/ams_lsu.sv
+rtl/core/ams_csr_counters.sv
+rtl/core/ams_csr_pmp_regs.sv
+rtl/core/ams_csr.sv

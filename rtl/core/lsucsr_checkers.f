@@ -1,0 +1,1 @@
+rtl/core/ams_lsu_checker.sv
