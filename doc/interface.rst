@@ -1,0 +1,737 @@
+Interface specification
+=======================
+
+Amidships-MCU is one RV32IMC hart (Zicsr, Zifencei, M and U modes) with a
+64 KiB instruction TCM and a 32 KiB data TCM, both protected by SECDED. It
+talks to the rest of the chip through an AXI4 master for peripherals, an AXI4
+slave that gives DMA and boot access to both TCMs, interrupt lines and a
+core-side debug port. This page specifies what is seen at those ports and in
+the CSRs, fully enough to verify the block from it. The cost of every
+instruction is specified in *Timing*, and the split into modules in
+*Microarchitecture*.
+
+Several units are not built yet: the BTIC, the interrupt controller, the PMP
+checks, debug, and both AXI ports. Where this page describes them it says so,
+and it gives what the block does meanwhile.
+
+Parameters
+----------
+
+=====================  =======  ======  =================================================
+parameter              default  proofs  meaning
+=====================  =======  ======  =================================================
+``BTIC_ENTRIES``       16       4       BTIC entries (no effect until the BTIC is built)
+``FETCH_QUEUE_DEPTH``  4        2       fetch queue depth in packets
+``NUM_IRQ``            64       8       interrupt sources (no effect until the interrupt
+                                        controller is built)
+``S_AXI_ID_W``         4                ID width of the slave port
+=====================  =======  ======  =================================================
+
+Ports
+-----
+
+One clock, ``clk_i``, drives the whole block, both AXI ports included. All
+inputs other than the resets and ``irq_i`` are synchronous to it.
+
+Clock, resets and configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====  =====  ===================================================
+port                dir    width  meaning
+==================  =====  =====  ===================================================
+``clk_i``           in     1      core clock, 400 MHz
+``rst_ni``          in     1      system reset, active low, asynchronous
+``core_rst_ni``     in     1      hart reset, active low, asynchronous
+``boot_addr_i``     in     32     first fetch address, sampled when the hart starts
+``hart_id_i``       in     32     value of ``mhartid``, sampled when the hart starts
+==================  =====  =====  ===================================================
+
+Interrupts
+~~~~~~~~~~
+
+==================  =====  =========  ================================================
+port                dir    width      meaning
+==================  =====  =========  ================================================
+``irq_i``           in     NUM_IRQ    interrupt sources, asynchronous, synchronized
+                                      inside. Ignored until the interrupt controller
+                                      is built.
+==================  =====  =========  ================================================
+
+Peripheral bus (AXI4 master, not built yet)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  =====  ============================================
+port                   dir    width  today
+=====================  =====  =====  ============================================
+``m_axi_awvalid_o``    out    1      0
+``m_axi_awready_i``    in     1      ignored
+``m_axi_awid_o``       out    1      0
+``m_axi_awaddr_o``     out    32     0
+``m_axi_awlen_o``      out    8      0
+``m_axi_awsize_o``     out    3      0
+``m_axi_awburst_o``    out    2      0
+``m_axi_awlock_o``     out    1      0
+``m_axi_awcache_o``    out    4      0
+``m_axi_awprot_o``     out    3      0
+``m_axi_wvalid_o``     out    1      0
+``m_axi_wready_i``     in     1      ignored
+``m_axi_wdata_o``      out    32     0
+``m_axi_wstrb_o``      out    4      0
+``m_axi_wlast_o``      out    1      0
+``m_axi_bvalid_i``     in     1      ignored
+``m_axi_bready_o``     out    1      1, so a stray response is accepted
+``m_axi_bid_i``        in     1      ignored
+``m_axi_bresp_i``      in     2      ignored
+``m_axi_arvalid_o``    out    1      0
+``m_axi_arready_i``    in     1      ignored
+``m_axi_arid_o``       out    1      0
+``m_axi_araddr_o``     out    32     0
+``m_axi_arlen_o``      out    8      0
+``m_axi_arsize_o``     out    3      0
+``m_axi_arburst_o``    out    2      0
+``m_axi_arlock_o``     out    1      0
+``m_axi_arcache_o``    out    4      0
+``m_axi_arprot_o``     out    3      0
+``m_axi_rvalid_i``     in     1      ignored
+``m_axi_rready_o``     out    1      1, so a stray response is accepted
+``m_axi_rid_i``        in     1      ignored
+``m_axi_rdata_i``      in     32     ignored
+``m_axi_rresp_i``      in     2      ignored
+``m_axi_rlast_i``      in     1      ignored
+=====================  =====  =====  ============================================
+
+TCM access (AXI4 slave, not built yet)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  ==========  ======================================
+port                   dir    width       today
+=====================  =====  ==========  ======================================
+``s_axi_awvalid_i``    in     1           ignored
+``s_axi_awready_o``    out    1           0, no write burst is ever accepted
+``s_axi_awid_i``       in     S_AXI_ID_W  ignored
+``s_axi_awaddr_i``     in     32          ignored
+``s_axi_awlen_i``      in     8           ignored
+``s_axi_awsize_i``     in     3           ignored
+``s_axi_awburst_i``    in     2           ignored
+``s_axi_awlock_i``     in     1           ignored
+``s_axi_awcache_i``    in     4           ignored
+``s_axi_awprot_i``     in     3           ignored
+``s_axi_wvalid_i``     in     1           ignored
+``s_axi_wready_o``     out    1           0
+``s_axi_wdata_i``      in     64          ignored
+``s_axi_wstrb_i``      in     8           ignored
+``s_axi_wlast_i``      in     1           ignored
+``s_axi_bvalid_o``     out    1           0
+``s_axi_bready_i``     in     1           ignored
+``s_axi_bid_o``        out    S_AXI_ID_W  0
+``s_axi_bresp_o``      out    2           0
+``s_axi_arvalid_i``    in     1           ignored
+``s_axi_arready_o``    out    1           0, no read burst is ever accepted
+``s_axi_arid_i``       in     S_AXI_ID_W  ignored
+``s_axi_araddr_i``     in     32          ignored
+``s_axi_arlen_i``      in     8           ignored
+``s_axi_arsize_i``     in     3           ignored
+``s_axi_arburst_i``    in     2           ignored
+``s_axi_arlock_i``     in     1           ignored
+``s_axi_arcache_i``    in     4           ignored
+``s_axi_arprot_i``     in     3           ignored
+``s_axi_rvalid_o``     out    1           0
+``s_axi_rready_i``     in     1           ignored
+``s_axi_rid_o``        out    S_AXI_ID_W  0
+``s_axi_rdata_o``      out    64          0
+``s_axi_rresp_o``      out    2           0
+``s_axi_rlast_o``      out    1           0
+=====================  =====  ==========  ======================================
+
+Debug (core side, not built yet)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================  =====  =====  ========================================  ===========================
+port                      dir    width  meaning                                   today
+========================  =====  =====  ========================================  ===========================
+``dbg_halt_req_i``        in     1      halt request                              ignored
+``dbg_resume_req_i``      in     1      resume request                            ignored
+``dbg_halted_o``          out    1      the hart is halted                        0
+``dbg_running_o``         out    1      the hart is running                       see below
+``dbg_havereset_o``       out    1      the hart has been reset since the last    0
+                                        acknowledge
+``dbg_ackhavereset_i``    in     1      clears ``dbg_havereset_o``                ignored
+``dbg_reg_req_i``         in     1      register access request                   ignored
+``dbg_reg_we_i``          in     1      the access is a write                     ignored
+``dbg_reg_regno_i``       in     16     register number (debug specification      ignored
+                                        numbering)
+``dbg_reg_wdata_i``       in     32     write data                                ignored
+``dbg_reg_rdata_o``       out    32     read data, valid with ``done``            0
+``dbg_reg_done_o``        out    1      the access has finished                   0, a request never finishes
+``dbg_reg_error_o``       out    1      the access failed, with ``done``          0
+========================  =====  =====  ========================================  ===========================
+
+Today ``dbg_running_o`` is high while the hart's reset is released and its
+requests are not blocked (see the reset section below). That includes the
+cycles in which the hart waits for the TCM initializer.
+
+Status
+~~~~~~
+
+========================  =====  =====  =====================================================
+port                      dir    width  meaning
+========================  =====  =====  =====================================================
+``sleep_o``               out    1      the hart waits in ``wfi``. Always 0 today, because
+                                        ``wfi`` retires as a no-op.
+``ecc_uncorrectable_o``   out    1      one-cycle pulse in the cycle an uncorrectable TCM
+                                        error causes a trap
+========================  =====  =====  =====================================================
+
+Clock and resets
+----------------
+
+The block has two reset domains. ``rst_ni`` resets everything. ``core_rst_ni``
+resets the hart alone, so that a DMA master can load firmware into the TCMs
+through the slave port while the hart is held in reset.
+
+System reset
+~~~~~~~~~~~~
+
+``rst_ni`` is asserted asynchronously and released through a two-flop reset
+synchronizer. While it is asserted the TCM arbiters, the initializer, the
+scrubbers, the error capture registers, the slot counter and the slave port
+are in reset, and the hart is held in reset as well, whatever ``core_rst_ni``
+does. The TCM contents are not cleared by the reset itself.
+
+After release the TCM initializer writes zero data with valid check bits into
+every word of both TCMs (the word ``72'h0``). Its exact duration is given in
+the TCM subsystem page. Nothing else is granted a TCM cycle while it runs. The
+hart does not start and the slave port accepts no transfer until it has
+finished. A core reset alone never repeats it.
+
+Core reset
+~~~~~~~~~~
+
+``core_rst_ni`` passes a two-flop synchronizer on both edges, so assertion
+and release take effect at a clock edge. When the synchronized core reset is
+asserted, the hart's TCM requests and bus requests are blocked at once (the
+arbiters ignore them), and the hart's own reset is asserted one cycle later
+from a flop. Blocking first means that a hart reset can never cut a TCM write
+or a bus transfer in half. A store whose MEM cycle lies before the first
+blocked cycle has written its word, and a later one has not written anything.
+
+The hart reset clears the pipeline, the fetch queue and every CSR except the
+two error captures. Because ``mtcmarb`` resets to strict mode, the slave port
+gets no slot cycles while the hart is in reset, and it has every TCM cycle
+anyway since the hart makes no requests. The following keep running through a
+core reset: the TCM contents, both arbiters, the initializer if it is still
+running, the scrubbers, the slot counter, the error capture registers and the
+slave port. Once the master port is built, a master transfer that is
+outstanding when the core reset asserts completes on the bus and its response
+is dropped. Once they are built, the interrupt controller and the debug state
+of the hart are reset with it.
+
+Hart start
+~~~~~~~~~~
+
+When the synchronized core reset is released, the hart's reset and the request
+block are released in the same cycle. The hart starts fetching from
+``boot_addr_i`` in the first cycle in which the initializer has finished and
+the synchronized core reset has been released. This is cycle 0 of *Timing*,
+and ``boot_addr_i`` and ``hart_id_i`` are sampled in it. Later changes on
+either input have no effect until the next hart start. ``boot_addr_i`` must be
+a halfword-aligned ITCM address. Any other address gives an instruction access
+fault on the first instruction, and since ``mtvec`` is 0 after reset the hart
+then keeps faulting.
+
+No port accepts a transfer while the logic behind it is in reset. The slave
+port holds ``awready`` and ``arready`` low during ``rst_ni`` and the
+initializer. The debug register access port will answer no request while the
+hart is in reset.
+
+Address map
+-----------
+
+===================  ============================  ======  ==========================================
+region               addresses                     size    reached by
+===================  ============================  ======  ==========================================
+ITCM                 0x8000_0000 to 0x8000_FFFF    64 KiB  fetch, loads, stores, slave port
+DTCM                 0x8010_0000 to 0x8010_7FFF    32 KiB  loads, stores, slave port
+peripheral space     0x4000_0000 to 0x7FFF_FFFF    1 GiB   loads and stores through the AXI master
+anything else                                              nothing
+===================  ============================  ======  ==========================================
+
+The decode is exact, so neither TCM has aliases. Outcomes outside the map:
+
+==========================  =========================================================
+access                      outcome
+==========================  =========================================================
+fetch outside ITCM          instruction access fault (``mcause`` 1) if the instruction
+                            reaches commit. A 32-bit instruction whose second halfword
+                            lies outside ITCM faults with ``mtval`` = ``pc + 2``.
+load or store outside the   load or store access fault (``mcause`` 5 or 7,
+TCMs and peripheral space   ``mtval`` the address), nothing read or written
+load or store to            load or store access fault today. Once the master port is
+peripheral space            built it goes out on the bus.
+slave port outside the      DECERR, once the slave port is built
+TCMs
+==========================  =========================================================
+
+A misaligned load or store traps as misaligned wherever it points, because
+that check comes first (see the exception order in *Timing*). A load or store
+to ITCM takes ITCM cycles from fetch and freezes issue as *Timing* describes.
+Instructions written into ITCM by a store become visible to fetch only after
+a ``fence.i``.
+
+CSRs
+----
+
+Access rules
+~~~~~~~~~~~~
+
+A CSR instruction is illegal (illegal-instruction exception, ``mtval`` the
+instruction bits) when any of these holds:
+
+* the CSR is not implemented;
+* the current privilege is below the CSR's privilege (address bits 9:8);
+* the instruction writes a read-only CSR (address bits 11:10 equal to 11).
+
+An instruction writes its CSR when it is ``csrrw`` or ``csrrwi``, or a set or
+clear form whose ``rs1`` or immediate field is not zero. Reads have no side
+effects. A write of an unsupported value to a WARL field keeps the field's old
+value. Bits that the tables below do not name read 0 and ignore writes. Every
+CSR is reset by the hart reset unless the table says otherwise. When a CSR
+write needs a refetch, and what that costs, is given in *Timing*, section
+*WB redirects*.
+
+Machine CSRs
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 56 12
+
+   * - CSR
+     - number
+     - fields and behaviour
+     - reset
+   * - ``mstatus``
+     - 0x300
+     - MIE bit 3, MPIE bit 7, MPP bits 12:11, MPRV bit 17. MPP is WARL and
+       holds 00 or 11, so a write of 01 or 10 keeps the old MPP.
+     - MPP = 11, others 0
+   * - ``mstatush``
+     - 0x310
+     - reads 0, writes ignored
+     - 0
+   * - ``misa``
+     - 0x301
+     - reads 0x4010_1104 (RV32, I, M, C, U), writes ignored
+     - fixed
+   * - ``mie``
+     - 0x304
+     - MEIE bit 11
+     - 0
+   * - ``mip``
+     - 0x344
+     - MEIP bit 11, read only (0 until the interrupt controller is built),
+       writes ignored
+     - 0
+   * - ``mtvec``
+     - 0x305
+     - BASE bits 31:2. MODE bits 1:0 read 0, so only direct mode exists.
+     - 0
+   * - ``mcounteren``
+     - 0x306
+     - CY bit 0, IR bit 2, HPM3 to HPM6 bits 3 to 6
+     - 0
+   * - ``mcountinhibit``
+     - 0x320
+     - CY bit 0, IR bit 2, HPM3 to HPM6 bits 3 to 6. A set bit stops that
+       counter.
+     - 0
+   * - ``mhpmevent3`` to ``mhpmevent6``
+     - 0x323 to 0x326
+     - read 1, 2, 3 and 4 (the event numbers), writes ignored
+     - fixed
+   * - ``mhpmevent7`` to ``mhpmevent31``
+     - 0x327 to 0x33F
+     - read 0, writes ignored
+     - fixed
+   * - ``mscratch``
+     - 0x340
+     - 32 bits
+     - 0
+   * - ``mepc``
+     - 0x341
+     - bits 31:1, bit 0 reads 0
+     - 0
+   * - ``mcause``
+     - 0x342
+     - interrupt bit 31 and code bits 4:0
+     - 0
+   * - ``mtval``
+     - 0x343
+     - 32 bits
+     - 0
+   * - ``pmpcfg0`` to ``pmpcfg3``
+     - 0x3A0 to 0x3A3
+     - four 8-bit entries each (entry ``4k+i`` in bits ``8i+7:8i`` of
+       ``pmpcfgk``), see below
+     - 0
+   * - ``pmpaddr0`` to ``pmpaddr15``
+     - 0x3B0 to 0x3BF
+     - address bits 33:2 of the region. Bits 31:30 read 0 because the address
+       space is 32 bits.
+     - 0
+   * - ``mvendorid``, ``marchid``
+     - 0xF11, 0xF12
+     - read 0
+     - fixed
+   * - ``mimpid``
+     - 0xF13
+     - reads 1
+     - fixed
+   * - ``mhartid``
+     - 0xF14
+     - ``hart_id_i`` as sampled at hart start
+     -
+   * - ``mconfigptr``
+     - 0xF15
+     - reads 0
+     - fixed
+
+A PMP entry has R in bit 0, W in bit 1, X in bit 2, A in bits 4:3 (OFF, TOR,
+NA4, NAPOT) and L in bit 7. Bits 6:5 read 0. A write of W = 1 with R = 0 is
+stored as W = 0. A locked entry (L = 1) ignores writes to its configuration
+and to its ``pmpaddr``, and a locked TOR entry also locks the ``pmpaddr``
+below it. The PMP checks themselves are not built yet. Today the registers
+hold what is written, but no fetch or data access is checked against them, in
+either privilege mode.
+
+Counters
+~~~~~~~~
+
+Every counter is 64 bits wide, read and written as two 32-bit halves. How a
+read or write in a given WB cycle relates to the count is given in *Timing*,
+section *CSR instructions*.
+
+==========================  ==============  =========================================================
+counter                     low, high       counts
+==========================  ==============  =========================================================
+``mcycle``                  0xB00, 0xB80    every cycle, frozen cycles included. It is 0 in cycle 0.
+``minstret``                0xB02, 0xB82    retired instructions, 0 to 2 a cycle. The instruction
+                                            that writes ``minstret`` is not counted.
+``mhpmcounter3``            0xB03, 0xB83    committed predicted-taken transfers that missed the
+                                            BTIC. Until the BTIC is built, every committed
+                                            predicted-taken transfer.
+``mhpmcounter4``            0xB04, 0xB84    committed mispredicted branches and ``jalr``
+                                            (EX redirects)
+``mhpmcounter5``            0xB05, 0xB85    corrected TCM errors, at most one per TCM a cycle.
+                                            Errors in packets that fetch reads but never executes
+                                            are counted too.
+``mhpmcounter6``            0xB06, 0xB86    slave slots used (0 until the slave port is built)
+``mhpmcounter7`` to ``31``  0xB07 to 0xB1F  read 0, writes ignored
+                            0xB87 to 0xB9F
+==========================  ==============  =========================================================
+
+Every counter is reset to 0 by the hart reset and stops while its bit in
+``mcountinhibit`` is set. The user shadows ``cycle``, ``instret`` and
+``hpmcounter3`` to ``hpmcounter6`` (0xC00, 0xC02, 0xC03 to 0xC06, and 0xC80
+upwards for the high halves) are read only. From U-mode they are legal only
+when the matching bit of ``mcounteren`` is set. ``hpmcounter7`` to
+``hpmcounter31`` and their high halves read 0 in M-mode and are illegal from
+U-mode. ``time`` and ``timeh`` (0xC01, 0xC81) are not implemented.
+
+Custom CSRs
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 58 20
+
+   * - CSR
+     - number
+     - fields and behaviour
+     - reset
+   * - ``mtcmarb``
+     - 0x7C8
+     - bit 0: slot mode (1) or strict core priority (0)
+     - 0
+   * - ``mitcmerr``
+     - 0x7D0
+     - ITCM error capture. Valid bit 31, uncorrectable bit 30, overflow bit
+       29, word address bits 12:0 (byte offset in the TCM divided by 8). Any
+       write clears the capture.
+     - 0, cleared by ``rst_ni`` only
+   * - ``mitcmsyn``
+     - 0x7D1
+     - syndrome of the ITCM capture in bits 7:0, writes ignored
+     - 0, cleared by ``rst_ni`` only
+   * - ``mdtcmerr``
+     - 0x7D2
+     - DTCM error capture, same fields as ``mitcmerr`` (word address bits
+       11:0, bit 12 reads 0)
+     - 0, cleared by ``rst_ni`` only
+   * - ``mdtcmsyn``
+     - 0x7D3
+     - syndrome of the DTCM capture in bits 7:0, writes ignored
+     - 0, cleared by ``rst_ni`` only
+   * - ``mslotcnt``
+     - 0xFC0
+     - read only, the slot counter in bits 3:0 in the WB cycle of the read
+     - counts from 0 after ``rst_ni``
+
+The error captures and the slot counter live in the TCM subsystem, which is
+why a core reset leaves them alone. The capture records the first error
+reported after a clear (corrected or uncorrectable, from any requester), and
+any later one sets the overflow bit. The capture rules, the syndrome and the
+order among simultaneous reports are given in the TCM subsystem page. Note
+that fetch reports errors in packets it reads ahead, so a capture can name a
+word that was never executed.
+
+The slot counter runs freely from 0 after ``rst_ni``, one step a cycle, and
+wraps after 15. In slot mode every cycle in which it reads 15 belongs to the
+slave port on both TCMs, whether the port uses it or not, and the whole hart
+holds its state in that cycle. Nothing issues, moves down the pipeline or
+commits, but ``mcycle`` still counts, so every later event of the hart comes
+one cycle later. The release rule of *Timing* does not count a slot cycle as
+an unfrozen cycle. This already holds today, although the slave port is not
+built. A write to ``mtcmarb`` in WB cycle ``w`` changes the mode from cycle
+``w+1`` on.
+
+CSRs of units not built yet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These addresses are reserved. Until their unit is built, any access to them is
+an illegal instruction.
+
+=====================================  ===================  =============================
+CSR                                    number               unit
+=====================================  ===================  =============================
+``mbticsel``                           0x7C0                BTIC lock (entry select)
+``mbtictag``                           0x7C1                BTIC lock (target and lock)
+``mbpaddr0`` to ``mbpaddr3``           0x7E0 to 0x7E3       breakpoint comparators
+``mbpctrl``                            0x7E4                breakpoint enables and actions
+``mirqen0``, ``mirqen1``               0xBC0, 0xBC1         interrupt enables
+``mirqpend0``, ``mirqpend1``           0xBC2, 0xBC3         interrupt pending bits
+``mirqtrig0``, ``mirqtrig1``           0xBC4, 0xBC5         level or edge trigger
+``mirqthresh``                         0xBC6                priority threshold
+``mirqlevel``                          0xBC7                current level
+``mirqvec``                            0xBC8                vector table base
+``mirqprio0`` to ``mirqprio7``         0xBD0 to 0xBD7       eight 4-bit priorities each
+``tselect``                            0x7A0                debug (trigger select)
+``dcsr``, ``dpc``, ``dscratch0``       0x7B0 to 0x7B2       debug
+=====================================  ===================  =============================
+
+Traps and privilege
+~~~~~~~~~~~~~~~~~~~
+
+On an exception the hart sets ``mepc`` to the pc of the trapping instruction,
+``mcause`` to the cause and ``mtval`` as in the exception table of *Timing*.
+It copies MIE into MPIE, clears MIE, saves the current privilege in MPP,
+enters M-mode and continues at the ``mtvec`` base.
+
+``mret`` sets the privilege to MPP, MIE to MPIE, MPIE to 1 and MPP to U (00).
+It also clears MPRV when the new privilege is U. Execution continues at
+``mepc``. ``mret`` is illegal in U-mode.
+
+Loads and stores use MPP as their privilege when MPRV is set and the hart is
+in M-mode, and the current privilege otherwise. ``ecall`` raises cause 8 from
+U-mode and 11 from M-mode. ``ebreak`` raises cause 3 with ``mtval`` = pc.
+``wfi`` retires as a no-op, because no interrupt source exists yet, and it is
+illegal in U-mode.
+
+Bus ports as planned
+--------------------
+
+Both AXI ports and the debug register access port are not built yet. Their
+ports are final, and today they behave as the port tables above give. The
+planned behaviour follows, so that the testbench models can be written now.
+
+Master port
+~~~~~~~~~~~
+
+The master port carries loads and stores to peripheral space. An access
+leaves when its instruction reaches WB, so it is never speculative, and it
+holds WB until the response arrives. There is at most one access outstanding.
+Every access is a single beat (``len`` 0, burst INCR) of the load or store's
+size, with ID 0, ``lock`` 0 and ``cache`` 0. ``prot[0]`` is set when the
+access's data privilege is M, and the other ``prot`` bits are 0. A store
+drives its data in the byte lanes of the aligned 32-bit word with the
+matching ``wstrb``. A SLVERR or DECERR response raises a precise load or store
+access fault with ``mtval`` the address, and a load that faults writes no
+register. A TCM load or store that is younger than a peripheral access waits
+in ID until that access has left WB.
+
+Slave port
+~~~~~~~~~~
+
+The slave port reaches both TCMs at their map addresses and answers DECERR
+elsewhere. It takes INCR, WRAP and FIXED bursts of up to 256 beats of up to 8
+bytes, with one read burst and one write burst open at a time, served beat by
+beat in an interleaved order. Order between the read and the write channel is
+free, and each channel completes its bursts in order. A beat with every strobe
+of its 64-bit word set is written directly. A partial beat is a
+read-modify-write that needs at most two slots (see the rules below). A double
+error on a read beat or on the read of a partial write gives SLVERR for that
+beat and nothing is written. A write burst's BRESP is DECERR if any beat fell
+outside the TCMs, otherwise SLVERR if any beat had an uncorrectable error,
+otherwise OKAY. ``prot`` and ``cache`` are ignored.
+
+Debug register access
+~~~~~~~~~~~~~~~~~~~~~
+
+The debug module raises ``dbg_reg_req_i`` with the write flag, register number
+and data, and holds them until ``dbg_reg_done_o`` pulses for one cycle.
+Register numbers follow the RISC-V debug specification (0x0000 to 0x0FFF
+CSRs, 0x1000 to 0x101F GPRs). An access while the hart is not halted, or to a
+register that does not exist, finishes with ``dbg_reg_error_o``.
+
+Requests that meet
+------------------
+
+Each TCM has one arbiter that grants one requester a cycle. In priority order
+the requesters are:
+
+#. the initializer;
+#. the slave port in its slot;
+#. the hart's data access (a load, or a store's read or write);
+#. fetch (ITCM only);
+#. the slave port outside its slot;
+#. the scrubber.
+
+A requester that loses repeats its request. The details, and what every
+requester sees when two meet on one word, are in the TCM subsystem page. The
+outcomes that matter at the ports are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - requests
+     - outcome
+   * - hart and slave port on one TCM word
+     - The words are written in the order their writes are granted. A
+       requester that holds the word between the read and the write of a
+       read-modify-write updates its copy with every write by another
+       requester, so no merge is written over a newer write. Which of two
+       same-cycle requests goes first follows the priority above.
+   * - scrub and a write to one word
+     - The write wins. A scrub is dropped when its word is written before it
+       runs, so it never brings back old data. A scrub changes no data and
+       flushes nothing.
+   * - fetch and a data access on ITCM
+     - The data access takes both banks for its cycle and fetch repeats. The
+       cost is fixed by the frozen cycles of *Timing*.
+   * - initializer and anything
+     - The initializer owns both TCMs until it has finished. The hart has not
+       started and the slave port accepts nothing.
+   * - core reset and a TCM write in progress
+     - Requests are blocked a cycle before the hart resets (see the reset
+       section), so no write is torn.
+   * - two error reports on one TCM in one cycle
+     - One is captured and the overflow bit is set, in the fixed order of the
+       TCM subsystem page.
+   * - capture clear and a new error report in one cycle
+     - The order is free. Tests must not depend on it.
+   * - slave read and slave write on one word
+     - The order is free between the channels.
+   * - BTIC flush and a BTIC lookup (BTIC not built yet)
+     - A flush clears every valid bit and every pending fill in its cycle,
+       locked entries included. A hit supplies all 16 bytes in one cycle, so a
+       flush never falls inside a supply. The flush comes with a refetch, so
+       every later lookup in program order sees the cleared BTIC.
+   * - interrupt and an exception in one WB cycle (interrupts not built yet)
+     - The exception is taken. Trap entry clears MIE, so the interrupt stays
+       pending until the handler sets MIE again or returns.
+   * - interrupt and a mispredict redirect in one cycle (interrupts not built
+       yet)
+     - The interrupt's redirect wins. The branch is flushed with everything
+       younger than WB and runs again after the return. Entry takes its
+       10 cycles.
+   * - slave slot and interrupt entry (not built yet)
+     - A slot that falls inside an interrupt entry or a tail chain is taken in
+       the first cycle after it, so entry stays at 10 cycles. The timing
+       model counts the slot where it is taken.
+
+Rules for units not built yet
+-----------------------------
+
+A second review of the plan settled these rules. The builders of the units
+concerned must follow them, and the ones marked built already hold.
+
+#. A BTIC hit is checked against the current PMP settings and privilege in
+   the cycle after the lookup. The fault flags travel with the instructions
+   the hit supplies, so a hit never bypasses the execute-permission check.
+#. (built) The core reset is synchronized on both edges and blocks the hart's
+   requests one cycle before it resets the hart, as described under *Core
+   reset*.
+#. BTIC entries and pending fills store the uncorrectable-error flag of every
+   packet they hold and pass it on with every hit, so a double error fetched
+   into the BTIC still faults if its instruction commits.
+#. (built) A divide ends its issue group, so an interrupt that abandons it
+   never has to repeat a younger partner.
+#. Slave-port writes into ITCM are performed only in slot cycles, in both
+   arbiter modes. In strict mode a slot is opened only for a pending ITCM
+   write. A slot that writes ITCM flushes the BTIC and makes the hart refetch
+   from its next commit point, as a WB redirect anchored at that slot cycle.
+   The cost is then fixed, and the timing model can count it from the slot
+   counter.
+
+Simulation model
+----------------
+
+The points below exist only in simulation. They are part of the simulation
+model that testbenches use, not of the hardware, and synthesis never sees
+them.
+
+Commit trace
+~~~~~~~~~~~~
+
+``dut.commit_trace`` in ``ams_top`` has the type ``ams_pkg::commit_trace_t``.
+Its ``cycle`` field counts cycles from cycle 0 of *Timing*. It has two lanes
+of type ``commit_lane_t``. ``lane0`` holds the older instruction, and a cycle
+with one commit uses ``lane0``. A lane is valid in the WB cycle in which its
+instruction retires or traps, and never in a frozen cycle.
+
+==============  =====  ================================================================
+field           width  meaning
+==============  =====  ================================================================
+``valid``       1      the instruction retired, or trapped (``trap`` set)
+``pc``          32     its address
+``instr``       32     its bits, 16-bit forms in bits 15:0 with bits 31:16 zero
+``rd_we``       1      it writes a register other than ``x0``
+``rd``          5      the register
+``rd_wdata``    32     the value written
+``mem_we``      1      it is a store that wrote
+``mem_addr``    32     byte address of the store
+``mem_strb``    4      byte lanes written within the aligned 32-bit word
+``mem_wdata``   32     store data placed in those lanes
+``trap``        1      it trapped and did not retire
+``trap_cause``  32     the ``mcause`` value written
+``trap_tval``   32     the ``mtval`` value written
+==============  =====  ================================================================
+
+A trapping instruction has ``rd_we`` and ``mem_we`` clear. Fields that their
+valid bits do not cover carry no meaning.
+
+RAM backdoor
+~~~~~~~~~~~~
+
+The simulation model of the RAM wrapper starts from random contents chosen by
+the simulator seed. Its instances are ``dut.u_itcm.u_ram_even`` and
+``dut.u_itcm.u_ram_odd`` (4096 words each) and ``dut.u_dtcm.u_ram`` (4096
+words). For a byte address ``A`` in ITCM the word is
+``w = (A - 0x8000_0000) >> 3``, its bank is ``w & 1`` (1 is odd) and its index
+in the bank is ``w >> 1``. In DTCM the index is ``(A - 0x8010_0000) >> 3``.
+
+Every instance has the storage array ``mem`` and these functions:
+
+* ``function void backdoor_write(int unsigned index, logic [71:0] word)``
+  writes a raw word;
+* ``function logic [71:0] backdoor_read(int unsigned index)`` returns a raw
+  word;
+* ``function void flip_bit(int unsigned index, int unsigned bit_index)``
+  inverts one bit of a word.
+
+A word is ``{check[7:0], data[63:0]}``, with little-endian data (byte offset
+``k`` in bits ``8k+7:8k``). The check bits follow the code in the TCM
+subsystem page, so a testbench that writes by backdoor must encode them
+itself. Programs are loaded after the initializer has finished and before the
+core reset is released, because the initializer overwrites every word.
