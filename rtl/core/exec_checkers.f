@@ -1,1 +1,2 @@
 rtl/core/ams_regfile_checker.sv
+rtl/core/ams_decoder_checker.sv

@@ -1,0 +1,5 @@
+rtl/pkg/ams_pkg.sv
+rtl/core/ams_rvc_expand.sv
+rtl/core/ams_decoder.sv
+rtl/core/ams_decoder_checker.sv
+dv/unit/decoder/tb_decoder.sv
