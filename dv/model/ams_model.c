@@ -1,0 +1,1200 @@
+/* Reference model of the Amidships-MCU hart: RV32IMC, Zicsr, Zifencei, M and
+   U modes, both TCMs, and the issue timing that fixes every commit cycle.
+   The model walks the committed path in program order and places each
+   instruction in its issue cycle with the pairing, use latency, frozen-cycle
+   and release rules, so that wrong-path instructions never exist here. */
+#include "ams_model.h"
+
+#include <inttypes.h>
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* Address map */
+#define ITCM_BASE 0x80000000u
+#define ITCM_BYTES 0x10000u
+#define DTCM_BASE 0x80100000u
+#define DTCM_BYTES 0x8000u
+#define TCM_WORD_BYTES 8u
+#define TOHOST_ADDR 0x80107FF8u
+
+/* Exception causes */
+#define CAUSE_FETCH_ACCESS 1u
+#define CAUSE_ILLEGAL 2u
+#define CAUSE_BREAKPOINT 3u
+#define CAUSE_LOAD_MISALIGNED 4u
+#define CAUSE_LOAD_ACCESS 5u
+#define CAUSE_STORE_MISALIGNED 6u
+#define CAUSE_STORE_ACCESS 7u
+#define CAUSE_ECALL_U 8u
+#define CAUSE_ECALL_M 11u
+
+#define PRIV_U 0u
+#define PRIV_M 3u
+
+#define MSTATUS_MIE (1u << 3)
+#define MSTATUS_MPIE (1u << 7)
+#define MSTATUS_MPP_SHIFT 11
+#define MSTATUS_MPP (3u << MSTATUS_MPP_SHIFT)
+#define MSTATUS_MPRV (1u << 17)
+
+#define MISA_VALUE 0x40101104u
+#define MIMPID_VALUE 1u
+#define COUNTER_MASK 0x7Du /* CY, IR, HPM3 to HPM6 */
+
+/* Use latencies and fixed offsets of the timing page */
+#define LAT_ALU 0
+#define LAT_LOAD 1
+#define LAT_MUL 2
+#define LAT_CSR 2
+#define LAT_DIV 18
+#define WB_OFFSET 3
+#define DIV_WB_OFFSET 18
+#define K_BTIC_MISS 2
+#define K_EX_REDIRECT 4
+#define K_WB_REDIRECT 3
+#define K_HART_START 3
+
+/* Cycles we keep freeze marks for; far more than any look-ahead */
+#define FREEZE_RING 1024
+
+typedef enum {
+  CLASS_ALU,
+  CLASS_BRANCH,
+  CLASS_JAL,
+  CLASS_JALR,
+  CLASS_LOAD,
+  CLASS_STORE,
+  CLASS_MUL,
+  CLASS_DIV,
+  CLASS_CSR,
+  CLASS_SYSTEM,
+  CLASS_FENCE,
+  CLASS_FENCE_I,
+  CLASS_ILLEGAL,
+  CLASS_FETCH_FAULT
+} insn_class_t;
+
+typedef enum { SYS_ECALL, SYS_EBREAK, SYS_MRET, SYS_WFI } sys_op_t;
+
+typedef struct {
+  uint32_t bits;     /* as fetched, 16-bit forms zero-extended */
+  uint32_t expanded; /* 32-bit equivalent */
+  int length;
+  insn_class_t cls;
+  int rd, rs1, rs2;
+  int reads_rs1, reads_rs2, writes_rd;
+  uint32_t fetch_tval;
+} insn_t;
+
+typedef enum { REDIRECT_NONE, REDIRECT_TAKEN, REDIRECT_EX, REDIRECT_WB } redirect_t;
+
+typedef struct {
+  /* Memory and image */
+  uint8_t itcm[ITCM_BYTES];
+  uint8_t dtcm[DTCM_BYTES];
+  uint8_t itcm_image[ITCM_BYTES];
+  uint8_t dtcm_image[DTCM_BYTES];
+  uint8_t itcm_loaded[ITCM_BYTES];
+  uint8_t dtcm_loaded[DTCM_BYTES];
+  uint8_t itcm_bad[ITCM_BYTES / TCM_WORD_BYTES];
+  uint8_t dtcm_bad[DTCM_BYTES / TCM_WORD_BYTES];
+  uint8_t dtcm_taint[DTCM_BYTES / 4];
+  uint8_t itcm_taint[ITCM_BYTES / 4];
+
+  /* Architectural state */
+  uint32_t x[32];
+  uint8_t x_taint[32];
+  uint32_t pc;
+  uint32_t priv;
+  uint32_t hart_id;
+  uint32_t mstatus, mie, mtvec, mcounteren, mcountinhibit;
+  uint32_t mscratch, mepc, mcause, mtval, mtcmarb;
+  uint8_t pmpcfg[16];
+  uint32_t pmpaddr[16];
+
+  /* Counters: mcycle is kept as a value valid at cycle mcycle_at */
+  uint64_t mcycle;
+  int64_t mcycle_at;
+  uint64_t minstret;
+  uint64_t hpm[4];
+
+  /* Issue timing */
+  int64_t prev_issue;
+  int prev_valid;
+  int slot_b;        /* the last instruction issued as slot B */
+  int prev_pairable; /* the previous instruction was a slot A that lets B join */
+  int prev_rd;       /* register the previous slot A writes, 0 if none */
+  int prev_mem, prev_muldiv, prev_branch;
+  int new_stream;
+  int64_t stream_anchor;
+  int stream_k;
+  int64_t ready[32];
+  int64_t last_store_issue;
+  int64_t div_block_until;
+  int64_t freeze_cycle[FREEZE_RING];
+
+  /* Run control */
+  int inited;
+  int finished;
+  int last_rd_unknown, last_taint, last_diverge;
+} model_t;
+
+static model_t *m;
+
+static void model_error(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  fprintf(stderr, "ams_model: error: ");
+  vfprintf(stderr, format, args);
+  fprintf(stderr, "\n");
+  va_end(args);
+}
+
+/* ------------------------------------------------------------------------ */
+/* Memory                                                                   */
+/* ------------------------------------------------------------------------ */
+
+static int in_itcm(uint32_t addr) { return addr - ITCM_BASE < ITCM_BYTES; }
+static int in_dtcm(uint32_t addr) { return addr - DTCM_BASE < DTCM_BYTES; }
+
+static uint8_t *byte_ptr(uint32_t addr) {
+  if (in_itcm(addr)) return &m->itcm[addr - ITCM_BASE];
+  if (in_dtcm(addr)) return &m->dtcm[addr - DTCM_BASE];
+  return NULL;
+}
+
+static int word_bad(uint32_t addr) {
+  if (in_itcm(addr)) return m->itcm_bad[(addr - ITCM_BASE) / TCM_WORD_BYTES];
+  if (in_dtcm(addr)) return m->dtcm_bad[(addr - DTCM_BASE) / TCM_WORD_BYTES];
+  return 0;
+}
+
+static uint8_t *taint_ptr(uint32_t addr) {
+  if (in_itcm(addr)) return &m->itcm_taint[(addr - ITCM_BASE) / 4];
+  if (in_dtcm(addr)) return &m->dtcm_taint[(addr - DTCM_BASE) / 4];
+  return NULL;
+}
+
+static uint32_t mem_read(uint32_t addr, int bytes) {
+  uint32_t value = 0;
+  for (int i = 0; i < bytes; i++) value |= (uint32_t)*byte_ptr(addr + i) << (8 * i);
+  return value;
+}
+
+static void mem_write(uint32_t addr, int bytes, uint32_t value) {
+  for (int i = 0; i < bytes; i++) *byte_ptr(addr + i) = (uint8_t)(value >> (8 * i));
+}
+
+static int load_image_byte(uint32_t addr, uint8_t value) {
+  if (in_itcm(addr)) {
+    m->itcm[addr - ITCM_BASE] = value;
+    m->itcm_image[addr - ITCM_BASE] = value;
+    m->itcm_loaded[addr - ITCM_BASE] = 1;
+    return 0;
+  }
+  if (in_dtcm(addr)) {
+    m->dtcm[addr - DTCM_BASE] = value;
+    m->dtcm_image[addr - DTCM_BASE] = value;
+    m->dtcm_loaded[addr - DTCM_BASE] = 1;
+    return 0;
+  }
+  return -1;
+}
+
+static int load_hex(const char *path) {
+  FILE *file = fopen(path, "r");
+  if (!file) {
+    model_error("cannot open %s", path);
+    return -1;
+  }
+  char token[64];
+  uint32_t addr = 0;
+  int have_addr = 0;
+  while (fscanf(file, "%63s", token) == 1) {
+    char *end;
+    if (token[0] == '@') {
+      addr = (uint32_t)strtoul(token + 1, &end, 16);
+      if (*end) goto bad;
+      have_addr = 1;
+      continue;
+    }
+    unsigned long value = strtoul(token, &end, 16);
+    if (*end || value > 0xFF || !have_addr) goto bad;
+    if (load_image_byte(addr, (uint8_t)value)) {
+      model_error("%s: byte at 0x%08x lies outside both TCMs", path, addr);
+      fclose(file);
+      return -1;
+    }
+    addr++;
+  }
+  fclose(file);
+  return 0;
+bad:
+  model_error("%s: cannot parse '%s'", path, token);
+  fclose(file);
+  return -1;
+}
+
+/* ------------------------------------------------------------------------ */
+/* Decode                                                                   */
+/* ------------------------------------------------------------------------ */
+
+static uint32_t bits(uint32_t value, int hi, int lo) {
+  return (value >> lo) & ((1u << (hi - lo + 1)) - 1u);
+}
+
+static int32_t sign_extend(uint32_t value, int width) {
+  uint32_t sign = 1u << (width - 1);
+  return (int32_t)((value ^ sign) - sign);
+}
+
+/* 32-bit encoders used by the RVC expansion */
+static uint32_t enc_i(int32_t imm, int rs1, int f3, int rd, int opcode) {
+  return ((uint32_t)imm & 0xFFFu) << 20 | rs1 << 15 | f3 << 12 | rd << 7 | opcode;
+}
+static uint32_t enc_r(int f7, int rs2, int rs1, int f3, int rd, int opcode) {
+  return (uint32_t)f7 << 25 | rs2 << 20 | rs1 << 15 | f3 << 12 | rd << 7 | opcode;
+}
+static uint32_t enc_s(int32_t imm, int rs2, int rs1, int f3, int opcode) {
+  uint32_t u = (uint32_t)imm;
+  return bits(u, 11, 5) << 25 | rs2 << 20 | rs1 << 15 | f3 << 12 | bits(u, 4, 0) << 7 | opcode;
+}
+static uint32_t enc_b(int32_t imm, int rs2, int rs1, int f3) {
+  uint32_t u = (uint32_t)imm;
+  return bits(u, 12, 12) << 31 | bits(u, 10, 5) << 25 | rs2 << 20 | rs1 << 15 | f3 << 12 |
+         bits(u, 4, 1) << 8 | bits(u, 11, 11) << 7 | 0x63;
+}
+static uint32_t enc_j(int32_t imm, int rd) {
+  uint32_t u = (uint32_t)imm;
+  return bits(u, 20, 20) << 31 | bits(u, 10, 1) << 21 | bits(u, 11, 11) << 20 |
+         bits(u, 19, 12) << 12 | rd << 7 | 0x6F;
+}
+
+/* Expand a compressed instruction; 0 means illegal or reserved */
+static uint32_t expand_rvc(uint32_t c) {
+  int quadrant = c & 3;
+  int f3 = bits(c, 15, 13);
+  int rd = bits(c, 11, 7);
+  int rs2 = bits(c, 6, 2);
+  int rdp = 8 + bits(c, 4, 2);
+  int rs1p = 8 + bits(c, 9, 7);
+  if (quadrant == 0) {
+    switch (f3) {
+      case 0: { /* c.addi4spn */
+        uint32_t imm = bits(c, 10, 7) << 6 | bits(c, 12, 11) << 4 | bits(c, 5, 5) << 3 |
+                       bits(c, 6, 6) << 2;
+        if (imm == 0) return 0;
+        return enc_i(imm, 2, 0, rdp, 0x13);
+      }
+      case 2: { /* c.lw */
+        uint32_t imm = bits(c, 5, 5) << 6 | bits(c, 12, 10) << 3 | bits(c, 6, 6) << 2;
+        return enc_i(imm, rs1p, 2, rdp, 0x03);
+      }
+      case 6: { /* c.sw */
+        uint32_t imm = bits(c, 5, 5) << 6 | bits(c, 12, 10) << 3 | bits(c, 6, 6) << 2;
+        return enc_s(imm, rdp, rs1p, 2, 0x23);
+      }
+      default:
+        return 0;
+    }
+  }
+  if (quadrant == 1) {
+    int32_t imm6 = sign_extend(bits(c, 12, 12) << 5 | bits(c, 6, 2), 6);
+    switch (f3) {
+      case 0: /* c.addi, c.nop and hints */
+        return enc_i(imm6, rd, 0, rd, 0x13);
+      case 1:
+      case 5: { /* c.jal, c.j */
+        uint32_t imm = bits(c, 12, 12) << 11 | bits(c, 8, 8) << 10 | bits(c, 10, 9) << 8 |
+                       bits(c, 6, 6) << 7 | bits(c, 7, 7) << 6 | bits(c, 2, 2) << 5 |
+                       bits(c, 11, 11) << 4 | bits(c, 5, 3) << 1;
+        return enc_j(sign_extend(imm, 12), f3 == 1 ? 1 : 0);
+      }
+      case 2: /* c.li */
+        return enc_i(imm6, 0, 0, rd, 0x13);
+      case 3:
+        if (rd == 2) { /* c.addi16sp */
+          uint32_t imm = bits(c, 12, 12) << 9 | bits(c, 4, 3) << 7 | bits(c, 5, 5) << 6 |
+                         bits(c, 2, 2) << 5 | bits(c, 6, 6) << 4;
+          if (imm == 0) return 0;
+          return enc_i(sign_extend(imm, 10), 2, 0, 2, 0x13);
+        }
+        if (imm6 == 0) return 0; /* c.lui with zero immediate is reserved */
+        return ((uint32_t)imm6 << 12) | rd << 7 | 0x37;
+      case 4: {
+        int funct2 = bits(c, 11, 10);
+        int shamt_hi = bits(c, 12, 12);
+        int shamt = bits(c, 6, 2);
+        if (funct2 == 0) return shamt_hi ? 0 : enc_i(shamt, rs1p, 5, rs1p, 0x13);
+        if (funct2 == 1) return shamt_hi ? 0 : enc_i(0x400 | shamt, rs1p, 5, rs1p, 0x13);
+        if (funct2 == 2) return enc_i(imm6, rs1p, 7, rs1p, 0x13);
+        if (shamt_hi) return 0; /* RV64 word forms */
+        switch (bits(c, 6, 5)) {
+          case 0: return enc_r(0x20, rdp, rs1p, 0, rs1p, 0x33);
+          case 1: return enc_r(0, rdp, rs1p, 4, rs1p, 0x33);
+          case 2: return enc_r(0, rdp, rs1p, 6, rs1p, 0x33);
+          default: return enc_r(0, rdp, rs1p, 7, rs1p, 0x33);
+        }
+      }
+      default: { /* c.beqz, c.bnez */
+        uint32_t imm = bits(c, 12, 12) << 8 | bits(c, 6, 5) << 6 | bits(c, 2, 2) << 5 |
+                       bits(c, 11, 10) << 3 | bits(c, 4, 3) << 1;
+        return enc_b(sign_extend(imm, 9), 0, rs1p, f3 == 6 ? 0 : 1);
+      }
+    }
+  }
+  /* quadrant 2 */
+  switch (f3) {
+    case 0: /* c.slli */
+      if (bits(c, 12, 12)) return 0;
+      return enc_i(bits(c, 6, 2), rd, 1, rd, 0x13);
+    case 2: { /* c.lwsp */
+      uint32_t imm = bits(c, 3, 2) << 6 | bits(c, 12, 12) << 5 | bits(c, 6, 4) << 2;
+      if (rd == 0) return 0;
+      return enc_i(imm, 2, 2, rd, 0x03);
+    }
+    case 4:
+      if (!bits(c, 12, 12)) {
+        if (rs2 == 0) return rd == 0 ? 0 : enc_i(0, rd, 0, 0, 0x67); /* c.jr */
+        return enc_r(0, rs2, 0, 0, rd, 0x33);                        /* c.mv */
+      }
+      if (rs2 == 0) {
+        if (rd == 0) return 0x00100073;       /* c.ebreak */
+        return enc_i(0, rd, 0, 1, 0x67);      /* c.jalr */
+      }
+      return enc_r(0, rs2, rd, 0, rd, 0x33); /* c.add */
+    case 6: { /* c.swsp */
+      uint32_t imm = bits(c, 8, 7) << 6 | bits(c, 12, 9) << 2;
+      return enc_s(imm, rs2, 2, 2, 0x23);
+    }
+    default:
+      return 0;
+  }
+}
+
+/* Classify a 32-bit instruction; fills the class and register use */
+static void decode32(insn_t *in) {
+  uint32_t w = in->expanded;
+  int opcode = w & 0x7F;
+  int f3 = bits(w, 14, 12);
+  int f7 = bits(w, 31, 25);
+  in->rd = bits(w, 11, 7);
+  in->rs1 = bits(w, 19, 15);
+  in->rs2 = bits(w, 24, 20);
+  in->reads_rs1 = in->reads_rs2 = in->writes_rd = 0;
+  in->cls = CLASS_ILLEGAL;
+  switch (opcode) {
+    case 0x37:
+    case 0x17:
+      in->cls = CLASS_ALU;
+      in->writes_rd = 1;
+      break;
+    case 0x6F:
+      in->cls = CLASS_JAL;
+      in->writes_rd = 1;
+      break;
+    case 0x67:
+      if (f3 != 0) break;
+      in->cls = CLASS_JALR;
+      in->reads_rs1 = in->writes_rd = 1;
+      break;
+    case 0x63:
+      if (f3 == 2 || f3 == 3) break;
+      in->cls = CLASS_BRANCH;
+      in->reads_rs1 = in->reads_rs2 = 1;
+      break;
+    case 0x03:
+      if (f3 == 3 || f3 > 5) break;
+      in->cls = CLASS_LOAD;
+      in->reads_rs1 = in->writes_rd = 1;
+      break;
+    case 0x23:
+      if (f3 > 2) break;
+      in->cls = CLASS_STORE;
+      in->reads_rs1 = in->reads_rs2 = 1;
+      break;
+    case 0x13:
+      if (f3 == 1 && f7 != 0) break;
+      if (f3 == 5 && f7 != 0 && f7 != 0x20) break;
+      in->cls = CLASS_ALU;
+      in->reads_rs1 = in->writes_rd = 1;
+      break;
+    case 0x33:
+      if (f7 == 1) {
+        in->cls = f3 >= 4 ? CLASS_DIV : CLASS_MUL;
+      } else if (f7 == 0 || (f7 == 0x20 && (f3 == 0 || f3 == 5))) {
+        in->cls = CLASS_ALU;
+      } else {
+        break;
+      }
+      in->reads_rs1 = in->reads_rs2 = in->writes_rd = 1;
+      break;
+    case 0x0F:
+      if (f3 == 0) in->cls = CLASS_FENCE;
+      if (f3 == 1) in->cls = CLASS_FENCE_I;
+      break;
+    case 0x73:
+      if (f3 == 0) {
+        if (w == 0x00000073 || w == 0x00100073 || w == 0x30200073 || w == 0x10500073)
+          in->cls = CLASS_SYSTEM;
+      } else if (f3 != 4) {
+        in->cls = CLASS_CSR;
+        in->writes_rd = 1;
+        in->reads_rs1 = f3 < 4;
+      }
+      break;
+    default:
+      break;
+  }
+  if (in->cls == CLASS_ILLEGAL) in->reads_rs1 = in->reads_rs2 = in->writes_rd = 0;
+  if (in->rd == 0) in->writes_rd = 0;
+}
+
+/* Fetch result for a halfword: 0 good, 1 outside ITCM, 2 uncorrectable */
+static int fetch_half(uint32_t addr, uint32_t *half) {
+  if (!in_itcm(addr)) {
+    *half = 0;
+    return 1;
+  }
+  *half = mem_read(addr, 2);
+  return word_bad(addr) ? 2 : 0;
+}
+
+static void fetch_decode(uint32_t pc, insn_t *in) {
+  memset(in, 0, sizeof(*in));
+  uint32_t low, high;
+  int low_status = fetch_half(pc, &low);
+  if (low_status == 1) {
+    in->cls = CLASS_FETCH_FAULT;
+    in->length = 2;
+    in->fetch_tval = pc;
+    return;
+  }
+  if ((low & 3) != 3) {
+    in->bits = low;
+    in->length = 2;
+    if (low_status) {
+      in->cls = CLASS_FETCH_FAULT;
+      in->fetch_tval = pc;
+      return;
+    }
+    in->expanded = expand_rvc(low);
+    if (!in->expanded) {
+      in->cls = CLASS_ILLEGAL;
+      return;
+    }
+    decode32(in);
+    return;
+  }
+  int high_status = fetch_half(pc + 2, &high);
+  in->bits = low | high << 16;
+  in->length = 4;
+  if (low_status || high_status) {
+    in->cls = CLASS_FETCH_FAULT;
+    in->fetch_tval = low_status ? pc : pc + 2;
+    if (high_status == 1) in->bits = low;
+    return;
+  }
+  in->expanded = in->bits;
+  decode32(in);
+}
+
+/* ------------------------------------------------------------------------ */
+/* Counters and CSRs                                                        */
+/* ------------------------------------------------------------------------ */
+
+/* mcycle value in cycle `cycle`, counting on while not inhibited */
+static uint64_t mcycle_at(int64_t cycle) {
+  if (m->mcountinhibit & 1u) return m->mcycle;
+  return m->mcycle + (uint64_t)(cycle - m->mcycle_at);
+}
+
+static void mcycle_sync(int64_t cycle) {
+  m->mcycle = mcycle_at(cycle);
+  m->mcycle_at = cycle;
+}
+
+static int csr_exists(uint32_t csr) {
+  if (csr >= 0x3A0 && csr <= 0x3A3) return 1;
+  if (csr >= 0x3B0 && csr <= 0x3BF) return 1;
+  if (csr >= 0x323 && csr <= 0x33F) return 1;
+  if ((csr >= 0xB03 && csr <= 0xB1F) || (csr >= 0xB83 && csr <= 0xB9F)) return 1;
+  if ((csr >= 0xC03 && csr <= 0xC1F) || (csr >= 0xC83 && csr <= 0xC9F)) return 1;
+  switch (csr) {
+    case 0x300: case 0x301: case 0x304: case 0x305: case 0x306: case 0x310: case 0x320:
+    case 0x340: case 0x341: case 0x342: case 0x343: case 0x344:
+    case 0x7C8: case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3:
+    case 0xB00: case 0xB02: case 0xB80: case 0xB82:
+    case 0xC00: case 0xC02: case 0xC80: case 0xC82:
+    case 0xF11: case 0xF12: case 0xF13: case 0xF14: case 0xF15: case 0xFC0:
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+/* The mcounteren bit that guards a user counter, -1 for none */
+static int user_counter_bit(uint32_t csr) {
+  uint32_t index = csr & 0x1F;
+  if ((csr & 0xF60) != 0xC00) return -1;
+  return (int)index;
+}
+
+static int csr_legal(uint32_t csr, int write) {
+  if (!csr_exists(csr)) return 0;
+  if (m->priv < bits(csr, 9, 8)) return 0;
+  if (write && bits(csr, 11, 10) == 3) return 0;
+  int bit = user_counter_bit(csr);
+  if (bit >= 0 && m->priv == PRIV_U) {
+    if (bit > 6 || !((COUNTER_MASK >> bit) & 1u)) return 0;
+    if (!((m->mcounteren >> bit) & 1u)) return 0;
+  }
+  return 1;
+}
+
+static uint64_t counter_value(int index, int64_t cycle) {
+  switch (index) {
+    case 0: return mcycle_at(cycle);
+    case 2: return m->minstret;
+    case 3: case 4: case 5: case 6: return m->hpm[index - 3];
+    default: return 0;
+  }
+}
+
+/* Read a CSR in WB cycle `cycle`; flags say what a comparison may trust */
+static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) {
+  *unknown = 0;
+  *taint = 1;
+  if ((csr & 0xF60) == 0xB00 || (csr & 0xF60) == 0xC00) {
+    int index = csr & 0x1F;
+    uint64_t value = counter_value(index, cycle);
+    if (index == 5 || index == 6) *unknown = 1;
+    return (csr & 0x80) ? (uint32_t)(value >> 32) : (uint32_t)value;
+  }
+  if (csr >= 0x3A0 && csr <= 0x3A3) {
+    int base = (csr - 0x3A0) * 4;
+    return m->pmpcfg[base] | m->pmpcfg[base + 1] << 8 | m->pmpcfg[base + 2] << 16 |
+           (uint32_t)m->pmpcfg[base + 3] << 24;
+  }
+  if (csr >= 0x3B0 && csr <= 0x3BF) return m->pmpaddr[csr - 0x3B0];
+  if (csr >= 0x323 && csr <= 0x326) return csr - 0x322;
+  if (csr >= 0x327 && csr <= 0x33F) return 0;
+  switch (csr) {
+    case 0x300: return m->mstatus;
+    case 0x301: return MISA_VALUE;
+    case 0x304: *taint = 0; return m->mie;
+    case 0x305: *taint = 0; return m->mtvec;
+    case 0x306: return m->mcounteren;
+    case 0x310: return 0;
+    case 0x320: return m->mcountinhibit;
+    case 0x340: *taint = 0; return m->mscratch;
+    case 0x341: *taint = 0; return m->mepc;
+    case 0x342: *taint = 0; return m->mcause;
+    case 0x343: *taint = 0; return m->mtval;
+    case 0x344: return 0;
+    case 0x7C8: return m->mtcmarb;
+    case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3: case 0xFC0:
+      *unknown = 1;
+      return 0;
+    case 0xF11: case 0xF12: case 0xF15: return 0;
+    case 0xF13: return MIMPID_VALUE;
+    case 0xF14: *taint = 0; return m->hart_id;
+    default: return 0;
+  }
+}
+
+static int pmp_entry_locked(int entry) { return (m->pmpcfg[entry] >> 7) & 1; }
+
+static void pmp_write_cfg(int entry, uint8_t value) {
+  if (pmp_entry_locked(entry)) return;
+  value &= 0x9F;
+  if ((value & 3) == 2) value &= (uint8_t)~2u;
+  m->pmpcfg[entry] = value;
+}
+
+static void pmp_write_addr(int entry, uint32_t value) {
+  if (pmp_entry_locked(entry)) return;
+  if (entry < 15 && pmp_entry_locked(entry + 1) && ((m->pmpcfg[entry + 1] >> 3) & 3) == 1) return;
+  m->pmpaddr[entry] = value & 0x3FFFFFFFu;
+}
+
+/* Write a CSR in WB cycle `cycle` (the new value holds from cycle+1) */
+static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_minstret) {
+  if ((csr & 0xF60) == 0xB00) {
+    int index = csr & 0x1F;
+    int high = (csr & 0x80) != 0;
+    uint64_t *target;
+    uint64_t next;
+    if (index == 0) {
+      next = mcycle_at(cycle) + ((m->mcountinhibit & 1u) ? 0 : 1);
+      next = high ? (next & 0xFFFFFFFFull) | (uint64_t)value << 32
+                  : (next & ~0xFFFFFFFFull) | value;
+      m->mcycle = next;
+      m->mcycle_at = cycle + 1;
+      return;
+    }
+    if (index == 2) {
+      target = &m->minstret;
+      *counted_minstret = 0;
+    } else if (index >= 3 && index <= 6) {
+      target = &m->hpm[index - 3];
+    } else {
+      return;
+    }
+    *target = high ? (*target & 0xFFFFFFFFull) | (uint64_t)value << 32
+                   : (*target & ~0xFFFFFFFFull) | value;
+    return;
+  }
+  if (csr >= 0x3A0 && csr <= 0x3A3) {
+    for (int i = 0; i < 4; i++) pmp_write_cfg((csr - 0x3A0) * 4 + i, (uint8_t)(value >> (8 * i)));
+    return;
+  }
+  if (csr >= 0x3B0 && csr <= 0x3BF) {
+    pmp_write_addr(csr - 0x3B0, value);
+    return;
+  }
+  switch (csr) {
+    case 0x300: {
+      uint32_t mpp = (value & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
+      uint32_t keep = m->mstatus & MSTATUS_MPP;
+      uint32_t next = value & (MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPRV);
+      next |= (mpp == 0 || mpp == 3) ? (mpp << MSTATUS_MPP_SHIFT) : keep;
+      m->mstatus = next;
+      break;
+    }
+    case 0x304: m->mie = value & (1u << 11); break;
+    case 0x305: m->mtvec = value & ~3u; break;
+    case 0x306: m->mcounteren = value & COUNTER_MASK; break;
+    case 0x320:
+      mcycle_sync(cycle + 1);
+      m->mcountinhibit = value & COUNTER_MASK;
+      break;
+    case 0x340: m->mscratch = value; break;
+    case 0x341: m->mepc = value & ~1u; break;
+    case 0x342: m->mcause = value & 0x8000001Fu; break;
+    case 0x343: m->mtval = value; break;
+    case 0x7C8: m->mtcmarb = value & 1u; break;
+    default: break; /* read-only fields, captures and ignored writes */
+  }
+}
+
+/* CSR writes that make the hart refetch from WB */
+static int csr_refetches(uint32_t csr) {
+  if (csr == 0x300 || csr == 0x310 || csr == 0x304) return 1;
+  if (csr >= 0x3A0 && csr <= 0x3BF) return csr <= 0x3A3 || csr >= 0x3B0;
+  if (csr >= 0x7C0 && csr <= 0x7FF) return 1;
+  if (csr >= 0xBC0 && csr <= 0xBFF) return 1;
+  return 0;
+}
+
+/* ------------------------------------------------------------------------ */
+/* Issue timing                                                             */
+/* ------------------------------------------------------------------------ */
+
+static int is_frozen(int64_t cycle) {
+  return m->freeze_cycle[(uint64_t)cycle % FREEZE_RING] == cycle;
+}
+
+static void freeze(int64_t cycle) { m->freeze_cycle[(uint64_t)cycle % FREEZE_RING] = cycle; }
+
+static int issues_alone(const insn_t *in) {
+  switch (in->cls) {
+    case CLASS_CSR: case CLASS_FENCE: case CLASS_FENCE_I: case CLASS_SYSTEM:
+    case CLASS_ILLEGAL: case CLASS_FETCH_FAULT:
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+static int is_mem(const insn_t *in) { return in->cls == CLASS_LOAD || in->cls == CLASS_STORE; }
+static int is_muldiv(const insn_t *in) { return in->cls == CLASS_MUL || in->cls == CLASS_DIV; }
+static int is_transfer(const insn_t *in) {
+  return in->cls == CLASS_BRANCH || in->cls == CLASS_JAL || in->cls == CLASS_JALR;
+}
+
+static int backward_branch(const insn_t *in) { return (in->expanded >> 31) & 1; }
+
+static int ends_group(const insn_t *in) {
+  return in->cls == CLASS_JAL || in->cls == CLASS_JALR || in->cls == CLASS_DIV ||
+         (in->cls == CLASS_BRANCH && backward_branch(in));
+}
+
+static int sources_ready(const insn_t *in, int64_t cycle) {
+  if (in->reads_rs1 && m->ready[in->rs1] > cycle) return 0;
+  if (in->reads_rs2 && m->ready[in->rs2] > cycle) return 0;
+  return 1;
+}
+
+static int store_rule_ok(const insn_t *in, int64_t cycle) {
+  return !(is_mem(in) && m->last_store_issue == cycle - 1);
+}
+
+static int released(int64_t cycle) {
+  if (!m->new_stream) return 1;
+  int unfrozen = 0;
+  for (int64_t c = m->stream_anchor + 1; c < cycle; c++) unfrozen += !is_frozen(c);
+  return unfrozen >= m->stream_k;
+}
+
+/* Issue cycle of the next instruction in program order */
+static int64_t schedule(const insn_t *in) {
+  if (m->prev_valid && m->prev_pairable && !m->new_stream && !issues_alone(in)) {
+    int64_t cycle = m->prev_issue;
+    int conflict = (is_mem(in) && m->prev_mem) || (is_muldiv(in) && m->prev_muldiv) ||
+                   (is_transfer(in) && m->prev_branch);
+    if (m->prev_rd) {
+      if (in->reads_rs1 && in->rs1 == m->prev_rd) conflict = 1;
+      if (in->reads_rs2 && in->rs2 == m->prev_rd) conflict = 1;
+      if (in->writes_rd && in->rd == m->prev_rd) conflict = 1;
+    }
+    if (!conflict && sources_ready(in, cycle) && store_rule_ok(in, cycle)) {
+      m->slot_b = 1;
+      return cycle;
+    }
+  }
+  int64_t cycle = m->prev_issue + 1;
+  while (is_frozen(cycle) || cycle <= m->div_block_until || !sources_ready(in, cycle) ||
+         !store_rule_ok(in, cycle) || !released(cycle))
+    cycle++;
+  m->slot_b = 0;
+  return cycle;
+}
+
+/* ------------------------------------------------------------------------ */
+/* Execute                                                                  */
+/* ------------------------------------------------------------------------ */
+
+typedef struct {
+  int trap;
+  uint32_t cause, tval;
+  int rd_we;
+  uint32_t rd_value;
+  int rd_taint, rd_unknown;
+  int mem_we;
+  uint32_t mem_addr, mem_data;
+  int mem_strb;
+  int itcm_access; /* 1 load, 2 store */
+  uint32_t next_pc;
+  redirect_t redirect;
+  int diverge;
+  int counted_minstret;
+  int event_taken_transfer, event_ex_redirect;
+} outcome_t;
+
+static uint32_t mul_high(int64_t a, int64_t b) { return (uint32_t)((uint64_t)(a * b) >> 32); }
+
+static uint32_t alu(uint32_t w, uint32_t a, uint32_t b) {
+  int f3 = bits(w, 14, 12);
+  int alt = bits(w, 30, 30) && ((w & 0x7F) == 0x33 || f3 == 5);
+  switch (f3) {
+    case 0: return alt ? a - b : a + b;
+    case 1: return a << (b & 31);
+    case 2: return (int32_t)a < (int32_t)b;
+    case 3: return a < b;
+    case 4: return a ^ b;
+    case 5: return alt ? (uint32_t)((int32_t)a >> (b & 31)) : a >> (b & 31);
+    case 6: return a | b;
+    default: return a & b;
+  }
+}
+
+static uint32_t muldiv(int f3, uint32_t a, uint32_t b) {
+  int32_t sa = (int32_t)a, sb = (int32_t)b;
+  switch (f3) {
+    case 0: return a * b;
+    case 1: return mul_high(sa, sb);
+    case 2: return mul_high(sa, (int64_t)(uint64_t)b);
+    case 3: return (uint32_t)(((uint64_t)a * (uint64_t)b) >> 32);
+    case 4:
+      if (b == 0) return 0xFFFFFFFFu;
+      if (sa == INT32_MIN && sb == -1) return a;
+      return (uint32_t)(sa / sb);
+    case 5: return b == 0 ? 0xFFFFFFFFu : a / b;
+    case 6:
+      if (b == 0) return a;
+      if (sa == INT32_MIN && sb == -1) return 0;
+      return (uint32_t)(sa % sb);
+    default: return b == 0 ? a : a % b;
+  }
+}
+
+static int branch_taken(int f3, uint32_t a, uint32_t b) {
+  switch (f3) {
+    case 0: return a == b;
+    case 1: return a != b;
+    case 4: return (int32_t)a < (int32_t)b;
+    case 5: return (int32_t)a >= (int32_t)b;
+    case 6: return a < b;
+    default: return a >= b;
+  }
+}
+
+static void raise(outcome_t *out, uint32_t cause, uint32_t tval) {
+  out->trap = 1;
+  out->cause = cause;
+  out->tval = tval;
+}
+
+static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
+  uint32_t pc = m->pc;
+  uint32_t w = in->expanded;
+  uint32_t a = m->x[in->rs1];
+  uint32_t b = m->x[in->rs2];
+  int source_taint = (in->reads_rs1 && m->x_taint[in->rs1]) || (in->reads_rs2 && m->x_taint[in->rs2]);
+  int32_t imm_i = sign_extend(bits(w, 31, 20), 12);
+  int f3 = bits(w, 14, 12);
+
+  memset(out, 0, sizeof(*out));
+  out->next_pc = pc + in->length;
+  out->counted_minstret = 1;
+  out->rd_taint = source_taint;
+
+  switch (in->cls) {
+    case CLASS_FETCH_FAULT:
+      raise(out, CAUSE_FETCH_ACCESS, in->fetch_tval);
+      return;
+    case CLASS_ILLEGAL:
+      raise(out, CAUSE_ILLEGAL, in->bits);
+      return;
+    case CLASS_ALU: {
+      int opcode = w & 0x7F;
+      if (opcode == 0x37) {
+        out->rd_value = w & 0xFFFFF000u;
+      } else if (opcode == 0x17) {
+        out->rd_value = pc + (w & 0xFFFFF000u);
+      } else if (opcode == 0x13) {
+        out->rd_value = alu(w, a, (f3 == 1 || f3 == 5) ? bits(w, 24, 20) : (uint32_t)imm_i);
+      } else {
+        out->rd_value = alu(w, a, b);
+      }
+      out->rd_we = in->writes_rd;
+      return;
+    }
+    case CLASS_MUL:
+    case CLASS_DIV:
+      out->rd_value = muldiv(f3, a, b);
+      out->rd_we = in->writes_rd;
+      return;
+    case CLASS_JAL: {
+      uint32_t imm = bits(w, 31, 31) << 20 | bits(w, 19, 12) << 12 | bits(w, 20, 20) << 11 |
+                     bits(w, 30, 21) << 1;
+      out->rd_value = pc + in->length;
+      out->rd_we = in->writes_rd;
+      out->rd_taint = 0;
+      out->next_pc = pc + (uint32_t)sign_extend(imm, 21);
+      out->redirect = REDIRECT_TAKEN;
+      out->event_taken_transfer = 1;
+      return;
+    }
+    case CLASS_JALR:
+      out->rd_value = pc + in->length;
+      out->rd_we = in->writes_rd;
+      out->rd_taint = 0;
+      out->next_pc = (a + (uint32_t)imm_i) & ~1u;
+      out->redirect = REDIRECT_EX;
+      out->event_ex_redirect = 1;
+      out->diverge = source_taint;
+      return;
+    case CLASS_BRANCH: {
+      uint32_t imm = bits(w, 31, 31) << 12 | bits(w, 7, 7) << 11 | bits(w, 30, 25) << 5 |
+                     bits(w, 11, 8) << 1;
+      int taken = branch_taken(f3, a, b);
+      int backward = backward_branch(in);
+      if (taken) out->next_pc = pc + (uint32_t)sign_extend(imm, 13);
+      if (backward) {
+        out->event_taken_transfer = 1;
+        out->redirect = taken ? REDIRECT_TAKEN : REDIRECT_EX;
+        out->event_ex_redirect = !taken;
+      } else if (taken) {
+        out->redirect = REDIRECT_EX;
+        out->event_ex_redirect = 1;
+      }
+      out->diverge = source_taint;
+      return;
+    }
+    case CLASS_LOAD: {
+      uint32_t addr = a + (uint32_t)imm_i;
+      int size = 1 << (f3 & 3);
+      if (addr & (size - 1)) {
+        raise(out, CAUSE_LOAD_MISALIGNED, addr);
+        return;
+      }
+      if (!in_itcm(addr) && !in_dtcm(addr)) {
+        raise(out, CAUSE_LOAD_ACCESS, addr);
+        return;
+      }
+      if (in_itcm(addr)) out->itcm_access = 1;
+      if (word_bad(addr)) {
+        raise(out, CAUSE_LOAD_ACCESS, addr);
+        return;
+      }
+      uint32_t value = mem_read(addr, size);
+      if (f3 == 0) value = (uint32_t)sign_extend(value, 8);
+      if (f3 == 1) value = (uint32_t)sign_extend(value, 16);
+      out->rd_value = value;
+      out->rd_we = in->writes_rd;
+      out->rd_taint = *taint_ptr(addr & ~3u) || source_taint;
+      return;
+    }
+    case CLASS_STORE: {
+      uint32_t addr = a + (uint32_t)sign_extend(bits(w, 31, 25) << 5 | bits(w, 11, 7), 12);
+      int size = 1 << (f3 & 3);
+      if (addr & (size - 1)) {
+        raise(out, CAUSE_STORE_MISALIGNED, addr);
+        return;
+      }
+      if (!in_itcm(addr) && !in_dtcm(addr)) {
+        raise(out, CAUSE_STORE_ACCESS, addr);
+        return;
+      }
+      if (in_itcm(addr)) out->itcm_access = 2;
+      if (word_bad(addr)) {
+        raise(out, CAUSE_STORE_ACCESS, addr);
+        return;
+      }
+      uint32_t data = size == 4 ? b : b & ((1u << (8 * size)) - 1u);
+      mem_write(addr, size, data);
+      *taint_ptr(addr & ~3u) = m->x_taint[in->rs2];
+      out->mem_we = 1;
+      out->mem_addr = addr;
+      out->mem_strb = ((1 << size) - 1) << (addr & 3);
+      out->mem_data = data << (8 * (addr & 3));
+      return;
+    }
+    case CLASS_FENCE:
+      return;
+    case CLASS_FENCE_I:
+      out->redirect = REDIRECT_WB;
+      return;
+    case CLASS_SYSTEM:
+      if (w == 0x00000073) {
+        raise(out, m->priv == PRIV_U ? CAUSE_ECALL_U : CAUSE_ECALL_M, 0);
+      } else if (w == 0x00100073) {
+        raise(out, CAUSE_BREAKPOINT, pc);
+      } else if (w == 0x30200073) {
+        if (m->priv == PRIV_U) {
+          raise(out, CAUSE_ILLEGAL, in->bits);
+          return;
+        }
+        uint32_t mpp = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
+        uint32_t next = m->mstatus & ~(MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPP);
+        if (m->mstatus & MSTATUS_MPIE) next |= MSTATUS_MIE;
+        next |= MSTATUS_MPIE;
+        if (mpp == PRIV_U) next &= ~MSTATUS_MPRV;
+        m->mstatus = next;
+        m->priv = mpp;
+        out->next_pc = m->mepc;
+        out->redirect = REDIRECT_WB;
+      } else if (m->priv == PRIV_U) { /* wfi */
+        raise(out, CAUSE_ILLEGAL, in->bits);
+      }
+      return;
+    case CLASS_CSR: {
+      uint32_t csr = bits(w, 31, 20);
+      int zimm = bits(w, 19, 15);
+      int op = f3 & 3;
+      int write = op == 1 || zimm != 0;
+      uint32_t operand = (f3 & 4) ? (uint32_t)zimm : a;
+      if (!csr_legal(csr, write)) {
+        raise(out, CAUSE_ILLEGAL, in->bits);
+        return;
+      }
+      int unknown, taint;
+      uint32_t old = csr_read(csr, wb, &unknown, &taint);
+      if (write) {
+        uint32_t value = op == 1 ? operand : op == 2 ? old | operand : old & ~operand;
+        csr_write(csr, value, wb, &out->counted_minstret);
+        if (csr_refetches(csr)) out->redirect = REDIRECT_WB;
+      }
+      out->rd_value = old;
+      out->rd_we = in->writes_rd;
+      out->rd_unknown = unknown;
+      out->rd_taint = taint || unknown;
+      return;
+    }
+    default:
+      return;
+  }
+}
+
+static void take_trap(outcome_t *out) {
+  uint32_t status = m->mstatus & ~(MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPP);
+  if (m->mstatus & MSTATUS_MIE) status |= MSTATUS_MPIE;
+  status |= m->priv << MSTATUS_MPP_SHIFT;
+  m->mstatus = status;
+  m->mepc = m->pc & ~1u;
+  m->mcause = out->cause;
+  m->mtval = out->tval;
+  m->priv = PRIV_M;
+  out->next_pc = m->mtvec & ~3u;
+  out->redirect = REDIRECT_WB;
+}
+
+/* ------------------------------------------------------------------------ */
+/* DPI interface                                                            */
+/* ------------------------------------------------------------------------ */
+
+int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
+  if (!m) m = malloc(sizeof(*m));
+  if (!m) return -1;
+  memset(m, 0, sizeof(*m));
+  if (load_hex(hex_path)) return -1;
+  m->pc = boot_addr;
+  m->hart_id = hart_id;
+  m->priv = PRIV_M;
+  m->mstatus = MSTATUS_MPP;
+  m->mcycle_at = 0;
+  for (int i = 0; i < FREEZE_RING; i++) m->freeze_cycle[i] = -1;
+  for (int i = 0; i < 32; i++) m->ready[i] = 0;
+  m->prev_issue = -1;
+  m->prev_valid = 0;
+  m->last_store_issue = -10;
+  m->div_block_until = -1;
+  m->new_stream = 1;
+  m->stream_anchor = -1;
+  m->stream_k = K_HART_START;
+  m->inited = 1;
+  return 0;
+}
+
+int ams_model_image_word(unsigned addr, unsigned *word) {
+  *word = 0;
+  if (!m || (addr & 3)) return 0;
+  int any = 0;
+  for (int i = 0; i < 4; i++) {
+    uint32_t a = addr + i;
+    if (in_itcm(a) && m->itcm_loaded[a - ITCM_BASE]) {
+      *word |= (uint32_t)m->itcm_image[a - ITCM_BASE] << (8 * i);
+      any = 1;
+    } else if (in_dtcm(a) && m->dtcm_loaded[a - DTCM_BASE]) {
+      *word |= (uint32_t)m->dtcm_image[a - DTCM_BASE] << (8 * i);
+      any = 1;
+    }
+  }
+  return any;
+}
+
+void ams_model_set_uncorrectable(unsigned addr, int on) {
+  if (!m) return;
+  if (in_itcm(addr)) m->itcm_bad[(addr - ITCM_BASE) / TCM_WORD_BYTES] = on != 0;
+  else if (in_dtcm(addr)) m->dtcm_bad[(addr - DTCM_BASE) / TCM_WORD_BYTES] = on != 0;
+  else model_error("set_uncorrectable: 0x%08x is not a TCM address", addr);
+}
+
+void ams_model_last_flags(int *rd_unknown, int *iss_taint, int *iss_diverge) {
+  *rd_unknown = m ? m->last_rd_unknown : 0;
+  *iss_taint = m ? m->last_taint : 0;
+  *iss_diverge = m ? m->last_diverge : 0;
+}
+
+int ams_model_rd_unknown(void) { return m ? m->last_rd_unknown : 0; }
+
+unsigned ams_model_reg(int index) { return (m && index > 0 && index < 32) ? m->x[index] : 0; }
+
+int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
+                   int *rd_we, int *rd, unsigned *rd_wdata,
+                   int *mem_we, unsigned *mem_addr, int *mem_strb, unsigned *mem_wdata,
+                   int *trap, unsigned *cause, unsigned *tval) {
+  if (!m || !m->inited) {
+    model_error("step called before a successful init");
+    return -1;
+  }
+  if (m->finished) {
+    model_error("step called after the end of the program");
+    return -2;
+  }
+
+  /* Fetch, decode and place in an issue cycle */
+  insn_t in;
+  fetch_decode(m->pc, &in);
+  int64_t issue = schedule(&in);
+  int64_t wb = issue + (in.cls == CLASS_DIV ? DIV_WB_OFFSET : WB_OFFSET);
+  int counter_inhibit = m->mcountinhibit;
+
+  /* Execute in WB order */
+  outcome_t out;
+  execute(&in, wb, &out);
+  if (out.trap) {
+    out.rd_we = 0;
+    out.mem_we = 0;
+    take_trap(&out);
+  }
+
+  /* Results */
+  *cycle = (unsigned)wb;
+  *pc = m->pc;
+  *instr = in.bits;
+  *rd_we = out.rd_we;
+  *rd = out.rd_we ? in.rd : 0;
+  *rd_wdata = out.rd_we ? out.rd_value : 0;
+  *mem_we = out.mem_we;
+  *mem_addr = out.mem_we ? out.mem_addr : 0;
+  *mem_strb = out.mem_we ? out.mem_strb : 0;
+  *mem_wdata = out.mem_we ? out.mem_data : 0;
+  *trap = out.trap;
+  *cause = out.trap ? out.cause : 0;
+  *tval = out.trap ? out.tval : 0;
+  m->last_rd_unknown = out.rd_we && out.rd_unknown;
+  m->last_taint = out.rd_we && out.rd_taint;
+  m->last_diverge = out.diverge;
+
+  if (out.rd_we) {
+    m->x[in.rd] = out.rd_value;
+    m->x_taint[in.rd] = (uint8_t)out.rd_taint;
+  }
+
+  /* Counters: events of this WB cycle are seen from the next one on */
+  if (!out.trap) {
+    if (out.counted_minstret && !((counter_inhibit >> 2) & 1)) m->minstret++;
+    if (out.event_taken_transfer && !((counter_inhibit >> 3) & 1)) m->hpm[0]++;
+    if (out.event_ex_redirect && !((counter_inhibit >> 4) & 1)) m->hpm[1]++;
+  }
+
+  /* Scoreboard, frozen cycles and the store rule */
+  if (!out.trap && in.writes_rd) {
+    int latency = LAT_ALU;
+    if (in.cls == CLASS_LOAD) latency = LAT_LOAD;
+    if (in.cls == CLASS_MUL) latency = LAT_MUL;
+    if (in.cls == CLASS_CSR) latency = LAT_CSR;
+    if (in.cls == CLASS_DIV) latency = LAT_DIV;
+    m->ready[in.rd] = issue + 1 + latency;
+  }
+  if (out.itcm_access) {
+    freeze(issue + 2);
+    if (out.itcm_access == 2) freeze(issue + 3);
+  }
+  if (in.cls == CLASS_STORE) m->last_store_issue = issue;
+  if (in.cls == CLASS_DIV) m->div_block_until = issue + LAT_DIV;
+
+  /* Pairing state for the next instruction */
+  m->prev_valid = 1;
+  m->prev_issue = issue;
+  m->prev_pairable = !m->slot_b && !issues_alone(&in) && !ends_group(&in) && !out.trap &&
+                     out.redirect == REDIRECT_NONE;
+  m->prev_rd = in.writes_rd ? in.rd : 0;
+  m->prev_mem = is_mem(&in);
+  m->prev_muldiv = is_muldiv(&in);
+  m->prev_branch = is_transfer(&in);
+
+  /* Release rule for a new stream */
+  m->new_stream = out.redirect != REDIRECT_NONE;
+  if (out.redirect == REDIRECT_TAKEN) {
+    m->stream_anchor = issue;
+    m->stream_k = K_BTIC_MISS;
+  } else if (out.redirect == REDIRECT_EX) {
+    m->stream_anchor = issue;
+    m->stream_k = K_EX_REDIRECT;
+  } else if (out.redirect == REDIRECT_WB) {
+    m->stream_anchor = wb;
+    m->stream_k = K_WB_REDIRECT;
+  }
+
+  int end = !out.trap && out.mem_we && out.mem_addr == TOHOST_ADDR && out.mem_strb == 0xF;
+  m->pc = out.next_pc;
+  if (end) m->finished = 1;
+  return end;
+}

@@ -1,0 +1,47 @@
+/* Instruction-level reference model of the Amidships-MCU hart */
+#ifndef AMS_MODEL_H
+#define AMS_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Load the program image; boot address and hart id. Returns 0 on success. */
+int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id);
+
+/* One 32-bit word of the loaded image at a 4-byte aligned byte address.
+   Returns 1 if the image holds any byte of it, else 0 (word = 0). */
+int ams_model_image_word(unsigned addr, unsigned *word);
+
+/* Mark the 8-byte TCM word holding addr as uncorrectable, or clear it. */
+void ams_model_set_uncorrectable(unsigned addr, int on);
+
+/* Next instruction in program order that retires or traps. Returns 0
+   normally, 1 for the store to tohost, negative on a model error. cycle is
+   the predicted WB cycle. For an instruction access fault, instr is 0 when
+   the fetch lies outside ITCM. */
+int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
+                   int *rd_we, int *rd, unsigned *rd_wdata,
+                   int *mem_we, unsigned *mem_addr, int *mem_strb, unsigned *mem_wdata,
+                   int *trap, unsigned *cause, unsigned *tval);
+
+/* Extras for the last step. rd_unknown: the rd value cannot be predicted by
+   the model (slot counter, ECC capture registers, corrected-error and slot
+   event counters), so it must not be compared. iss_taint: the rd value
+   depends on state that is specific to this implementation (counters, misa,
+   mstatus and the like), so an ISA simulator is not expected to agree.
+   iss_diverge: the instruction steered control flow on such a value. */
+void ams_model_last_flags(int *rd_unknown, int *iss_taint, int *iss_diverge);
+
+/* Also callable from the testbench: 1 when the rd value of the last step
+   cannot be predicted. */
+int ams_model_rd_unknown(void);
+
+/* Architectural register, for debug prints */
+unsigned ams_model_reg(int index);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

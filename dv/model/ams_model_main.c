@@ -1,0 +1,80 @@
+/* Standalone run of the reference model over a hex image, one line per commit */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ams_model.h"
+
+static void usage(const char *name) {
+  fprintf(stderr,
+          "usage: %s PROGRAM.hex [--boot ADDR] [--hart ID] [--max-steps N] "
+          "[--uncorrectable ADDR]... [--quiet]\n",
+          name);
+}
+
+int main(int argc, char **argv) {
+  const char *hex = NULL;
+  unsigned boot = 0x80000000u, hart = 0;
+  unsigned long max_steps = 2000000;
+  int quiet = 0;
+  unsigned bad[64];
+  int bad_count = 0;
+
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--boot") && i + 1 < argc) {
+      boot = (unsigned)strtoul(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--hart") && i + 1 < argc) {
+      hart = (unsigned)strtoul(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--max-steps") && i + 1 < argc) {
+      max_steps = strtoul(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--uncorrectable") && i + 1 < argc && bad_count < 64) {
+      bad[bad_count++] = (unsigned)strtoul(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--quiet")) {
+      quiet = 1;
+    } else if (argv[i][0] != '-' && !hex) {
+      hex = argv[i];
+    } else {
+      usage(argv[0]);
+      return 2;
+    }
+  }
+  if (!hex) {
+    usage(argv[0]);
+    return 2;
+  }
+  if (ams_model_init(hex, boot, hart)) return 2;
+  for (int i = 0; i < bad_count; i++) ams_model_set_uncorrectable(bad[i], 1);
+
+  /* Columns: cycle pc instr rd value store-address strobe store-data cause tval flags */
+  for (unsigned long step = 0; step < max_steps; step++) {
+    unsigned cycle, pc, instr, rd_wdata, mem_addr, mem_wdata, cause, tval;
+    int rd_we, rd, mem_we, mem_strb, trap;
+    int status = ams_model_step(&cycle, &pc, &instr, &rd_we, &rd, &rd_wdata, &mem_we, &mem_addr,
+                                &mem_strb, &mem_wdata, &trap, &cause, &tval);
+    if (status < 0) return 2;
+    int unknown, taint, diverge;
+    ams_model_last_flags(&unknown, &taint, &diverge);
+    if (!quiet) {
+      char rd_text[32] = "-- --------", mem_text[40] = "-------- - --------";
+      char trap_text[32] = "-- --------", flags[8] = "";
+      if (rd_we) snprintf(rd_text, sizeof(rd_text), "x%02d %08x", rd, rd_wdata);
+      if (mem_we)
+        snprintf(mem_text, sizeof(mem_text), "%08x %x %08x", mem_addr, mem_strb, mem_wdata);
+      if (trap) snprintf(trap_text, sizeof(trap_text), "%02x %08x", cause, tval);
+      if (unknown) strcat(flags, "U");
+      if (taint) strcat(flags, "T");
+      if (diverge) strcat(flags, "D");
+      if (status == 1) strcat(flags, "E");
+      if (!flags[0]) strcat(flags, "-");
+      printf("%8u %08x %08x %s %s %s %s\n", cycle, pc, instr, rd_text, mem_text, trap_text, flags);
+    }
+    if (status == 1) {
+      unsigned code = mem_wdata;
+      fprintf(stderr, "ams_model: tohost = 0x%x at cycle %u after %lu commits\n", code, cycle,
+              step + 1);
+      return code == 1 ? 0 : 1;
+    }
+  }
+  fprintf(stderr, "ams_model: no tohost store within %lu commits\n", max_steps);
+  return 3;
+}

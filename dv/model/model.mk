@@ -1,0 +1,68 @@
+# Reference model, QEMU cross-check and random programs
+
+BUILD_DIR ?= build
+HOST_CC ?= cc
+PYTHON ?= python3
+MODEL_BUILD = $(BUILD_DIR)/model
+MODEL_BIN = $(MODEL_BUILD)/ams_model
+MODEL_SOURCES = dv/model/ams_model.c dv/model/ams_model_main.c dv/model/ams_model.h
+
+$(MODEL_BIN): $(MODEL_SOURCES)
+	@mkdir -p $(@D)
+	$(HOST_CC) -O2 -g -Wall -Wextra -Werror -std=c11 -o $@ dv/model/ams_model.c dv/model/ams_model_main.c
+
+.PHONY: model
+model: $(MODEL_BIN)
+
+# ISA programs that QEMU cannot run the way the hart does. QEMU emulates
+# misaligned accesses instead of trapping, maps RAM and devices where the hart
+# has none, implements a different CSR set, and its counters are not cycle
+# exact. These still run on the model and in the testbench.
+QEMU_SKIP = access_fault misaligned csr_rules counters timing
+QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS))
+
+# Every ISA program must pass its own checks on the model
+.PHONY: model-isa
+model-isa: $(MODEL_BIN) $(ISA_HEX)
+	@status=0; for program in $(ISA_PROGRAMS); do \
+	  if $(MODEL_BIN) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
+.PHONY: qemu-check
+qemu-check: $(MODEL_BIN) $(ISA_HEX)
+	@echo "not run on QEMU: $(QEMU_SKIP)"
+	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) \
+	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(QEMU_ISA)))
+
+# Random programs on fixed seeds
+RANDOM_SEEDS = 1 2 3 5 8 13 21 34 55 89 144 233
+RANDOM_COUNT ?= $(words $(RANDOM_SEEDS))
+RANDOM_USED_SEEDS = $(wordlist 1,$(RANDOM_COUNT),$(RANDOM_SEEDS))
+RANDOM_PROGRAMS = $(addprefix random_,$(RANDOM_USED_SEEDS))
+RANDOM_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(RANDOM_PROGRAMS)))
+
+$(SW_BUILD)/gen/random_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --output $@
+
+.PHONY: gen-random
+gen-random: $(RANDOM_HEX)
+
+.PHONY: model-random
+model-random: $(MODEL_BIN) $(RANDOM_HEX)
+	@status=0; for program in $(RANDOM_PROGRAMS); do \
+	  if $(MODEL_BIN) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
+.PHONY: qemu-check-random
+qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
+	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) \
+	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(RANDOM_PROGRAMS)))
