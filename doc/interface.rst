@@ -653,8 +653,9 @@ outcomes that matter at the ports are:
 Rules for units not built yet
 -----------------------------
 
-A second review of the plan settled these rules. The builders of the units
-concerned must follow them, and the ones marked built already hold.
+A second review of the plan settled these rules (DR-13 to DR-17 in *Design
+review*). The builders of the units concerned must follow them, and the ones
+marked built already hold.
 
 #. A BTIC hit is checked against the current PMP settings and privilege in
    the cycle after the lookup. The fault flags travel with the instructions

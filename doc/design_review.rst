@@ -1,0 +1,220 @@
+Design review
+=============
+
+The plan of Amidships-MCU was reviewed before design work started, and again
+once the first units were under way. The reviewers worked concrete cases
+through the plan (requests meeting on one state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. Every fault they could
+show is listed below with the failing case, its severity, the fix now in the
+design, and the test or run that covers it. A covering entry names only a test
+that exists in the repository. Where the test is still to be written, the
+entry says which unit it waits for.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A two-packet loop held in a locked BTIC entry ends in a taken branch
+       (``addi; addi`` then ``addi; bnez``), or a ``jal`` sits at a branch
+       target. Only IF3 ran the lookahead decoder, so a branch supplied by the
+       BTIC was predicted a cycle late or never. Every iteration lost a cycle,
+       or instructions were lost.
+     - high
+     - A BTIC entry also holds the first predicted-taken transfer among its
+       bytes, with its target computed. A hit registers that redirect for IF1
+       in the next cycle.
+     - not built yet, waits for the BTIC
+   * - DR-2
+     - The release schedule counted fetched packets on through an 18-cycle
+       divide and released about 20 packets while the hardware holds 7. ITCM
+       table loads after the divide then took every ITCM cycle from fetch, and
+       the aligner waited for packets that counted as released, so
+       ``mcycle`` ran above the model.
+     - high
+     - The release rule now only holds the first issue of a stream until its
+       release cycle. Every event that takes an ITCM cycle from fetch also
+       stops issue for that cycle and stops the release clock.
+     - not built yet, waits for the back end (aligner-never-waits assertion)
+       and the top-level timing programs (divide followed by ITCM table loads)
+   * - DR-3
+     - A branch target, return address, loop head or handler whose first
+       32-bit instruction starts at byte 6 of a packet spans two packets. With
+       one packet a cycle it cost one more cycle on a hit, a miss, a
+       mispredict and a ``jalr``, and made interrupt entry 11 cycles.
+     - high
+     - ITCM is split into an even and an odd packet bank, and the first read
+       of a stream takes two packets. A BTIC entry holds the 16 bytes from the
+       target.
+     - not built yet, waits for the fetch unit and the top-level timing
+       programs (every target offset 0, 2, 4 and 6)
+   * - DR-4
+     - A backward branch predicted taken resolves not taken. Its pending fill
+       was not younger than the flush point, so it survived and later wrote
+       an entry without data. The outcome was wrong instructions or a miss,
+       depending on how far fetch had run ahead.
+     - high
+     - A pending fill belongs to its branch. It is discarded, with its victim
+       and the round-robin pointer restored, when the branch is flushed or
+       resolves not taken.
+     - not built yet, waits for the BTIC (directed test and the BTIC
+       freshness proof)
+   * - DR-5
+     - A core store into ITCM or a slave write lands between the two halves of
+       a BTIC supply, or after a younger branch has already looked up the
+       BTIC. The result is a stale packet, and hit and miss counts that differ
+       from a program-order model.
+     - medium
+     - A hit supplies all 16 bytes in one cycle. ``fence.i`` and a core store
+       into ITCM flush at commit and refetch. A slave write flushes in its
+       grant cycle and the hart refetches from its next commit point (see
+       DR-17 for the grant cycle).
+     - not built yet, waits for the BTIC and the slave port
+   * - DR-6
+     - After power-up a core store, which is always a read-modify-write, reads
+       a never-written word with a random syndrome. Most such syndromes are
+       uncorrectable, so the store traps, and software cannot clear DTCM with
+       32-bit stores.
+     - high
+     - An initializer writes zero with valid check bits into every word after
+       ``rst_ni``. The hart and the slave port wait for it.
+     - not built yet, waits for the TCM subsystem and the top-level reset
+       programs (first store to every DTCM region from random initial state)
+   * - DR-7
+     - A TCM store writes at the end of MEM. An interrupt taken while it sat
+       in WB replayed it, rewriting a command word after the handler had
+       changed it. Separately, a younger DTCM store wrote before an older
+       peripheral load returned its bus error.
+     - high
+     - The instruction in WB always completes unless it carries the exception
+       being taken, and a store in MEM does not write in a take cycle. A TCM
+       memory op waits in ID while an older peripheral access is in EX, MEM or
+       WB.
+     - not built yet, waits for the back end (store next to a trapping
+       instruction) and the master port and interrupt controller
+   * - DR-8
+     - In slot mode a core loop stores to one DTCM word every cycle, and a
+       slave partial write to that word re-reads it in every slot because the
+       word changed in between. The write burst never completes.
+     - high
+     - A requester holding a word for a read-modify-write updates its copy
+       with every other write to that word and never reads it again. A slave
+       partial beat therefore needs at most two slots.
+     - not built yet, waits for the slave port
+   * - DR-9
+     - An exception is taken inside an M-mode critical section (MIE clear),
+       and its ``mret`` tail-chained into a pending interrupt because the
+       chaining ignored MPIE.
+     - high
+     - An ``mret`` tail-chains only when it would return with interrupts
+       enabled (MPIE set, or MPP is U) and the winner is above both the
+       return level and the threshold.
+     - not built yet, waits for the interrupt controller
+   * - DR-10
+     - A double-bit error in a vector table entry sent the hart to a corrupted
+       handler address, with no fault and no capture.
+     - high
+     - A vector read with an uncorrectable error raises an instruction access
+       fault through the exception vector (``mtval`` the entry address,
+       ``mepc`` the interrupted pc) and the uncorrectable-ECC event, at a
+       fixed cost.
+     - not built yet, waits for the interrupt controller
+   * - DR-11
+     - An ITCM data access in the first fetch cycle of a redirect delayed the
+       target, so a following branch or a paired ``jalr`` cost 3 or 5 cycles
+       instead of 2 or 4.
+     - medium
+     - An ITCM data access stops issue for the cycles it takes from fetch (one
+       for a load, two for a store), so it has its own fixed cost and branch
+       costs do not change.
+     - not built yet, waits for the back end and the top-level timing
+       programs (ITCM load then taken branch, ITCM store paired with a
+       ``jalr`` and with a mispredicted branch)
+   * - DR-12
+     - A slave slot inside an interrupt entry made the entry 11 cycles on some
+       runs.
+     - medium
+     - The hart freezes for each slot cycle, but a slot that falls inside an
+       interrupt entry or a tail chain is taken in the first cycle after it.
+     - not built yet, waits for the interrupt controller and the slave port
+       (entry measured at every slot phase)
+
+The budget figures were recomputed and held: every stage fits 2.5 ns, with
+IF1 the longest at about 2.0 ns because the ITCM grant waits for the EX
+address add. Four read and two write register ports cover both pipes, the
+divider and the write-back of AXI loads, four pending fills are enough, and
+eight and four ``fakeram7_2048x39`` macros give 64 and 32 KiB. The
+1.25 IPC target could not be checked without the FOC code and stays a risk
+until ``make ipc`` measures it.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-13
+     - A BTIC entry is filled while the hart runs in M-mode. Software then
+       drops to U-mode, or narrows the execute permission of that region in
+       the PMP. A later hit supplies the packets without the fetch PMP check,
+       which only IF2 performs, so U-mode executes code it may not run.
+     - high
+     - A hit is checked against the current PMP settings and privilege in the
+       cycle after the lookup, and the fault flags travel with the supplied
+       instructions.
+     - not built yet, waits for the BTIC and the PMP checks
+   * - DR-14
+     - ``core_rst_ni`` is asserted while a store's read-modify-write is
+       between its read and its write, or in the cycle its write is granted.
+       Resetting the hart at once would leave the word half merged or abandon
+       a granted write.
+     - high
+     - The core reset is synchronized on both edges. Its assertion first
+       blocks the hart's TCM and bus requests and asserts the hart's reset one
+       cycle later.
+     - built (``ams_reset_ctrl``). The test waits for the top-level reset
+       programs (core reset in mid-program).
+   * - DR-15
+     - A packet with a double-bit error is captured into a BTIC entry or a
+       pending fill without its error flag. Every later hit supplies the
+       corrupted instruction, and it executes without a fault.
+     - high
+     - BTIC entries and pending fills store the uncorrectable-error flag of
+       every packet they hold and pass it on with every hit.
+     - not built yet, waits for the BTIC
+   * - DR-16
+     - A divide issues together with a younger instruction. An interrupt
+       abandons the divide and sets ``mepc`` to it, so the younger partner,
+       already done, runs a second time after the return.
+     - high
+     - A divide ends its issue group.
+     - built in the back end's pairing rule. The test waits for the top-level
+       timing programs and the interrupt controller.
+   * - DR-17
+     - In strict mode a slave write into ITCM is granted in whatever cycle the
+       hart leaves ITCM free, which depends on fetch run-ahead. The BTIC flush
+       and refetch that follow then fall at a cycle that the timing model
+       cannot predict, and an instruction already fetched from that word can
+       still execute with its old contents.
+     - medium
+     - Slave writes into ITCM are performed only in slot cycles, in both
+       arbiter modes. In strict mode a slot is opened only for a pending ITCM
+       write. A slot that writes ITCM flushes the BTIC and makes the hart
+       refetch from its next commit point as a WB redirect anchored at that
+       slot cycle, so the timing model can count the cost from the slot
+       counter.
+     - not built yet, waits for the slave port
