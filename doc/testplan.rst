@@ -1,0 +1,259 @@
+Test plan
+=========
+
+Amidships-MCU is verified at two levels. The hardest units (the TCM
+subsystem, the fetch path and the multiply and divide leaves) have testbenches
+of their own with independent reference models. Everything else is checked at
+the top level, where a testbench runs programs from the TCMs and compares every
+commit, including its cycle, with an instruction-level reference model in C.
+The model and the tests are written from *Interface specification* and
+*Timing*, never from the RTL. QEMU cross-checks the model's instruction
+results on the ISA programs, standing in for Spike.
+
+This page lists the features, the test or program that covers each, and the
+cover points we expect to hit. A test marked *planned* does not exist in the
+repository yet. Results are not recorded here. The README gives the measured
+figures and the make target that produced each.
+
+Make targets
+------------
+
+==============  =====================================================================
+target          what it runs
+==============  =====================================================================
+``lint``        Verilator ``-Wall`` and slang on the full-size and the small build
+``test``        every unit test and the top-level programs, with assertions on
+``elab``        the synthesis front end reads the whole design (latches, loops,
+                undriven and multiply driven nets)
+``ipc``         the FOC step, reporting instructions per cycle against 1.25
+``qemu-check``  the ISA programs on the reference model and on QEMU, commit by commit
+``coverage``    line and branch coverage under Verilator, plus the cover points
+                below (planned)
+``formal``      the proofs at small sizes (planned)
+``mutants``     the mutant table, each row against its test (planned)
+==============  =====================================================================
+
+Unit tests
+----------
+
+TCM subsystem (``test-tcm``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench (``dv/unit/tcm/tb_tcm.sv``) drives random requests from every
+requester on both TCMs against its own model of the arbiter, the
+initializer, the scrubber and the error capture, and checks the SECDED code
+with its own encoder built from the column rule.
+
+Cover points:
+
+* each pair of requesters meeting on one word in one cycle, on each TCM;
+* a request in the first cycle after the initializer ends;
+* ``rst_ni`` asserted in mid-traffic, and a request while the initializer runs;
+* a hart request while ``hart_block`` is high;
+* every single-bit error position (72) corrected, and double errors detected;
+* a scrub performed, and a scrub dropped because its word was written first;
+* two error reports in one cycle, and the overflow bit set;
+* a held read-modify-write copy updated by another requester's write;
+* a slot cycle in slot mode with and without a slave request.
+
+Fetch path (``test-fetch``, planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A behavioral ITCM with random grant drops feeds the fetch unit with random
+programs of 16- and 32-bit instructions. An order checker walks the memory
+image from every redirect target with the static rule and checks that the
+offered stream has nothing lost, duplicated or out of order.
+
+Cover points:
+
+* a redirect to every halfword offset (0, 2, 4, 6), with a 32-bit first
+  instruction spanning two packets;
+* a predicted-taken transfer in every slot of a packet, and one whose halves
+  lie in two packets;
+* a back end redirect and a lookahead redirect in the same cycle;
+* the queue full with the back end stalled, and the target offered within
+  the guaranteed cycle after it;
+* a grant lost in the first read of a stream and in a sequential read;
+* single and double errors in packets that execute and in packets fetched
+  after a taken transfer and never used;
+* a fetch that runs past the end of ITCM (``fault_upper``);
+* ``freeze_i`` high in every stage.
+
+Multiply and divide (``test-muldiv``, planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units are compared with SystemVerilog arithmetic in the testbench.
+
+Cover points: zero, -1, the most negative and most positive values and powers
+of two as either operand, divide by zero, signed overflow, every operation,
+``en_i`` low in every cycle of an operation, an abort in every cycle of a
+divide followed by a new divide, and ``done_o`` exactly 17 cycles after
+``start_i``.
+
+Decoder (``test-decoder``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every compressed form, assembled from ``dv/tests/cases/decoder/rvc_pairs.S``
+with many operand values, must decode exactly like its 32-bit equivalent. The
+32-bit forms of ``dv/tests/cases/decoder/base32.S`` are checked field by field
+against the testbench's own decode, and sweeps of reserved and illegal
+encodings must give ``CLASS_ILLEGAL``.
+
+Cover points: every compressed opcode and funct field, every reserved
+compressed encoding, HINT encodings, every SYSTEM encoding, shifts with
+``shamt[5]`` set.
+
+Load-store unit (``dv/unit/lsu``, planned target)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cover points: every size at every alignment on both TCMs, each misaligned
+case, an address in each hole of the map, corrected and uncorrectable errors
+on a load and on a store's read, a store killed in MEM, ``en_i`` low between
+a store's read and its write with a snooped write to the same word.
+
+Top-level tests
+---------------
+
+The top-level testbench (``dv/tb/ams_tb.sv``) loads a program by backdoor
+after the initializer, releases the core reset and compares every commit lane
+with the model. A program ends with its store to ``tohost``. ``test-top``
+runs every program below on fixed seeds, starting from a random state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - covered by
+     - status
+   * - RV32IMC instructions and every RVC form
+     - ISA programs in ``dv/tests/cases/isa/``, and random programs on fixed
+       seeds
+     - ``smoke.S`` exists, the rest planned
+   * - every exception cause with its ``mcause`` and ``mtval``
+     - ISA programs
+     - planned
+   * - CSR access rules, WARL fields, PMP register locks, counters and
+       ``mcounteren`` from U-mode
+     - ISA programs
+     - planned
+   * - U-mode entry through ``mret`` and exit through ``ecall``
+     - ISA programs
+     - planned
+   * - issue groups, every pairing restriction and use latency, the store
+       rule, the divide
+     - timing programs in ``dv/tests/cases/timing/``
+     - planned
+   * - ITCM load and store freezes, paired with taken transfers, ``jalr`` and
+       mispredicts
+     - timing programs
+     - planned
+   * - branch costs: predicted-taken miss 2, mispredict and ``jalr`` 4, WB
+       redirects, at every target offset
+     - timing programs
+     - planned
+   * - double errors in executed and in never-executed ITCM packets, single
+       errors everywhere
+     - timing programs with the ``+flip`` and ``+double`` plusargs
+     - planned
+   * - core reset alone in mid-program, ``rst_ni`` in mid-program, a fetch
+       in the first cycle after each
+     - reset programs in ``dv/tests/cases/reset/``
+     - planned
+   * - IPC of at least 1.25 on the FOC step
+     - ``dv/tests/cases/foc/`` through ``make ipc``
+     - planned
+   * - ``mcycle`` equal to the model's prediction for every program
+     - every top-level program (the testbench compares every commit cycle)
+     - planned
+   * - slave port, master port, BTIC, interrupts, PMP checks, debug
+     - directed programs and bus models, once the units are built
+     - not built yet
+
+Top-level cover points:
+
+* both lanes committing in one cycle, and an exception in lane 1 while lane 0
+  commits;
+* each redirect kind (lookahead miss, EX redirect, WB redirect) with 0, 1 and
+  2 frozen cycles between anchor and release;
+* every CSR read in M-mode and in U-mode, legal and illegal;
+* a store in MEM when an older instruction traps;
+* a corrected error counted in ``mhpmcounter5`` and captured, then cleared;
+* slot mode switched on and off while a program runs;
+* ``mcycle`` and ``minstret`` written, inhibited and read back.
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - case
+     - test
+     - status
+   * - a branch target whose first 32-bit instruction spans two packets
+     - fetch unit test (redirect at offset 6), timing programs at every
+       target offset
+     - planned
+   * - a locked BTIC entry after a DMA write to its target
+     - directed program with the DMA model on the slave port
+     - not built yet (BTIC, slave port)
+   * - an interrupt in the same cycle as a mispredict redirect
+     - directed program with the interrupt source model, every cycle offset
+     - not built yet (interrupt controller)
+   * - a double-bit ITCM error in a packet fetched but never executed
+     - fetch unit test, and a timing program with ``+double`` on a word after
+       a taken jump
+     - planned
+   * - a new interrupt arriving as ``mret`` tail-chains
+     - directed program with the interrupt source model
+     - not built yet (interrupt controller)
+
+Formal properties
+-----------------
+
+The proofs run under SymbiYosys at the small sizes (``BTIC_ENTRIES`` 4,
+``FETCH_QUEUE_DEPTH`` 2, ``NUM_IRQ`` 8). Each property is also written as a
+concurrent assertion in a bound checker, so every simulation checks it at the
+full size. None of them has been run yet. A bounded proof will state its depth
+next to its result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - property
+     - statement
+   * - ordering through the aligner and the BTIC
+     - The ITCM holds symbolic contents. After any redirect, the instructions
+       offered to ID follow program order from the target under the static
+       rule, none lost or duplicated, across split instructions, BTIC hits
+       and later redirects.
+   * - BTIC freshness
+     - A packet supplied by the BTIC equals the ITCM contents at its address
+       as of the last ITCM write or ``fence.i`` before the lookup in program
+       order.
+   * - interrupt entry
+     - From the first cycle in which a synchronized request is seen with
+       interrupts enabled and its priority above the threshold and the
+       current level, the handler's first instruction is in EX exactly
+       10 cycles later, whatever is in flight in the TCM pipeline, a divide
+       included.
+   * - single TCM ownership
+     - Each TCM grants at most one requester in every cycle, no hart request
+       is granted while the hart is blocked, and nothing but the initializer
+       is granted before it has finished.
+
+Mutants
+-------
+
+Thirty one-line faults are drawn once with ``dv/mutants/draw.sh`` across the
+units, half of them in control logic, into ``dv/mutants/mutants.tsv``. Each
+row names the line, its old and new text, and the test that must catch it.
+``dv/mutants/run.sh`` applies a row to a copy of the repository and runs that
+test. It reports the row as killed, survived, or not judged when the mutant
+does not build, its line has changed or the test fails without the mutant. A
+survivor gets a new test or is shown equivalent, and at most two rows are
+waived, each with its reason in the test column. The table is committed before
+any run, and later draws only add rows. The table has not been drawn yet.
