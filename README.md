@@ -1,0 +1,105 @@
+# Amidships-MCU
+
+Amidships-MCU is a deterministic real-time RISC-V core complex: one in-order,
+dual-issue RV32IMC hart (Zicsr, Zifencei, M and U modes) with a 64 KiB
+instruction TCM and a 32 KiB data TCM, both protected by SECDED. There is no
+cache and no dynamic prediction, and every instruction has a fixed cost that a
+reference model predicts to the cycle. It is written in SystemVerilog for
+ASAP7 at 400 MHz.
+
+```
+                   irq_i     dbg_*
+                     |         |
+        +------------v---------v------------------------------------+
+        |  ams_core                                                 |
+        |                                                           |
+        |  IF1 -> IF2 -> IF3 -> queue -> ID -> EX -> MEM -> WB      |
+        |  BTIC   ITCM   SECDED  aligner  issue ALUs  LSU   CSRs    |
+        |               lookahead         x2    mul   load  traps   |
+        |               decoder                 div   store commit  |
+        +------+--------------------------------+-----------+-------+
+               | fetch (both banks)             | data      | m_axi_*
+               |        +-----------------------+           | AXI4 master
+               |        |                       |           v 32-bit
+        +------v--------v------+    +-----------v---------+
+        | ITCM 64 KiB          |    | DTCM 32 KiB         |
+        | even and odd banks   |    | one bank            |
+        | arbiter, initializer |    | arbiter, initializer|
+        | scrubber, capture    |    | scrubber, capture   |
+        +----------^-----------+    +-----------^---------+
+                   |                            |
+                   +------------+---------------+
+                                |  slot counter
+                         s_axi_* AXI4 slave, 64-bit (DMA and boot)
+```
+
+## Features
+
+Built means the RTL is in the repository and passes its own unit test where it
+has one. The hart does not run a program at the top level yet.
+
+| feature | status |
+|---|---|
+| shared package, top level with its final ports | built |
+| reset control (system reset, core reset synchronized on both edges) | built |
+| SECDED encoder, syndrome and correction | built |
+| TCM arbiters, initializer, scrubber, error capture, RAM wrapper | not built yet |
+| fetch, lookahead decoder, fetch queue and aligner | not built yet |
+| RV32IMC decoder with RVC expansion | built |
+| ALU, branch compare, register file | built |
+| two-stage multiplier, 18-cycle divider | not built yet |
+| issue, pairing, scoreboard, release rule, trap and commit | not built yet |
+| load-store unit (TCM read-modify-write, misalignment traps) | built |
+| CSR file, counters, PMP registers | built |
+| BTIC | not built yet |
+| PMP checks on fetch and data | not built yet |
+| interrupt controller | not built yet |
+| debug, core side | not built yet |
+| AXI4 master (peripheral bus) | not built yet |
+| AXI4 slave (TCM access for DMA and boot) | not built yet |
+
+## Building and testing
+
+Every command runs from the repository root, and outputs go to `build/`
+(`BUILD_DIR` moves them).
+
+```
+make lint     # Verilator -Wall and slang, full size and the small proof sizes
+make test     # unit tests and top-level programs, with assertions on
+make elab     # synthesis front end: latches, loops, undriven and multiply driven nets
+make ipc      # instructions per cycle of the FOC step
+make qemu-check   # ISA programs on the reference model and on QEMU, commit by commit
+```
+
+CI runs `make lint`, `make elab` and `make test`. The programs need Debian's
+`gcc-riscv64-unknown-elf`. QEMU (Debian's `qemu-system-riscv`) stands in for
+Spike as the ISA reference, because Spike is not served by the package
+registries this project reaches.
+
+The team's tool flow (simulator, synthesis, place and route, equivalence) is
+described in `tools/README.rst`, and the documents start at `doc/index.rst`.
+
+## Measured results
+
+| figure | target | measured | measured by |
+|---|---|---|---|
+| IPC on the FOC step | at least 1.25 | not measured yet | `make ipc` |
+| branch costs (BTIC hit, miss, mispredict or jalr) | 0, 2 and 4 cycles | not measured yet | `make test` |
+| `mcycle` against the reference model | equal on every program | not measured yet | `make test` |
+| interrupt entry | 10 cycles | not measured yet (interrupt controller not built) | |
+
+## Known issues
+
+- The slave port is tied off in `ams_top`. It never raises `awready` or
+  `arready`, so a DMA master waits forever and firmware can only be loaded by
+  the simulation backdoor.
+- The master port is tied off in `ams_top`. It never starts a transfer, and a
+  load or store to peripheral space raises an access fault.
+- Debug is tied off in `ams_top`. The hart never halts, and a register access
+  request never finishes.
+- `irq_i` is ignored, and `wfi` retires as a no-op.
+- The units listed as not built yet above are missing, so the top level does
+  not build end to end yet.
+- Until the BTIC is built, every predicted-taken transfer costs 2 cycles.
+- The PMP registers hold their values, but no access is checked against them.
+- The mutant table has not been drawn yet.
