@@ -1,0 +1,673 @@
+// Top-level testbench: runs one program and checks every commit against the reference model
+module ams_tb;
+  import ams_pkg::*;
+  import ams_tb_pkg::*;
+
+  localparam int unsigned NUM_IRQ = ams_pkg::NUM_IRQ_DEFAULT;
+  localparam int unsigned S_AXI_ID_W = 4;
+  localparam logic [31:0] BOOT_ADDR = ams_pkg::ITCM_BASE;
+  localparam int unsigned HALF_PERIOD = 5;
+
+  // The first instruction issues in cycle 3 and commits three cycles later
+  localparam int unsigned FIRST_COMMIT_CYCLE = 6;
+
+  // ---------------------------------------------------------------------------
+  // Clock, resets and configuration
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  logic core_rst_n;
+  logic [31:0] hart_id;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic                  m_awvalid;
+  logic                  m_awready;
+  logic [0:0]            m_awid;
+  logic [31:0]           m_awaddr;
+  logic [7:0]            m_awlen;
+  logic [2:0]            m_awsize;
+  logic [1:0]            m_awburst;
+  logic                  m_awlock;
+  logic [3:0]            m_awcache;
+  logic [2:0]            m_awprot;
+  logic                  m_wvalid;
+  logic                  m_wready;
+  logic [31:0]           m_wdata;
+  logic [3:0]            m_wstrb;
+  logic                  m_wlast;
+  logic                  m_bvalid;
+  logic                  m_bready;
+  logic [0:0]            m_bid;
+  logic [1:0]            m_bresp;
+  logic                  m_arvalid;
+  logic                  m_arready;
+  logic [0:0]            m_arid;
+  logic [31:0]           m_araddr;
+  logic [7:0]            m_arlen;
+  logic [2:0]            m_arsize;
+  logic [1:0]            m_arburst;
+  logic                  m_arlock;
+  logic [3:0]            m_arcache;
+  logic [2:0]            m_arprot;
+  logic                  m_rvalid;
+  logic                  m_rready;
+  logic [0:0]            m_rid;
+  logic [31:0]           m_rdata;
+  logic [1:0]            m_rresp;
+  logic                  m_rlast;
+
+  logic                  s_awready;
+  logic                  s_wready;
+  logic                  s_bvalid;
+  logic [S_AXI_ID_W-1:0] s_bid;
+  logic [1:0]            s_bresp;
+  logic                  s_arready;
+  logic                  s_rvalid;
+  logic [S_AXI_ID_W-1:0] s_rid;
+  logic [63:0]           s_rdata;
+  logic [1:0]            s_rresp;
+  logic                  s_rlast;
+
+  logic                  dbg_halted;
+  logic                  dbg_running;
+  logic                  dbg_havereset;
+  logic [31:0]           dbg_reg_rdata;
+  logic                  dbg_reg_done;
+  logic                  dbg_reg_error;
+  logic                  sleep;
+  logic                  ecc_uncorrectable;
+
+  ams_top #(
+    .NUM_IRQ   (NUM_IRQ),
+    .S_AXI_ID_W(S_AXI_ID_W)
+  ) dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .core_rst_ni        (core_rst_n),
+    .boot_addr_i        (BOOT_ADDR),
+    .hart_id_i          (hart_id),
+    .irq_i              ('0),
+    .m_axi_awvalid_o    (m_awvalid),
+    .m_axi_awready_i    (m_awready),
+    .m_axi_awid_o       (m_awid),
+    .m_axi_awaddr_o     (m_awaddr),
+    .m_axi_awlen_o      (m_awlen),
+    .m_axi_awsize_o     (m_awsize),
+    .m_axi_awburst_o    (m_awburst),
+    .m_axi_awlock_o     (m_awlock),
+    .m_axi_awcache_o    (m_awcache),
+    .m_axi_awprot_o     (m_awprot),
+    .m_axi_wvalid_o     (m_wvalid),
+    .m_axi_wready_i     (m_wready),
+    .m_axi_wdata_o      (m_wdata),
+    .m_axi_wstrb_o      (m_wstrb),
+    .m_axi_wlast_o      (m_wlast),
+    .m_axi_bvalid_i     (m_bvalid),
+    .m_axi_bready_o     (m_bready),
+    .m_axi_bid_i        (m_bid),
+    .m_axi_bresp_i      (m_bresp),
+    .m_axi_arvalid_o    (m_arvalid),
+    .m_axi_arready_i    (m_arready),
+    .m_axi_arid_o       (m_arid),
+    .m_axi_araddr_o     (m_araddr),
+    .m_axi_arlen_o      (m_arlen),
+    .m_axi_arsize_o     (m_arsize),
+    .m_axi_arburst_o    (m_arburst),
+    .m_axi_arlock_o     (m_arlock),
+    .m_axi_arcache_o    (m_arcache),
+    .m_axi_arprot_o     (m_arprot),
+    .m_axi_rvalid_i     (m_rvalid),
+    .m_axi_rready_o     (m_rready),
+    .m_axi_rid_i        (m_rid),
+    .m_axi_rdata_i      (m_rdata),
+    .m_axi_rresp_i      (m_rresp),
+    .m_axi_rlast_i      (m_rlast),
+    .s_axi_awvalid_i    (1'b0),
+    .s_axi_awready_o    (s_awready),
+    .s_axi_awid_i       ('0),
+    .s_axi_awaddr_i     ('0),
+    .s_axi_awlen_i      ('0),
+    .s_axi_awsize_i     ('0),
+    .s_axi_awburst_i    ('0),
+    .s_axi_awlock_i     (1'b0),
+    .s_axi_awcache_i    ('0),
+    .s_axi_awprot_i     ('0),
+    .s_axi_wvalid_i     (1'b0),
+    .s_axi_wready_o     (s_wready),
+    .s_axi_wdata_i      ('0),
+    .s_axi_wstrb_i      ('0),
+    .s_axi_wlast_i      (1'b0),
+    .s_axi_bvalid_o     (s_bvalid),
+    .s_axi_bready_i     (1'b1),
+    .s_axi_bid_o        (s_bid),
+    .s_axi_bresp_o      (s_bresp),
+    .s_axi_arvalid_i    (1'b0),
+    .s_axi_arready_o    (s_arready),
+    .s_axi_arid_i       ('0),
+    .s_axi_araddr_i     ('0),
+    .s_axi_arlen_i      ('0),
+    .s_axi_arsize_i     ('0),
+    .s_axi_arburst_i    ('0),
+    .s_axi_arlock_i     (1'b0),
+    .s_axi_arcache_i    ('0),
+    .s_axi_arprot_i     ('0),
+    .s_axi_rvalid_o     (s_rvalid),
+    .s_axi_rready_i     (1'b1),
+    .s_axi_rid_o        (s_rid),
+    .s_axi_rdata_o      (s_rdata),
+    .s_axi_rresp_o      (s_rresp),
+    .s_axi_rlast_o      (s_rlast),
+    .dbg_halt_req_i     (1'b0),
+    .dbg_resume_req_i   (1'b0),
+    .dbg_halted_o       (dbg_halted),
+    .dbg_running_o      (dbg_running),
+    .dbg_havereset_o    (dbg_havereset),
+    .dbg_ackhavereset_i (1'b0),
+    .dbg_reg_req_i      (1'b0),
+    .dbg_reg_we_i       (1'b0),
+    .dbg_reg_regno_i    ('0),
+    .dbg_reg_wdata_i    ('0),
+    .dbg_reg_rdata_o    (dbg_reg_rdata),
+    .dbg_reg_done_o     (dbg_reg_done),
+    .dbg_reg_error_o    (dbg_reg_error),
+    .sleep_o            (sleep),
+    .ecc_uncorrectable_o(ecc_uncorrectable)
+  );
+
+  // Peripheral bus
+  ams_tb_axi_responder #(
+    .ID_W  (1),
+    .DATA_W(32)
+  ) u_periph (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .awvalid_i(m_awvalid),
+    .awready_o(m_awready),
+    .awid_i   (m_awid),
+    .awaddr_i (m_awaddr),
+    .awlen_i  (m_awlen),
+    .awsize_i (m_awsize),
+    .awburst_i(m_awburst),
+    .wvalid_i (m_wvalid),
+    .wready_o (m_wready),
+    .wdata_i  (m_wdata),
+    .wstrb_i  (m_wstrb),
+    .wlast_i  (m_wlast),
+    .bvalid_o (m_bvalid),
+    .bready_i (m_bready),
+    .bid_o    (m_bid),
+    .bresp_o  (m_bresp),
+    .arvalid_i(m_arvalid),
+    .arready_o(m_arready),
+    .arid_i   (m_arid),
+    .araddr_i (m_araddr),
+    .arlen_i  (m_arlen),
+    .arsize_i (m_arsize),
+    .arburst_i(m_arburst),
+    .rvalid_o (m_rvalid),
+    .rready_i (m_rready),
+    .rid_o    (m_rid),
+    .rdata_o  (m_rdata),
+    .rresp_o  (m_rresp),
+    .rlast_o  (m_rlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Run options
+  // ---------------------------------------------------------------------------
+
+  string       hex_path;
+  int unsigned max_cycles;
+  int unsigned max_errors;
+  int unsigned init_wait;
+  int          start_offset;
+  int          core_reset_at;
+  int unsigned core_reset_len;
+  int          sys_reset_at;
+  int unsigned sys_reset_len;
+  int          load_at;
+  bit          trace_on;
+  string       flip_list;
+  string       double_list;
+  string       dump_list;
+
+  // ---------------------------------------------------------------------------
+  // TCM backdoor
+  // ---------------------------------------------------------------------------
+
+  function automatic void tcm_write(logic [31:0] addr, logic [WORD_W-1:0] word);
+    case (tcm_bank(addr))
+      TCM_ITCM_EVEN: dut.u_itcm.u_ram_even.backdoor_write(tcm_index(addr), word);
+      TCM_ITCM_ODD:  dut.u_itcm.u_ram_odd.backdoor_write(tcm_index(addr), word);
+      TCM_DTCM:      dut.u_dtcm.u_ram.backdoor_write(tcm_index(addr), word);
+      default:       $fatal(1, "ams_tb: backdoor write outside the TCMs at %08h", addr);
+    endcase
+  endfunction
+
+  function automatic logic [WORD_W-1:0] tcm_read(logic [31:0] addr);
+    case (tcm_bank(addr))
+      TCM_ITCM_EVEN: return dut.u_itcm.u_ram_even.backdoor_read(tcm_index(addr));
+      TCM_ITCM_ODD:  return dut.u_itcm.u_ram_odd.backdoor_read(tcm_index(addr));
+      TCM_DTCM:      return dut.u_dtcm.u_ram.backdoor_read(tcm_index(addr));
+      default:       $fatal(1, "ams_tb: backdoor read outside the TCMs at %08h", addr);
+    endcase
+    return '0;
+  endfunction
+
+  function automatic void tcm_flip(logic [31:0] addr, int unsigned bit_index);
+    case (tcm_bank(addr))
+      TCM_ITCM_EVEN: dut.u_itcm.u_ram_even.flip_bit(tcm_index(addr), bit_index);
+      TCM_ITCM_ODD:  dut.u_itcm.u_ram_odd.flip_bit(tcm_index(addr), bit_index);
+      TCM_DTCM:      dut.u_dtcm.u_ram.flip_bit(tcm_index(addr), bit_index);
+      default:       $fatal(1, "ams_tb: bit flip outside the TCMs at %08h", addr);
+    endcase
+  endfunction
+
+  // Every 8-byte word that holds a byte of the image, with fresh check bits
+  function automatic int unsigned load_region(logic [31:0] base, logic [31:0] bytes);
+    int unsigned words_written;
+
+    words_written = 0;
+    for (logic [32:0] addr = {1'b0, base}; addr < {1'b0, base} + {1'b0, bytes}; addr += TCM_WORD_BYTES) begin
+      int unsigned low;
+      int unsigned high;
+      int          low_present;
+      int          high_present;
+
+      low_present = ams_model_image_word(addr[31:0], low);
+      high_present = ams_model_image_word(addr[31:0] + 4, high);
+      if (low_present != 0 || high_present != 0) begin
+        tcm_write(addr[31:0], ecc_encode({high, low}));
+        words_written++;
+      end
+    end
+    return words_written;
+  endfunction
+
+  function automatic void load_image();
+    int unsigned itcm_words;
+    int unsigned dtcm_words;
+
+    itcm_words = load_region(ITCM_BASE, ITCM_BYTES);
+    dtcm_words = load_region(DTCM_BASE, DTCM_BYTES);
+    $display("ams_tb: loaded %0d ITCM and %0d DTCM words", itcm_words, dtcm_words);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Option lists: comma-separated items
+  // ---------------------------------------------------------------------------
+
+  function automatic void split_list(string text, ref string items[$]);
+    int start;
+
+    items.delete();
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) items.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // +flip=ADDR:BIT flips one bit of the 72-bit word, +double=ADDR flips two
+  // data bits of the addressed byte and tells the model the word is lost
+  function automatic void inject_faults();
+    string items[$];
+
+    split_list(flip_list, items);
+    foreach (items[i]) begin
+      int unsigned addr;
+      int unsigned bit_index;
+
+      if ($sscanf(items[i], "%h:%d", addr, bit_index) != 2) begin
+        $fatal(1, "ams_tb: bad +flip item '%s'", items[i]);
+      end
+      tcm_flip(addr, bit_index);
+      $display("ams_tb: flipped bit %0d of the word at %08h", bit_index, addr);
+    end
+
+    split_list(double_list, items);
+    foreach (items[i]) begin
+      int unsigned addr;
+
+      if ($sscanf(items[i], "%h", addr) != 1) $fatal(1, "ams_tb: bad +double item '%s'", items[i]);
+      tcm_flip(addr, 8 * (addr % TCM_WORD_BYTES));
+      tcm_flip(addr, 8 * (addr % TCM_WORD_BYTES) + 1);
+      ams_model_set_uncorrectable(addr, 1);
+      $display("ams_tb: double error in the word at %08h", addr);
+    end
+  endfunction
+
+  // Only the model learns of the double errors again after a core reset,
+  // because the TCM contents survive it
+  function automatic void mark_uncorrectable();
+    string items[$];
+
+    split_list(double_list, items);
+    foreach (items[i]) begin
+      int unsigned addr;
+
+      if ($sscanf(items[i], "%h", addr) == 1) ams_model_set_uncorrectable(addr, 1);
+    end
+  endfunction
+
+  function automatic void dump_words();
+    string items[$];
+
+    split_list(dump_list, items);
+    foreach (items[i]) begin
+      int unsigned addr;
+      int unsigned count;
+      logic [WORD_W-1:0] word;
+
+      if ($sscanf(items[i], "%h:%d", addr, count) != 2) $fatal(1, "ams_tb: bad +dump item '%s'", items[i]);
+      for (int unsigned n = 0; n < count; n++) begin
+        word = tcm_read(addr + 4 * n);
+        $display("ams_tb: dump %08h %08h", addr + 4 * n, ((addr + 4 * n) % 8 == 4) ? word[63:32] : word[31:0]);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commit check
+  // ---------------------------------------------------------------------------
+
+  bit            running;
+  bit            program_done;
+  int            run_cycle;
+  bit            offset_known;
+  int            cycle_offset;
+  bit            have_pending;
+  model_commit_t pending;
+  bit            late_reported;
+  bit            in_reset;
+  int unsigned   commit_count;
+  int unsigned   error_count;
+  int unsigned   total_cycles;
+  int unsigned   restarts;
+
+  function automatic void model_start();
+    if (ams_model_init(hex_path, BOOT_ADDR, hart_id) != 0) begin
+      $fatal(1, "ams_tb: the model could not load %s", hex_path);
+    end
+    have_pending = 1'b0;
+    offset_known = 1'b0;
+    late_reported = 1'b0;
+    run_cycle = -1;
+  endfunction
+
+  function automatic void fetch_pending();
+    pending.status = ams_model_step(pending.cycle, pending.pc, pending.instr, pending.rd_we,
+                                    pending.rd, pending.rd_wdata, pending.mem_we, pending.mem_addr,
+                                    pending.mem_strb, pending.mem_wdata, pending.trap, pending.cause,
+                                    pending.tval);
+    if (pending.status < 0) $fatal(1, "ams_tb: model error after %0d commits", commit_count);
+    pending.rd_unknown = ams_model_rd_unknown();
+    have_pending = 1'b1;
+    late_reported = 1'b0;
+  endfunction
+
+  function automatic void mismatch(string field, logic [31:0] pc, logic [31:0] expected,
+                                   logic [31:0] seen);
+    error_count++;
+    $error("ams_tb: %s cycle %0d pc %08h: %s expected %08h seen %08h", hex_path, pending.cycle, pc,
+           field, expected, seen);
+    if (error_count >= max_errors) $fatal(1, "ams_tb: %0d errors, stopping", error_count);
+  endfunction
+
+  function automatic void check_lane(commit_lane_t lane, logic [31:0] trace_cycle, int lane_index);
+    int design_cycle;
+
+    if (!have_pending) fetch_pending();
+    commit_count++;
+
+    if (trace_on) begin
+      $display("ams_tb: commit %0d lane %0d pc %08h instr %08h rd %0d/%0b %08h mem %0b %08h %h %08h trap %0b %0d %08h",
+               trace_cycle, lane_index, lane.pc, lane.instr, lane.rd, lane.rd_we, lane.rd_wdata,
+               lane.mem_we, lane.mem_addr, lane.mem_strb, lane.mem_wdata, lane.trap, lane.trap_cause,
+               lane.trap_tval);
+    end
+
+    // Cycle, as the design numbers it and as the testbench counts it
+    if (!offset_known) begin
+      offset_known = 1'b1;
+      cycle_offset = run_cycle - int'(pending.cycle);
+      if (start_offset >= 0 && cycle_offset != start_offset) begin
+        error_count++;
+        $error("ams_tb: %s cycle 0 lies %0d cycles after core_rst_ni release, expected %0d",
+               hex_path, cycle_offset, start_offset);
+      end
+      if (pending.pc == BOOT_ADDR && pending.cycle != FIRST_COMMIT_CYCLE) begin
+        error_count++;
+        $error("ams_tb: %s the model commits the first instruction in cycle %0d, expected %0d",
+               hex_path, pending.cycle, FIRST_COMMIT_CYCLE);
+      end
+    end
+    design_cycle = run_cycle - cycle_offset;
+    if (trace_cycle !== pending.cycle) mismatch("commit trace cycle", lane.pc, pending.cycle, trace_cycle);
+    if (design_cycle != int'(pending.cycle)) mismatch("commit cycle", lane.pc, pending.cycle, 32'(design_cycle));
+
+    // Instruction
+    if (lane.pc !== pending.pc) mismatch("pc", lane.pc, pending.pc, lane.pc);
+    if (lane.instr !== pending.instr) mismatch("instr", lane.pc, pending.instr, lane.instr);
+    if (lane.trap !== (pending.trap != 0)) mismatch("trap", lane.pc, 32'(pending.trap != 0), 32'(lane.trap));
+    if (pending.trap != 0) begin
+      if (lane.trap_cause !== pending.cause) mismatch("mcause", lane.pc, pending.cause, lane.trap_cause);
+      if (lane.trap_tval !== pending.tval) mismatch("mtval", lane.pc, pending.tval, lane.trap_tval);
+    end
+
+    // Register write
+    if (lane.rd_we !== (pending.rd_we != 0)) mismatch("rd write", lane.pc, 32'(pending.rd_we != 0), 32'(lane.rd_we));
+    if (pending.rd_we != 0) begin
+      if (lane.rd !== pending.rd[4:0]) mismatch("rd", lane.pc, pending.rd, 32'(lane.rd));
+      if (pending.rd_unknown == 0 && lane.rd_wdata !== pending.rd_wdata) mismatch("rd data", lane.pc, pending.rd_wdata, lane.rd_wdata);
+    end
+
+    // Memory write
+    if (lane.mem_we !== (pending.mem_we != 0)) mismatch("store", lane.pc, 32'(pending.mem_we != 0), 32'(lane.mem_we));
+    if (pending.mem_we != 0) begin
+      if (lane.mem_addr !== pending.mem_addr) mismatch("store address", lane.pc, pending.mem_addr, lane.mem_addr);
+      if (lane.mem_strb !== pending.mem_strb[3:0]) mismatch("store strobes", lane.pc, pending.mem_strb, 32'(lane.mem_strb));
+      if (lane.mem_wdata !== pending.mem_wdata) mismatch("store data", lane.pc, pending.mem_wdata, lane.mem_wdata);
+    end
+
+    // End of program
+    if (pending.status == 1) begin
+      program_done = 1'b1;
+      if (lane.mem_we !== 1'b1 || lane.mem_addr !== TOHOST_ADDR) begin
+        error_count++;
+        $error("ams_tb: %s the model ends at pc %08h but the design does not store to tohost",
+               hex_path, pending.pc);
+      end else if (lane.mem_wdata !== 32'd1) begin
+        error_count++;
+        $error("ams_tb: %s the program reports failure code %0d (0x%0h)", hex_path, lane.mem_wdata,
+               lane.mem_wdata);
+      end
+    end
+    have_pending = 1'b0;
+  endfunction
+
+  // Lanes in order, lane 0 the older
+  function automatic void check_cycle();
+    commit_trace_t trace;
+
+    trace = dut.commit_trace;
+    if ($isunknown(trace.lane0.valid) || $isunknown(trace.lane1.valid)) begin
+      error_count++;
+      $error("ams_tb: %s unknown commit valid in run cycle %0d", hex_path, run_cycle);
+      return;
+    end
+    if (trace.lane1.valid && !trace.lane0.valid) begin
+      error_count++;
+      $error("ams_tb: %s lane 1 commits without lane 0 in cycle %0d", hex_path, trace.cycle);
+    end
+    if (trace.lane0.valid) check_lane(trace.lane0, trace.cycle, 0);
+    if (trace.lane1.valid && !program_done) check_lane(trace.lane1, trace.cycle, 1);
+
+    // A predicted commit that has not come
+    if (!program_done && !trace.lane0.valid && offset_known && !in_reset) begin
+      if (!have_pending) fetch_pending();
+      if (run_cycle - cycle_offset > int'(pending.cycle) && !late_reported) begin
+        late_reported = 1'b1;
+        error_count++;
+        $error("ams_tb: %s no commit of pc %08h, predicted in cycle %0d", hex_path, pending.pc,
+               pending.cycle);
+        if (error_count >= max_errors) $fatal(1, "ams_tb: %0d errors, stopping", error_count);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset and load sequence
+  // ---------------------------------------------------------------------------
+
+  // rst_ni release, initializer, program load, then the hart's own reset
+  // release. With +load_at=N the hart is let go together with rst_ni and the
+  // image is written in cycle N after the release instead, to put the first
+  // fetch right behind the initializer. Inputs change 1 ns after a falling
+  // edge, so the checker at that edge has already counted the cycle.
+  task automatic bring_up();
+    @(negedge clk);
+    #1;
+    rst_n = 1'b1;
+    model_start();
+    if (load_at >= 0) begin
+      core_rst_n = 1'b1;
+      running = 1'b1;
+      repeat (load_at + 1) @(negedge clk);
+      #1;
+      load_image();
+      inject_faults();
+    end else begin
+      repeat (init_wait) @(negedge clk);
+      load_image();
+      inject_faults();
+      @(negedge clk);
+      #1;
+      core_rst_n = 1'b1;
+      running = 1'b1;
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    core_rst_n = 1'b0;
+    running = 1'b0;
+    in_reset = 1'b0;
+    program_done = 1'b0;
+    commit_count = 0;
+    error_count = 0;
+    total_cycles = 0;
+    restarts = 0;
+
+    if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "ams_tb: no +hex=<program>");
+    hart_id = 0;
+    void'($value$plusargs("hart_id=%h", hart_id));
+    max_cycles = 300000;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    max_errors = 10;
+    void'($value$plusargs("max_errors=%d", max_errors));
+    init_wait = ams_pkg::TCM_INIT_CYCLES + 64;
+    void'($value$plusargs("init_wait=%d", init_wait));
+    start_offset = -1;
+    void'($value$plusargs("start_offset=%d", start_offset));
+    core_reset_at = -1;
+    void'($value$plusargs("core_reset_at=%d", core_reset_at));
+    core_reset_len = 4;
+    void'($value$plusargs("core_reset_len=%d", core_reset_len));
+    sys_reset_at = -1;
+    void'($value$plusargs("sys_reset_at=%d", sys_reset_at));
+    sys_reset_len = 4;
+    void'($value$plusargs("sys_reset_len=%d", sys_reset_len));
+    load_at = -1;
+    void'($value$plusargs("load_at=%d", load_at));
+    trace_on = $test$plusargs("trace");
+    flip_list = "";
+    void'($value$plusargs("flip=%s", flip_list));
+    double_list = "";
+    void'($value$plusargs("double=%s", double_list));
+    dump_list = "";
+    void'($value$plusargs("dump=%s", dump_list));
+
+    repeat (8) @(negedge clk);
+    bring_up();
+  end
+
+  // One step a cycle at the falling edge: count, check, then apply any reset
+  // due in this cycle
+  always @(negedge clk) begin
+    if (running) begin
+      run_cycle++;
+      total_cycles++;
+      check_cycle();
+
+      if (program_done) begin
+        running = 1'b0;
+        dump_words();
+        if (error_count == 0) begin
+          $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",
+                   hex_path, commit_count, run_cycle - cycle_offset, restarts);
+        end else begin
+          $display("ams_tb: FAIL %s, %0d errors", hex_path, error_count);
+        end
+        $finish;
+      end
+
+      if (total_cycles >= max_cycles) begin
+        $fatal(1, "ams_tb: %s watchdog, %0d cycles without the end of the program", hex_path,
+               total_cycles);
+      end
+
+      // Hart reset alone: the TCMs keep the program, a fresh model follows
+      // the rerun
+      if (core_reset_at >= 0 && run_cycle == core_reset_at) begin
+        core_reset_at = -1;
+        core_rst_n = 1'b0;
+        in_reset = 1'b1;
+        $display("ams_tb: core_rst_ni asserted in run cycle %0d", run_cycle);
+        fork
+          begin
+            repeat (core_reset_len) @(negedge clk);
+            #1;
+            running = 1'b0;
+            core_rst_n = 1'b1;
+            restarts++;
+            model_start();
+            mark_uncorrectable();
+            in_reset = 1'b0;
+            running = 1'b1;
+            $display("ams_tb: core_rst_ni released");
+          end
+        join_none
+      end
+
+      // Full reset: the initializer runs again and the program is reloaded
+      if (sys_reset_at >= 0 && run_cycle == sys_reset_at) begin
+        sys_reset_at = -1;
+        running = 1'b0;
+        rst_n = 1'b0;
+        $display("ams_tb: rst_ni asserted in run cycle %0d", run_cycle);
+        fork
+          begin
+            repeat (2) @(negedge clk);
+            core_rst_n = 1'b0;
+            repeat (sys_reset_len) @(negedge clk);
+            restarts++;
+            bring_up();
+          end
+        join_none
+      end
+    end
+  end
+
+endmodule

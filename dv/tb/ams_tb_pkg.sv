@@ -1,0 +1,130 @@
+// Top-level testbench helpers: reference model calls, TCM word coding
+package ams_tb_pkg;
+
+  // Reference model
+  import "DPI-C" function int ams_model_init(
+    input string       hex_path,
+    input int unsigned boot_addr,
+    input int unsigned hart_id
+  );
+  import "DPI-C" function int ams_model_image_word(
+    input  int unsigned addr,
+    output int unsigned word
+  );
+  import "DPI-C" function void ams_model_set_uncorrectable(
+    input int unsigned addr,
+    input int          on
+  );
+  import "DPI-C" function int ams_model_step(
+    output int unsigned cycle,
+    output int unsigned pc,
+    output int unsigned instr,
+    output int          rd_we,
+    output int          rd,
+    output int unsigned rd_wdata,
+    output int          mem_we,
+    output int unsigned mem_addr,
+    output int          mem_strb,
+    output int unsigned mem_wdata,
+    output int          trap,
+    output int unsigned cause,
+    output int unsigned tval
+  );
+
+  // 1 when the last step's rd value cannot be predicted (slot counter, error
+  // captures, corrected-error and slot event counters)
+  import "DPI-C" function int ams_model_rd_unknown();
+
+  localparam int unsigned DATA_W = 64;
+  localparam int unsigned CHECK_W = 8;
+  localparam int unsigned WORD_W = DATA_W + CHECK_W;
+
+  localparam logic [31:0] TOHOST_ADDR = 32'h8010_7FF8;
+
+  // One predicted commit
+  typedef struct {
+    int unsigned cycle;
+    int unsigned pc;
+    int unsigned instr;
+    int          rd_we;
+    int          rd;
+    int unsigned rd_wdata;
+    int          mem_we;
+    int unsigned mem_addr;
+    int          mem_strb;
+    int unsigned mem_wdata;
+    int          trap;
+    int unsigned cause;
+    int unsigned tval;
+    int          status;
+    int          rd_unknown;
+  } model_commit_t;
+
+  // Parity-check columns of the (72,64) code. Data bits 0 to 55 take the
+  // byte values of weight 3 in ascending order, bits 56 to 63 the first
+  // eight byte values of weight 5.
+  function automatic logic [DATA_W-1:0][CHECK_W-1:0] ecc_columns();
+    logic [DATA_W-1:0][CHECK_W-1:0] columns;
+    int unsigned                    weight3_count;
+    int unsigned                    weight5_count;
+
+    columns = '0;
+    weight3_count = 0;
+    weight5_count = 0;
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(value[7:0]) == 3) begin
+        columns[weight3_count] = value[7:0];
+        weight3_count++;
+      end
+    end
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(value[7:0]) == 5 && weight5_count < 8) begin
+        columns[56+weight5_count] = value[7:0];
+        weight5_count++;
+      end
+    end
+    return columns;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] ecc_encode(logic [DATA_W-1:0] data);
+    logic [DATA_W-1:0][CHECK_W-1:0] columns;
+    logic [CHECK_W-1:0]             check;
+
+    columns = ecc_columns();
+    check = '0;
+    for (int i = 0; i < DATA_W; i++) begin
+      if (data[i]) check ^= columns[i];
+    end
+    return {check, data};
+  endfunction
+
+  // TCM placement of a byte address
+  typedef enum int {
+    TCM_NONE,
+    TCM_ITCM_EVEN,
+    TCM_ITCM_ODD,
+    TCM_DTCM
+  } tcm_bank_e;
+
+  function automatic tcm_bank_e tcm_bank(logic [31:0] addr);
+    logic [31:0] word;
+
+    if (ams_pkg::in_itcm(addr)) begin
+      word = (addr - ams_pkg::ITCM_BASE) >> 3;
+      return word[0] ? TCM_ITCM_ODD : TCM_ITCM_EVEN;
+    end
+    if (ams_pkg::in_dtcm(addr)) return TCM_DTCM;
+    return TCM_NONE;
+  endfunction
+
+  function automatic int unsigned tcm_index(logic [31:0] addr);
+    logic [31:0] word;
+
+    if (ams_pkg::in_itcm(addr)) begin
+      word = (addr - ams_pkg::ITCM_BASE) >> 3;
+      return word >> 1;
+    end
+    return (addr - ams_pkg::DTCM_BASE) >> 3;
+  endfunction
+
+endpackage

@@ -1,0 +1,3 @@
+dv/tb/ams_tb_pkg.sv
+dv/tb/ams_tb_axi_responder.sv
+dv/tb/ams_tb.sv
