@@ -1,0 +1,656 @@
+// Back end of the hart: ID, EX, MEM and WB for two pipes.
+// ID decodes both fetch slots and issues up to two instructions in program
+// order, branches and jumps to pipe 0 and memory ops to pipe 1. EX bypasses
+// operands from the MEM and WB stage registers and from last cycle's
+// write-back, resolves branches and jalr and starts memory ops, and WB
+// commits, writes registers, accesses CSRs and takes traps.
+module ams_backend
+  import ams_pkg::*;
+  import ams_backend_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    freeze_i,
+    input  logic                    start_i,
+    input  logic             [31:0] boot_addr_i,
+    input  logic             [31:0] hart_id_i,
+    input  fetch_instr_t     [ 1:0] fetch_instr_i,
+    output logic             [ 1:0] fetch_issue_cnt_o,
+    output fetch_redirect_t         fetch_redirect_o,
+    output tcm_req_t                itcm_req_o,
+    input  logic                    itcm_gnt_i,
+    input  logic             [71:0] itcm_even_rdata_i,
+    input  logic             [71:0] itcm_odd_rdata_i,
+    input  tcm_req_t                itcm_snoop_i,
+    output tcm_ecc_report_t         itcm_ecc_o,
+    output tcm_req_t                dtcm_req_o,
+    input  logic                    dtcm_gnt_i,
+    input  logic             [71:0] dtcm_rdata_i,
+    input  tcm_req_t                dtcm_snoop_i,
+    output tcm_ecc_report_t         dtcm_ecc_o,
+    output logic                    arb_slot_mode_o,
+    input  logic             [ 3:0] slot_count_i,
+    input  tcm_ecc_capture_t        itcm_capture_i,
+    input  tcm_ecc_capture_t        dtcm_capture_i,
+    output logic                    itcm_capture_clear_o,
+    output logic                    dtcm_capture_clear_o,
+    input  logic             [ 1:0] ecc_corrected_i,
+    output logic                    sleep_o,
+    output logic                    ecc_uncorrectable_o,
+    output commit_trace_t           commit_trace_o
+);
+
+  localparam int unsigned NUM_PIPES = 2;
+  localparam int unsigned NUM_READ = 4;
+
+  // ---------------------------------------------------------------------------
+  // Start, redirect and cycle count
+  // ---------------------------------------------------------------------------
+
+  logic                   running_q;
+  logic            [31:0] cycle_q;
+  fetch_redirect_t        redirect_q;
+  fetch_redirect_t        redirect_d;
+  logic                   stage_en;
+
+  logic                   ex_redirect;
+  logic            [31:0] ex_redirect_target;
+  logic                   wb_redirect;
+  logic            [31:0] wb_redirect_target;
+
+  assign stage_en = !freeze_i;
+
+  // The boot redirect is not held by a freeze, so cycle 0 never slips
+  always_comb begin
+    redirect_d = redirect_q;
+    if (start_i && !running_q) begin
+      redirect_d = '{valid: 1'b1, target: boot_addr_i};
+    end else if (stage_en) begin
+      if (wb_redirect) begin
+        redirect_d = '{valid: 1'b1, target: wb_redirect_target};
+      end else if (ex_redirect) begin
+        redirect_d = '{valid: 1'b1, target: ex_redirect_target};
+      end else begin
+        redirect_d.valid = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_q <= '0;
+      running_q  <= 1'b0;
+    end else begin
+      redirect_q <= redirect_d;
+      if (start_i) begin
+        running_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else if (running_q) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  assign fetch_redirect_o = redirect_q;
+
+  // ---------------------------------------------------------------------------
+  // ID
+  // ---------------------------------------------------------------------------
+
+  decoded_t  [ISSUE_WIDTH-1:0]             decoded_raw;
+  decoded_t  [ISSUE_WIDTH-1:0]             id_decoded;
+  exc_t      [ISSUE_WIDTH-1:0]             id_exc;
+  ex_entry_t [ISSUE_WIDTH-1:0]             id_slot;
+  logic      [   NUM_READ-1:0][REG_AW-1:0] regfile_raddr;
+  logic      [   NUM_READ-1:0][      31:0] regfile_rdata;
+  logic      [ISSUE_WIDTH-1:0]             id_issue;
+  logic                                    slot_a_pipe1;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    issue_frozen;
+  logic                                    issue_released;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    div_busy;
+  logic                                    ex_itcm_load;
+  logic                                    ex_itcm_store;
+
+  for (genvar slot = 0; slot < ISSUE_WIDTH; slot++) begin : gen_decode
+    ams_decoder u_decoder (
+        .instr_i  (fetch_instr_i[slot].instr),
+        .decoded_o(decoded_raw[slot])
+    );
+
+    // An instruction access fault replaces the decode, so the instruction
+    // issues alone and does nothing before it traps in WB
+    always_comb begin
+      id_decoded[slot] = decoded_raw[slot];
+      id_exc[slot]     = '0;
+      if (fetch_instr_i[slot].fault) begin
+        id_decoded[slot] = '0;
+        id_decoded[slot].cls = CLASS_ILLEGAL;
+        id_decoded[slot].compressed = fetch_instr_i[slot].compressed;
+        id_exc[slot] = '{
+            valid: 1'b1,
+            cause: EXC_INSTR_ACCESS,
+            tval:
+            fetch_instr_i[slot].fault_upper
+            ?
+            fetch_instr_i[slot].pc + 32'd2
+            :
+            fetch_instr_i[slot].pc,
+            ecc: fetch_instr_i[slot].fault_ecc
+        };
+      end else if (decoded_raw[slot].cls == CLASS_ILLEGAL) begin
+        id_exc[slot] = '{
+            valid: 1'b1,
+            cause: EXC_ILLEGAL,
+            tval: fetch_instr_i[slot].instr,
+            ecc: 1'b0
+        };
+      end
+    end
+
+    assign regfile_raddr[2*slot]   = id_decoded[slot].rs1;
+    assign regfile_raddr[2*slot+1] = id_decoded[slot].rs2;
+
+    always_comb begin
+      id_slot[slot] = '0;
+      id_slot[slot].valid = id_issue[slot];
+      id_slot[slot].slot_b = (slot == 1);
+      id_slot[slot].pc = fetch_instr_i[slot].pc;
+      id_slot[slot].instr = fetch_instr_i[slot].instr;
+      id_slot[slot].pred_taken = (id_decoded[slot].cls == CLASS_JAL) ||
+          ((id_decoded[slot].cls == CLASS_BRANCH) && fetch_instr_i[slot].pred_taken);
+      id_slot[slot].dec = id_decoded[slot];
+      id_slot[slot].rs1_value = regfile_rdata[2*slot];
+      id_slot[slot].rs2_value = regfile_rdata[2*slot+1];
+      id_slot[slot].exc = id_exc[slot];
+    end
+  end
+
+  ams_issue u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hold_i          (freeze_i),
+      .run_i           (running_q),
+      .fetch_instr_i   (fetch_instr_i),
+      .decoded_i       (id_decoded),
+      .redirect_valid_i(redirect_q.valid),
+      .div_busy_i      (div_busy),
+      .ex_itcm_load_i  (ex_itcm_load),
+      .ex_itcm_store_i (ex_itcm_store),
+      .ex_redirect_i   (ex_redirect),
+      .wb_redirect_i   (wb_redirect),
+      .issue_o         (id_issue),
+      .slot_a_pipe1_o  (slot_a_pipe1),
+      .frozen_o        (issue_frozen),
+      .released_o      (issue_released)
+  );
+
+  assign fetch_issue_cnt_o = 2'(id_issue[0]) + 2'(id_issue[1]);
+
+  // Register file
+  logic [NUM_PIPES-1:0]             regfile_we;
+  logic [NUM_PIPES-1:0][REG_AW-1:0] regfile_waddr;
+  logic [NUM_PIPES-1:0][      31:0] regfile_wdata;
+
+  ams_regfile u_regfile (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .raddr_i(regfile_raddr),
+      .rdata_o(regfile_rdata),
+      .we_i   (regfile_we),
+      .waddr_i(regfile_waddr),
+      .wdata_i(regfile_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ID to EX
+  // ---------------------------------------------------------------------------
+
+  ex_entry_t [NUM_PIPES-1:0] ex_q;
+  ex_entry_t [NUM_PIPES-1:0] ex_d;
+
+  // The group issued while a redirect is being registered is younger than
+  // the redirecting instruction and never enters EX
+  always_comb begin
+    ex_d[0] = slot_a_pipe1 ? id_slot[1] : id_slot[0];
+    ex_d[1] = slot_a_pipe1 ? id_slot[0] : id_slot[1];
+    if (wb_redirect || ex_redirect) begin
+      ex_d[0].valid = 1'b0;
+      ex_d[1].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_q <= '0;
+    end else if (stage_en) begin
+      ex_q <= ex_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EX
+  // ---------------------------------------------------------------------------
+
+  pipe_entry_t [NUM_PIPES-1:0]       mem_q;
+  pipe_entry_t [NUM_PIPES-1:0]       mem_d;
+  pipe_entry_t [NUM_PIPES-1:0]       wb_q;
+  pipe_entry_t [NUM_PIPES-1:0]       wb_d;
+  write_t      [NUM_PIPES-1:0]       last_write_q;
+  logic        [NUM_PIPES-1:0][31:0] ex_rs1;
+  logic        [NUM_PIPES-1:0][31:0] ex_rs2;
+  logic        [NUM_PIPES-1:0][31:0] ex_alu_a;
+  logic        [NUM_PIPES-1:0][31:0] ex_alu_b;
+  alu_op_e     [NUM_PIPES-1:0]       ex_alu_op;
+  logic        [NUM_PIPES-1:0][31:0] ex_alu_result;
+  logic        [NUM_PIPES-1:0]       ex_live;
+  logic                              ex_branch_taken;
+  logic        [         31:0]       ex_target_base;
+  logic        [         31:0]       ex_target_sum;
+  logic                              ex_mispredict;
+  logic                              ex_kill_slot_b;
+  logic        [         31:0]       ex_mem_addr;
+  logic                              lsu_ex_valid;
+  logic                              lsu_misaligned;
+  logic                              lsu_fault;
+  logic                              lsu_itcm;
+  logic        [         31:0]       lsu_load_data;
+  logic                              lsu_ecc_fault;
+  priv_e                             csr_data_priv;
+
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : gen_ex
+    ams_ex_bypass u_bypass_rs1 (
+        .rs_i           (ex_q[pipe].dec.rs1),
+        .regfile_value_i(ex_q[pipe].rs1_value),
+        .mem_i          (mem_q),
+        .wb_i           (wb_q),
+        .last_write_i   (last_write_q),
+        .value_o        (ex_rs1[pipe])
+    );
+
+    ams_ex_bypass u_bypass_rs2 (
+        .rs_i           (ex_q[pipe].dec.rs2),
+        .regfile_value_i(ex_q[pipe].rs2_value),
+        .mem_i          (mem_q),
+        .wb_i           (wb_q),
+        .last_write_i   (last_write_q),
+        .value_o        (ex_rs2[pipe])
+    );
+
+    // Links use the ALU as pc plus length
+    always_comb begin
+      ex_alu_op[pipe] = ex_q[pipe].dec.alu_op;
+      unique case (ex_q[pipe].dec.src_a)
+        SRC_A_PC:   ex_alu_a[pipe] = ex_q[pipe].pc;
+        SRC_A_ZERO: ex_alu_a[pipe] = 32'd0;
+        default:    ex_alu_a[pipe] = ex_rs1[pipe];
+      endcase
+      ex_alu_b[pipe] = ex_q[pipe].dec.src_b_imm ? ex_q[pipe].dec.imm : ex_rs2[pipe];
+      if ((ex_q[pipe].dec.cls == CLASS_JAL) || (ex_q[pipe].dec.cls == CLASS_JALR)) begin
+        ex_alu_op[pipe] = ALU_ADD;
+        ex_alu_a[pipe]  = ex_q[pipe].pc;
+        ex_alu_b[pipe]  = instr_length(ex_q[pipe].dec.compressed);
+      end
+    end
+
+    ams_alu u_alu (
+        .op_i    (ex_alu_op[pipe]),
+        .a_i     (ex_alu_a[pipe]),
+        .b_i     (ex_alu_b[pipe]),
+        .result_o(ex_alu_result[pipe])
+    );
+  end
+
+  // Branch unit, pipe 0
+  ams_branch_cmp u_branch_cmp (
+      .op_i   (ex_q[0].dec.br_op),
+      .a_i    (ex_rs1[0]),
+      .b_i    (ex_rs2[0]),
+      .taken_o(ex_branch_taken)
+  );
+
+  assign ex_target_base = (ex_q[0].dec.cls == CLASS_JALR) ? ex_rs1[0] : ex_q[0].pc;
+  assign ex_target_sum  = ex_target_base + ex_q[0].dec.imm;
+
+  always_comb begin
+    ex_mispredict      = 1'b0;
+    ex_redirect_target = ex_target_sum;
+    if (ex_q[0].dec.cls == CLASS_JALR) begin
+      ex_mispredict      = 1'b1;
+      ex_redirect_target = {ex_target_sum[31:1], 1'b0};
+    end else if (ex_q[0].dec.cls == CLASS_BRANCH) begin
+      ex_mispredict = ex_branch_taken != ex_q[0].pred_taken;
+      ex_redirect_target = ex_branch_taken ? ex_target_sum :
+          ex_q[0].pc + instr_length(ex_q[0].dec.compressed);
+    end
+  end
+
+  assign ex_redirect = stage_en && ex_q[0].valid && !ex_q[0].exc.valid && ex_mispredict &&
+      !wb_redirect;
+  assign ex_kill_slot_b = ex_redirect && ex_q[1].slot_b;
+
+  // An instruction in EX goes on unless a WB redirect flushes it or the
+  // branch of its own group redirects
+  assign ex_live[0] = ex_q[0].valid && !wb_redirect;
+  assign ex_live[1] = ex_q[1].valid && !wb_redirect && !ex_kill_slot_b;
+
+  // Load-store unit, pipe 1
+  assign ex_mem_addr = ex_rs1[1] + ex_q[1].dec.imm;
+  assign lsu_ex_valid = ex_live[1] && is_mem(ex_q[1].dec.cls) && !ex_q[1].exc.valid;
+  assign ex_itcm_load = lsu_ex_valid && lsu_itcm && (ex_q[1].dec.cls == CLASS_LOAD);
+  assign ex_itcm_store = lsu_ex_valid && lsu_itcm && (ex_q[1].dec.cls == CLASS_STORE);
+
+  ams_lsu u_lsu (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .en_i             (stage_en),
+      .ex_valid_i       (lsu_ex_valid),
+      .ex_store_i       (ex_q[1].dec.cls == CLASS_STORE),
+      .ex_size_i        (ex_q[1].dec.mem_size),
+      .ex_unsigned_i    (ex_q[1].dec.mem_unsigned),
+      .ex_addr_i        (ex_mem_addr),
+      .ex_store_data_i  (ex_rs2[1]),
+      .ex_priv_i        (csr_data_priv),
+      .ex_misaligned_o  (lsu_misaligned),
+      .ex_fault_o       (lsu_fault),
+      .ex_itcm_o        (lsu_itcm),
+      .mem_kill_i       (wb_redirect),
+      .mem_load_data_o  (lsu_load_data),
+      .mem_ecc_fault_o  (lsu_ecc_fault),
+      .itcm_req_o       (itcm_req_o),
+      .itcm_gnt_i       (itcm_gnt_i),
+      .itcm_even_rdata_i(itcm_even_rdata_i),
+      .itcm_odd_rdata_i (itcm_odd_rdata_i),
+      .itcm_snoop_i     (itcm_snoop_i),
+      .itcm_ecc_o       (itcm_ecc_o),
+      .dtcm_req_o       (dtcm_req_o),
+      .dtcm_gnt_i       (dtcm_gnt_i),
+      .dtcm_rdata_i     (dtcm_rdata_i),
+      .dtcm_snoop_i     (dtcm_snoop_i),
+      .dtcm_ecc_o       (dtcm_ecc_o)
+  );
+
+  // Multiplier and divider take their operands from the pipe they issued in
+  logic               ex_mul_pipe;
+  logic               ex_div_pipe;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               mul_valid_wb;
+  logic               div_busy_unit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [31:0] mul_result_wb;
+  logic               div_start;
+  logic               div_abort;
+  logic               div_done;
+  logic        [31:0] div_result;
+  logic               div_wait;
+  logic               div_flush;
+  logic               mem_div;
+  pipe_entry_t        div_entry_q;
+
+  assign ex_mul_pipe = ex_q[1].valid && (ex_q[1].dec.cls == CLASS_MUL);
+  assign ex_div_pipe = ex_q[1].valid && (ex_q[1].dec.cls == CLASS_DIV);
+
+  ams_mul u_mul (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (stage_en),
+      .valid_ex_i (ex_live[ex_mul_pipe] && (ex_q[ex_mul_pipe].dec.cls == CLASS_MUL)),
+      .op_ex_i    (ex_q[ex_mul_pipe].dec.md_op),
+      .a_ex_i     (ex_rs1[ex_mul_pipe]),
+      .b_ex_i     (ex_rs2[ex_mul_pipe]),
+      .valid_wb_o (mul_valid_wb),
+      .result_wb_o(mul_result_wb)
+  );
+
+  assign div_start = stage_en && ex_live[ex_div_pipe] &&
+      (ex_q[ex_div_pipe].dec.cls == CLASS_DIV) && !ex_redirect;
+
+  ams_div u_div (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (stage_en),
+      .start_i (div_start),
+      .op_i    (ex_q[ex_div_pipe].dec.md_op),
+      .a_i     (ex_rs1[ex_div_pipe]),
+      .b_i     (ex_rs2[ex_div_pipe]),
+      .abort_i (div_abort),
+      .busy_o  (div_busy_unit),
+      .done_o  (div_done),
+      .result_o(div_result)
+  );
+
+  // EX to MEM
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : gen_ex_mem
+    always_comb begin
+      mem_d[pipe]             = '0;
+      mem_d[pipe].valid       = ex_live[pipe];
+      mem_d[pipe].slot_b      = ex_q[pipe].slot_b;
+      mem_d[pipe].pc          = ex_q[pipe].pc;
+      mem_d[pipe].instr       = ex_q[pipe].instr;
+      mem_d[pipe].pred_taken  = ex_q[pipe].pred_taken;
+      mem_d[pipe].ex_redirect = (pipe == 0) && ex_mispredict;
+      mem_d[pipe].dec         = ex_q[pipe].dec;
+      mem_d[pipe].result      = ex_alu_result[pipe];
+      mem_d[pipe].operand     = ex_q[pipe].dec.csr_imm ? 32'(ex_q[pipe].dec.rs1) : ex_rs1[pipe];
+      mem_d[pipe].exc         = ex_q[pipe].exc;
+      if (pipe == 1) begin
+        mem_d[pipe].mem_addr   = ex_mem_addr;
+        mem_d[pipe].store_data = ex_rs2[pipe];
+        if (lsu_ex_valid && lsu_misaligned) begin
+          mem_d[pipe].exc = '{
+              valid: 1'b1,
+              cause:
+              (
+              ex_q[pipe].dec.cls == CLASS_STORE
+              ) ?
+              EXC_STORE_MISALIGNED
+              :
+              EXC_LOAD_MISALIGNED,
+              tval: ex_mem_addr,
+              ecc: 1'b0
+          };
+        end else if (lsu_ex_valid && lsu_fault) begin
+          mem_d[pipe].exc = '{
+              valid: 1'b1,
+              cause: (ex_q[pipe].dec.cls == CLASS_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS,
+              tval: ex_mem_addr,
+              ecc: 1'b0
+          };
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_q <= '0;
+    end else if (stage_en) begin
+      mem_q <= mem_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MEM
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    wb_d = mem_q;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      wb_d[pipe].valid = mem_q[pipe].valid && !wb_redirect;
+    end
+    if (mem_q[1].dec.cls == CLASS_LOAD) begin
+      wb_d[1].result = lsu_load_data;
+    end
+    if (is_mem(mem_q[1].dec.cls) && !mem_q[1].exc.valid && lsu_ecc_fault) begin
+      wb_d[1].exc = '{
+          valid: 1'b1,
+          cause: (mem_q[1].dec.cls == CLASS_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS,
+          tval: mem_q[1].mem_addr,
+          ecc: 1'b1
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_q <= '0;
+    end else if (stage_en) begin
+      wb_q <= wb_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WB
+  // ---------------------------------------------------------------------------
+
+  logic                      csr_valid;
+  csr_op_e                   csr_op;
+  logic         [11:0]       csr_addr;
+  logic         [31:0]       csr_operand;
+  logic                      csr_write;
+  logic         [31:0]       csr_rdata;
+  logic                      csr_illegal;
+  logic                      csr_refetch;
+  logic                      csr_trap;
+  logic         [ 4:0]       csr_trap_cause;
+  logic         [31:0]       csr_trap_epc;
+  logic         [31:0]       csr_trap_tval;
+  logic                      csr_mret;
+  logic         [31:0]       csr_mtvec;
+  logic         [31:0]       csr_mepc;
+  priv_e                     csr_priv;
+  logic         [ 1:0]       retire_cnt;
+  perf_events_t              perf_events;
+
+  // Interrupts and the PMP are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      csr_mstatus_mie;
+  logic         [15:0][ 7:0] csr_pmp_cfg;
+  logic         [15:0][31:0] csr_pmp_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ams_wb_commit u_wb_commit (
+      .hold_i             (freeze_i),
+      .cycle_i            (cycle_q),
+      .wb_i               (wb_q),
+      .mul_result_i       (mul_result_wb),
+      .div_entry_i        (div_entry_q),
+      .div_done_i         (div_done),
+      .div_result_i       (div_result),
+      .ecc_corrected_i    (ecc_corrected_i),
+      .csr_valid_o        (csr_valid),
+      .csr_op_o           (csr_op),
+      .csr_addr_o         (csr_addr),
+      .csr_operand_o      (csr_operand),
+      .csr_write_o        (csr_write),
+      .csr_rdata_i        (csr_rdata),
+      .csr_illegal_i      (csr_illegal),
+      .csr_refetch_i      (csr_refetch),
+      .trap_o             (csr_trap),
+      .trap_cause_o       (csr_trap_cause),
+      .trap_epc_o         (csr_trap_epc),
+      .trap_tval_o        (csr_trap_tval),
+      .mret_o             (csr_mret),
+      .mtvec_i            (csr_mtvec),
+      .mepc_i             (csr_mepc),
+      .priv_i             (csr_priv),
+      .retire_cnt_o       (retire_cnt),
+      .events_o           (perf_events),
+      .we_o               (regfile_we),
+      .waddr_o            (regfile_waddr),
+      .wdata_o            (regfile_wdata),
+      .redirect_o         (wb_redirect),
+      .redirect_target_o  (wb_redirect_target),
+      .div_wait_o         (div_wait),
+      .div_flush_o        (div_flush),
+      .ecc_uncorrectable_o(ecc_uncorrectable_o),
+      .commit_trace_o     (commit_trace_o)
+  );
+
+  ams_csr u_csr (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .en_i                (stage_en),
+      .run_i               (running_q),
+      .hart_id_i           (hart_id_i),
+      .csr_valid_i         (csr_valid),
+      .csr_op_i            (csr_op),
+      .csr_addr_i          (csr_addr),
+      .csr_operand_i       (csr_operand),
+      .csr_write_i         (csr_write),
+      .csr_rdata_o         (csr_rdata),
+      .csr_illegal_o       (csr_illegal),
+      .csr_refetch_o       (csr_refetch),
+      .trap_i              (csr_trap),
+      .trap_interrupt_i    (1'b0),
+      .trap_cause_i        (csr_trap_cause),
+      .trap_epc_i          (csr_trap_epc),
+      .trap_tval_i         (csr_trap_tval),
+      .mret_i              (csr_mret),
+      .mtvec_o             (csr_mtvec),
+      .mepc_o              (csr_mepc),
+      .priv_o              (csr_priv),
+      .data_priv_o         (csr_data_priv),
+      .mstatus_mie_o       (csr_mstatus_mie),
+      .pmp_cfg_o           (csr_pmp_cfg),
+      .pmp_addr_o          (csr_pmp_addr),
+      .retire_cnt_i        (retire_cnt),
+      .events_i            (perf_events),
+      .arb_slot_mode_o     (arb_slot_mode_o),
+      .slot_count_i        (slot_count_i),
+      .itcm_capture_i      (itcm_capture_i),
+      .dtcm_capture_i      (dtcm_capture_i),
+      .itcm_capture_clear_o(itcm_capture_clear_o),
+      .dtcm_capture_clear_o(dtcm_capture_clear_o)
+  );
+
+  // Last cycle's write-back for the EX bypass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_write_q <= '0;
+    end else if (stage_en) begin
+      for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        last_write_q[pipe] <= '{
+            valid: regfile_we[pipe],
+            rd: regfile_waddr[pipe],
+            data: regfile_wdata[pipe]
+        };
+      end
+    end
+  end
+
+  // Divide waiting for its result after WB
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_entry_q <= '0;
+    end else if (stage_en) begin
+      if (div_wait) begin
+        div_entry_q <= (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_DIV)) ? wb_q[1] : wb_q[0];
+      end else if (div_done) begin
+        div_entry_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // A WB redirect drops a divide still in MEM, or one in WB behind the trap
+  assign mem_div = (mem_q[0].valid && (mem_q[0].dec.cls == CLASS_DIV)) ||
+      (mem_q[1].valid && (mem_q[1].dec.cls == CLASS_DIV));
+  assign div_abort = stage_en && ((wb_redirect && mem_div) || div_flush);
+
+  assign div_busy = (ex_q[0].valid && (ex_q[0].dec.cls == CLASS_DIV)) ||
+      (ex_q[1].valid && (ex_q[1].dec.cls == CLASS_DIV)) ||
+      (mem_q[0].valid && (mem_q[0].dec.cls == CLASS_DIV)) ||
+      (mem_q[1].valid && (mem_q[1].dec.cls == CLASS_DIV)) ||
+      (wb_q[0].valid && (wb_q[0].dec.cls == CLASS_DIV)) ||
+      (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_DIV)) || div_entry_q.valid;
+
+  assign sleep_o = 1'b0;
+
+endmodule

@@ -1,0 +1,107 @@
+// Pipeline invariants of the back end
+module ams_backend_checker
+  import ams_pkg::*;
+  import ams_backend_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            freeze_i,
+    input logic                            running_q,
+    input fetch_instr_t  [1:0]             fetch_instr_i,
+    input decoded_t      [1:0]             id_decoded,
+    input logic          [1:0]             id_issue,
+    input logic                            redirect_valid,
+    input logic                            issue_frozen,
+    input logic                            issue_released,
+    input logic                            div_busy,
+    input logic                            div_busy_unit,
+    input logic                            div_done,
+    input logic                            div_entry_valid,
+    input ex_entry_t     [1:0]             ex_q,
+    input pipe_entry_t   [1:0]             wb_q,
+    input logic          [1:0]             regfile_we,
+    input logic          [1:0][REG_AW-1:0] regfile_waddr,
+    // The cycle number is not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input commit_trace_t                   commit_trace_o
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  function automatic logic [31:0] length_of(logic [1:0] opcode_low);
+    return (opcode_low == 2'b11) ? 32'd4 : 32'd2;
+  endfunction
+
+  // Commit order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_trace_o.lane1.valid |-> commit_trace_o.lane0.valid && !commit_trace_o.lane0.trap &&
+        (commit_trace_o.lane1.pc == commit_trace_o.lane0.pc + length_of(
+      commit_trace_o.lane0.instr[1:0]
+  )))
+  else
+    $error(
+        "lane 1 at %h does not follow lane 0 at %h",
+        commit_trace_o.lane1.pc,
+        commit_trace_o.lane0.pc
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    freeze_i |-> !commit_trace_o.lane0.valid && !commit_trace_o.lane1.valid)
+  else $error("commit in a frozen cycle");
+
+  // Issue
+  assert property (@(posedge clk_i) disable iff (!rst_ni) id_issue[1] |-> id_issue[0])
+  else $error("slot B issued without slot A");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (redirect_valid || freeze_i || !running_q) |-> (id_issue == '0))
+  else $error("issue in a redirect or frozen cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_busy |-> (id_issue == '0))
+  else $error("issue while a divide runs");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_busy_unit |-> div_busy)
+  else $error("divider busy without a divide in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (div_done && !freeze_i) |-> div_entry_valid && !wb_q[0].valid && !wb_q[1].valid)
+  else $error("divide finished with no divide waiting or with WB busy");
+
+  // From the release on, the aligner never waits for instruction bytes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (running_q && !freeze_i && !redirect_valid && issue_released && !issue_frozen &&
+     !div_busy) |-> fetch_instr_i[0].valid)
+  else $error("released stream has no instruction in slot 0");
+
+  // Static prediction as the fetch unit applied it
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_prediction
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (running_q && fetch_instr_i[slot].valid && !fetch_instr_i[slot].fault) |->
+          (fetch_instr_i[slot].pred_taken == ((id_decoded[slot].cls == CLASS_JAL) ||
+           ((id_decoded[slot].cls == CLASS_BRANCH) && id_decoded[slot].imm[31]))))
+    else
+      $error(
+          "slot %0d at %h: prediction bit does not follow the static rule",
+          slot,
+          fetch_instr_i[slot].pc
+      );
+  end
+
+  // Instructions that issue alone stay in pipe 0, memory ops in pipe 1
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_q[1].valid |-> !issues_alone(
+      ex_q[1].dec.cls
+  ) && !is_transfer(
+      ex_q[1].dec.cls
+  ))
+  else $error("pipe 1 holds a %s", ex_q[1].dec.cls.name());
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_q[0].valid |-> !is_mem(
+      ex_q[0].dec.cls
+  ))
+  else $error("pipe 0 holds a memory op");
+
+  // Register write ports
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (regfile_we == 2'b11) |-> (regfile_waddr[0] != regfile_waddr[1]))
+  else $error("both write ports write x%0d", regfile_waddr[0]);
+
+endmodule

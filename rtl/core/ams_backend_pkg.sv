@@ -1,0 +1,73 @@
+// Stage register types of the back end
+package ams_backend_pkg;
+
+  import ams_pkg::*;
+
+  // Exception carried down the pipe, taken in WB
+  typedef struct packed {
+    logic        valid;
+    logic [4:0]  cause;
+    logic [31:0] tval;
+    logic        ecc;    // uncorrectable TCM error behind it
+  } exc_t;
+
+  // Instruction in EX
+  typedef struct packed {
+    logic        valid;
+    logic        slot_b;      // younger of its group
+    logic [31:0] pc;
+    logic [31:0] instr;
+    logic        pred_taken;
+    decoded_t    dec;
+    logic [31:0] rs1_value;   // register file value read in ID
+    logic [31:0] rs2_value;
+    exc_t        exc;
+  } ex_entry_t;
+
+  // Instruction in MEM or WB
+  typedef struct packed {
+    logic        valid;
+    logic        slot_b;
+    logic [31:0] pc;
+    logic [31:0] instr;
+    logic        pred_taken;
+    logic        ex_redirect;  // mispredict or jalr
+    decoded_t    dec;
+    logic [31:0] result;       // ALU result or link; load data from WB on
+    logic [31:0] operand;      // CSR operand
+    logic [31:0] mem_addr;
+    logic [31:0] store_data;
+    exc_t        exc;
+  } pipe_entry_t;
+
+  // Register write of one port, kept a cycle for the bypass
+  typedef struct packed {
+    logic              valid;
+    logic [REG_AW-1:0] rd;
+    logic [31:0]       data;
+  } write_t;
+
+  // Instruction length
+  function automatic logic [31:0] instr_length(logic compressed);
+    return compressed ? 32'd2 : 32'd4;
+  endfunction
+
+  function automatic logic is_mem(instr_class_e cls);
+    return (cls == CLASS_LOAD) || (cls == CLASS_STORE);
+  endfunction
+
+  function automatic logic is_muldiv(instr_class_e cls);
+    return (cls == CLASS_MUL) || (cls == CLASS_DIV);
+  endfunction
+
+  function automatic logic is_transfer(instr_class_e cls);
+    return (cls == CLASS_BRANCH) || (cls == CLASS_JAL) || (cls == CLASS_JALR);
+  endfunction
+
+  // CSR, fence, fence.i, system and illegal instructions issue alone
+  function automatic logic issues_alone(instr_class_e cls);
+    return (cls == CLASS_CSR) || (cls == CLASS_FENCE) || (cls == CLASS_FENCE_I) ||
+        (cls == CLASS_SYSTEM) || (cls == CLASS_ILLEGAL);
+  endfunction
+
+endpackage

@@ -1,0 +1,292 @@
+// Commit and trap logic of WB. The older instruction of the stage commits
+// unless it carries an exception, the younger one commits when the older did
+// and it has none of its own, and the first exception in program order is
+// taken as a trap. Traps, mret, fence.i and refetching CSR writes give a WB
+// redirect, and a divide that finishes commits alone through pipe 0's port.
+module ams_wb_commit
+  import ams_pkg::*;
+  import ams_backend_pkg::*;
+(
+    input  logic                       hold_i,
+    input  logic          [31:0]       cycle_i,
+    input  pipe_entry_t   [ 1:0]       wb_i,
+    input  logic          [31:0]       mul_result_i,
+    // Only the commit fields of the waiting divide are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pipe_entry_t                div_entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       div_done_i,
+    input  logic          [31:0]       div_result_i,
+    input  logic          [ 1:0]       ecc_corrected_i,
+    // CSR file
+    output logic                       csr_valid_o,
+    output csr_op_e                    csr_op_o,
+    output logic          [11:0]       csr_addr_o,
+    output logic          [31:0]       csr_operand_o,
+    output logic                       csr_write_o,
+    input  logic          [31:0]       csr_rdata_i,
+    input  logic                       csr_illegal_i,
+    input  logic                       csr_refetch_i,
+    output logic                       trap_o,
+    output logic          [ 4:0]       trap_cause_o,
+    output logic          [31:0]       trap_epc_o,
+    output logic          [31:0]       trap_tval_o,
+    output logic                       mret_o,
+    input  logic          [31:0]       mtvec_i,
+    input  logic          [31:0]       mepc_i,
+    input  priv_e                      priv_i,
+    output logic          [ 1:0]       retire_cnt_o,
+    output perf_events_t               events_o,
+    // Register file
+    output logic          [ 1:0]       we_o,
+    output logic          [ 1:0][ 4:0] waddr_o,
+    output logic          [ 1:0][31:0] wdata_o,
+    // Redirect and flush
+    output logic                       redirect_o,
+    output logic          [31:0]       redirect_target_o,
+    output logic                       div_wait_o,
+    output logic                       div_flush_o,
+    output logic                       ecc_uncorrectable_o,
+    output commit_trace_t              commit_trace_o
+);
+
+  logic         [ 1:0]       exc_valid;
+  exc_t         [ 1:0]       exc;
+  logic         [ 1:0]       is_div;
+  logic                      older_pipe;
+  logic                      younger_pipe;
+  logic                      lane1_present;
+  logic         [ 1:0]       pipe_trap;
+  logic         [ 1:0]       pipe_retire;
+  logic                      div_commit;
+  logic         [ 1:0][31:0] pipe_wdata;
+  commit_lane_t [ 1:0]       pipe_lane;
+  commit_lane_t              div_lane;
+  logic         [ 3:0]       store_strobe;
+  logic         [31:0]       store_data;
+  logic                      lane0_mret;
+  logic                      lane0_refetch;
+  logic         [31:0]       lane0_next_pc;
+  logic         [ 1:0]       retire_count;
+  logic         [ 1:0]       ex_redirect_count;
+
+  // CSR access, pipe 0 only because CSR instructions issue alone
+  assign csr_valid_o = !hold_i && wb_i[0].valid && (wb_i[0].dec.cls == CLASS_CSR) &&
+      !wb_i[0].exc.valid;
+  assign csr_op_o = wb_i[0].dec.csr_op;
+  assign csr_addr_o = wb_i[0].dec.csr_addr;
+  assign csr_operand_o = wb_i[0].operand;
+  assign csr_write_o = wb_i[0].dec.csr_write;
+
+  // Exceptions found in WB: CSR access, ecall, ebreak, mret and wfi
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_exc
+    always_comb begin
+      exc[pipe] = wb_i[pipe].exc;
+      if (!wb_i[pipe].exc.valid) begin
+        if ((pipe == 0) && (wb_i[pipe].dec.cls == CLASS_CSR) && csr_illegal_i) begin
+          exc[pipe] = '{valid: 1'b1, cause: EXC_ILLEGAL, tval: wb_i[pipe].instr, ecc: 1'b0};
+        end else if (wb_i[pipe].dec.cls == CLASS_SYSTEM) begin
+          unique case (wb_i[pipe].dec.sys_op)
+            SYS_ECALL: begin
+              exc[pipe] = '{
+                  valid: 1'b1,
+                  cause: (priv_i == PRIV_U) ? EXC_ECALL_U : EXC_ECALL_M,
+                  tval: 32'd0,
+                  ecc: 1'b0
+              };
+            end
+            SYS_EBREAK: begin
+              exc[pipe] = '{valid: 1'b1, cause: EXC_BREAKPOINT, tval: wb_i[pipe].pc, ecc: 1'b0};
+            end
+            default: begin
+              // mret and wfi are illegal in U-mode
+              if (priv_i == PRIV_U) begin
+                exc[pipe] = '{
+                    valid: 1'b1,
+                    cause: EXC_ILLEGAL,
+                    tval: wb_i[pipe].instr,
+                    ecc: 1'b0
+                };
+              end
+            end
+          endcase
+        end
+      end
+      exc_valid[pipe] = wb_i[pipe].valid && exc[pipe].valid;
+      is_div[pipe] = wb_i[pipe].dec.cls == CLASS_DIV;
+    end
+  end
+
+  // Program order of the two pipes
+  assign older_pipe = wb_i[1].valid && !wb_i[1].slot_b;
+  assign younger_pipe = !older_pipe;
+  assign lane1_present = wb_i[younger_pipe].valid && wb_i[younger_pipe].slot_b;
+
+  always_comb begin
+    pipe_trap   = '0;
+    pipe_retire = '0;
+    if (!hold_i && wb_i[older_pipe].valid) begin
+      if (exc_valid[older_pipe]) begin
+        pipe_trap[older_pipe] = 1'b1;
+      end else begin
+        pipe_retire[older_pipe] = !is_div[older_pipe];
+        if (lane1_present) begin
+          if (exc_valid[younger_pipe]) begin
+            pipe_trap[younger_pipe] = 1'b1;
+          end else begin
+            pipe_retire[younger_pipe] = !is_div[younger_pipe];
+          end
+        end
+      end
+    end
+  end
+
+  // A divide in WB waits for the divider unless an older trap flushes it
+  always_comb begin
+    div_wait_o  = 1'b0;
+    div_flush_o = 1'b0;
+    for (int unsigned pipe = 0; pipe < 2; pipe++) begin
+      if (!hold_i && wb_i[pipe].valid && is_div[pipe]) begin
+        if ((pipe_trap != '0) && !pipe_trap[pipe]) begin
+          div_flush_o = (pipe == 32'(younger_pipe));
+          div_wait_o  = (pipe == 32'(older_pipe));
+        end else begin
+          div_wait_o = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign div_commit = !hold_i && div_done_i && div_entry_i.valid;
+
+  // Trap
+  always_comb begin
+    trap_o              = pipe_trap != '0;
+    trap_cause_o        = pipe_trap[1] ? exc[1].cause : exc[0].cause;
+    trap_epc_o          = pipe_trap[1] ? wb_i[1].pc : wb_i[0].pc;
+    trap_tval_o         = pipe_trap[1] ? exc[1].tval : exc[0].tval;
+    ecc_uncorrectable_o = (pipe_trap[0] && exc[0].ecc) || (pipe_trap[1] && exc[1].ecc);
+  end
+
+  // mret, fence.i and refetching CSR writes, all in pipe 0
+  assign lane0_mret = pipe_retire[0] && (wb_i[0].dec.cls == CLASS_SYSTEM) &&
+      (wb_i[0].dec.sys_op == SYS_MRET);
+  assign lane0_refetch = pipe_retire[0] && ((wb_i[0].dec.cls == CLASS_FENCE_I) ||
+      ((wb_i[0].dec.cls == CLASS_CSR) && csr_refetch_i));
+  assign lane0_next_pc = wb_i[0].pc + instr_length(wb_i[0].dec.compressed);
+  assign mret_o = lane0_mret;
+
+  always_comb begin
+    redirect_o = trap_o || lane0_mret || lane0_refetch;
+    if (trap_o) begin
+      redirect_target_o = mtvec_i;
+    end else if (lane0_mret) begin
+      redirect_target_o = mepc_i;
+    end else begin
+      redirect_target_o = lane0_next_pc;
+    end
+  end
+
+  // Register write, the divider through pipe 0's port
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_write
+    always_comb begin
+      unique case (wb_i[pipe].dec.cls)
+        CLASS_MUL: pipe_wdata[pipe] = mul_result_i;
+        CLASS_CSR: pipe_wdata[pipe] = csr_rdata_i;
+        default:   pipe_wdata[pipe] = wb_i[pipe].result;
+      endcase
+    end
+  end
+
+  always_comb begin
+    we_o[0]    = pipe_retire[0] && wb_i[0].dec.rd_en;
+    waddr_o[0] = wb_i[0].dec.rd;
+    wdata_o[0] = pipe_wdata[0];
+    if (div_commit) begin
+      we_o[0]    = div_entry_i.dec.rd_en;
+      waddr_o[0] = div_entry_i.dec.rd;
+      wdata_o[0] = div_result_i;
+    end
+    we_o[1]    = pipe_retire[1] && wb_i[1].dec.rd_en;
+    waddr_o[1] = wb_i[1].dec.rd;
+    wdata_o[1] = pipe_wdata[1];
+  end
+
+  // Counters
+  assign retire_count = 2'(pipe_retire[0]) + 2'(pipe_retire[1]) + 2'(div_commit);
+  assign ex_redirect_count = 2'(pipe_retire[0] && wb_i[0].ex_redirect) +
+      2'(pipe_retire[1] && wb_i[1].ex_redirect);
+  assign retire_cnt_o = retire_count;
+
+  always_comb begin
+    events_o = '0;
+    events_o.btic_miss     = (pipe_retire[0] && wb_i[0].pred_taken) ||
+        (pipe_retire[1] && wb_i[1].pred_taken);
+    events_o.ex_redirect = ex_redirect_count;
+    events_o.ecc_corrected = hold_i ? 2'd0 : ecc_corrected_i;
+  end
+
+  // Store data in the byte lanes of its aligned word
+  always_comb begin
+    unique case (wb_i[1].dec.mem_size)
+      SIZE_BYTE: store_strobe = 4'b0001 << wb_i[1].mem_addr[1:0];
+      SIZE_HALF: store_strobe = 4'b0011 << wb_i[1].mem_addr[1:0];
+      default:   store_strobe = 4'b1111;
+    endcase
+    store_data = wb_i[1].store_data << {wb_i[1].mem_addr[1:0], 3'b000};
+    for (int unsigned byte_index = 0; byte_index < 4; byte_index++) begin
+      if (!store_strobe[byte_index]) begin
+        store_data[8*byte_index+:8] = 8'h00;
+      end
+    end
+  end
+
+  // Trace lanes
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_lane
+    always_comb begin
+      pipe_lane[pipe]            = '0;
+      pipe_lane[pipe].valid      = pipe_retire[pipe] || pipe_trap[pipe];
+      pipe_lane[pipe].pc         = wb_i[pipe].pc;
+      pipe_lane[pipe].instr      = wb_i[pipe].instr;
+      pipe_lane[pipe].rd_we      = we_o[pipe] && !(pipe == 0 && div_commit);
+      pipe_lane[pipe].rd         = wb_i[pipe].dec.rd;
+      pipe_lane[pipe].rd_wdata   = pipe_wdata[pipe];
+      pipe_lane[pipe].trap       = pipe_trap[pipe];
+      pipe_lane[pipe].trap_cause = 32'(exc[pipe].cause);
+      pipe_lane[pipe].trap_tval  = pipe_trap[pipe] ? exc[pipe].tval : 32'd0;
+      if ((pipe == 1) && pipe_retire[pipe] && (wb_i[pipe].dec.cls == CLASS_STORE)) begin
+        pipe_lane[pipe].mem_we    = 1'b1;
+        pipe_lane[pipe].mem_addr  = wb_i[pipe].mem_addr;
+        pipe_lane[pipe].mem_strb  = store_strobe;
+        pipe_lane[pipe].mem_wdata = store_data;
+      end
+      if (!pipe_trap[pipe]) begin
+        pipe_lane[pipe].trap_cause = 32'd0;
+      end
+    end
+  end
+
+  always_comb begin
+    div_lane          = '0;
+    div_lane.valid    = div_commit;
+    div_lane.pc       = div_entry_i.pc;
+    div_lane.instr    = div_entry_i.instr;
+    div_lane.rd_we    = div_entry_i.dec.rd_en;
+    div_lane.rd       = div_entry_i.dec.rd;
+    div_lane.rd_wdata = div_result_i;
+  end
+
+  always_comb begin
+    commit_trace_o       = '0;
+    commit_trace_o.cycle = cycle_i;
+    if (div_commit) begin
+      commit_trace_o.lane0 = div_lane;
+    end else begin
+      commit_trace_o.lane0 = pipe_lane[older_pipe];
+      if (lane1_present) begin
+        commit_trace_o.lane1 = pipe_lane[younger_pipe];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/core/ams_backend_checker.sv
+rtl/core/ams_backend_bind.sv
