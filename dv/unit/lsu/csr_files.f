@@ -1,0 +1,3 @@
+rtl/pkg/ams_pkg.sv
+-f rtl/core/lsucsr.f
+dv/unit/lsu/tb_csr.sv
