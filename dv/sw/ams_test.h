@@ -89,6 +89,39 @@ main:
   CHECK_EQ t5, \tval, \code
 .endm
 
+# Running count of expected traps; EXPECT_TRAP checks the latest one
+.set ams_expected_traps, 0
+.macro EXPECT_TRAP cause, tval, code
+  .set ams_expected_traps, ams_expected_traps + 1
+  CHECK_TRAP ams_expected_traps, \cause, \tval, \code
+.endm
+
+# Same, with mtval held in a register other than t4 to t6
+.macro EXPECT_TRAP_REG cause, tval_reg, code
+  .set ams_expected_traps, ams_expected_traps + 1
+  la t4, ams_trap_log
+  lw t5, AMS_LOG_COUNT(t4)
+  CHECK_EQ t5, ams_expected_traps, \code
+  lw t5, AMS_LOG_CAUSE(t4)
+  CHECK_EQ t5, \cause, \code
+  lw t5, AMS_LOG_TVAL(t4)
+  CHECK_REG t5, \tval_reg, \code
+.endm
+
+# Same, with mtval and mepc given as labels
+.macro EXPECT_TRAP_AT cause, tval_label, epc_label, code
+  .set ams_expected_traps, ams_expected_traps + 1
+  la t4, ams_trap_log
+  lw t5, AMS_LOG_COUNT(t4)
+  CHECK_EQ t5, ams_expected_traps, \code
+  lw t5, AMS_LOG_CAUSE(t4)
+  CHECK_EQ t5, \cause, \code
+  lw t5, AMS_LOG_TVAL(t4)
+  la t6, \tval_label
+  CHECK_REG t5, t6, \code
+  CHECK_TRAP_EPC \epc_label, \code
+.endm
+
 # Check the last trap's mepc against a label
 .macro CHECK_TRAP_EPC label, code
   la t4, ams_trap_log
