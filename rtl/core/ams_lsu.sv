@@ -33,7 +33,7 @@ module ams_lsu
 
     // ITCM
     output tcm_req_t                         itcm_req_o,
-    // Core data requests win arbitration whenever the hart runs
+    // Core data requests win arbitration whenever the hart runs and is not blocked
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                             itcm_gnt_i,
     /* verilator lint_on UNUSEDSIGNAL */

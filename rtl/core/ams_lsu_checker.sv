@@ -32,12 +32,13 @@ module ams_lsu_checker
     !en_i |-> !itcm_req_o.req && !dtcm_req_o.req)
   else $error("TCM request in a frozen cycle");
 
-  // Core data requests are never refused while the hart runs
-  assert property (@(posedge clk_i) disable iff (!rst_ni) itcm_req_o.req |-> itcm_gnt_i)
-  else $error("ITCM data request not granted");
+  // Core data requests lose only in the cycle in which the hart's requests are
+  // blocked ahead of its reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni) itcm_req_o.req && !itcm_gnt_i |=> !rst_ni)
+  else $error("ITCM data request refused while the hart runs");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_req_o.req |-> dtcm_gnt_i)
-  else $error("DTCM data request not granted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dtcm_req_o.req && !dtcm_gnt_i |=> !rst_ni)
+  else $error("DTCM data request refused while the hart runs");
 
   // Store read to write
   logic                   store_pending_q;
