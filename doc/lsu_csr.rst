@@ -171,8 +171,9 @@ The counters follow these rules, which the reference model must share.
 * ``mhpmcounter5`` (corrected TCM errors) and ``mhpmcounter6`` (slave slots)
   count in every cycle, frozen ones included, because slave slots and many
   corrected errors happen while the hart is frozen.
-* A bit of ``mcountinhibit`` stops its counter from the cycle after the write
-  that sets it.
+* A write of ``mcountinhibit`` in WB cycle ``w`` takes effect from ``w+1``.
+  A counter stopped in ``w`` has still advanced once when it is read in
+  ``w+1``, and holds from then on.
 
 PMP registers
 ~~~~~~~~~~~~~

@@ -109,7 +109,6 @@ module ams_csr
   logic                            counter_high;
   logic  [CounterIndexW-1:0]       counter_index;
   logic  [             63:0]       counter_value;
-  logic  [CounterIndexW-1:0]       event_index;
 
   always_comb begin
     mstatus_value                     = '0;
@@ -125,7 +124,6 @@ module ams_csr
                          && (csr_addr_i[6:5] == 2'b00);
   assign counter_high = csr_addr_i[7];
   assign counter_index = csr_addr_i[CounterIndexW-1:0];
-  assign event_index = csr_addr_i[CounterIndexW-1:0];
 
   always_comb begin
     unique case (counter_index)
@@ -183,10 +181,10 @@ module ams_csr
       default: begin
         if (csr_addr_i[11:5] == CSR_MCOUNTINHIBIT[11:5]) begin
           // mhpmevent3 to mhpmevent31; mhpmevent1 and 2 do not exist
-          exists = event_index >= CounterIndexW'(HpmFirst);
-          if ((event_index >= CounterIndexW'(HpmFirst))
-              && (event_index < CounterIndexW'(HpmFirst + HpmCount))) begin
-            read_value = 32'(event_index) - 32'(HpmFirst - 1);
+          exists = counter_index >= CounterIndexW'(HpmFirst);
+          if ((counter_index >= CounterIndexW'(HpmFirst))
+              && (counter_index < CounterIndexW'(HpmFirst + HpmCount))) begin
+            read_value = 32'(counter_index) - 32'(HpmFirst - 1);
           end
         end else if (csr_addr_i[11:2] == CSR_PMPCFG0[11:2]) begin
           read_value = pmp_cfg_o[4*csr_addr_i[1:0]+:4];
