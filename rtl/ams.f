@@ -1,0 +1,40 @@
+rtl/pkg/ams_pkg.sv
+rtl/lib/ams_sync.sv
+rtl/lib/ams_rst_sync.sv
+rtl/tcm/ams_secded_pkg.sv
+rtl/tcm/ams_secded_enc.sv
+rtl/tcm/ams_secded_syndrome.sv
+rtl/tcm/ams_secded_correct.sv
+rtl/tcm/ams_secded_dec.sv
+rtl/tcm/ams_ram72.sv
+rtl/tcm/ams_slot_counter.sv
+rtl/tcm/ams_tcm_init.sv
+rtl/tcm/ams_tcm_arb.sv
+rtl/tcm/ams_tcm_capture.sv
+rtl/tcm/ams_tcm_scrub.sv
+rtl/tcm/ams_itcm.sv
+rtl/tcm/ams_dtcm.sv
+rtl/fetch/ams_fetch_pkg.sv
+rtl/fetch/ams_fetch_predecode.sv
+rtl/fetch/ams_fetch_queue.sv
+rtl/fetch/ams_fetch_aligner.sv
+rtl/fetch/ams_fetch.sv
+rtl/core/ams_alu.sv
+rtl/core/ams_branch_cmp.sv
+rtl/core/ams_regfile.sv
+rtl/core/ams_rvc_expand.sv
+rtl/core/ams_decoder.sv
+rtl/core/ams_mul.sv
+rtl/core/ams_div.sv
+rtl/core/ams_lsu.sv
+rtl/core/ams_csr_counters.sv
+rtl/core/ams_csr_pmp_regs.sv
+rtl/core/ams_csr.sv
+rtl/core/ams_backend_pkg.sv
+rtl/core/ams_issue.sv
+rtl/core/ams_ex_bypass.sv
+rtl/core/ams_wb_commit.sv
+rtl/core/ams_backend.sv
+rtl/top/ams_reset_ctrl.sv
+rtl/top/ams_core.sv
+rtl/top/ams_top.sv

@@ -1,0 +1,16 @@
+-f rtl/ams.f
+rtl/fetch/ams_fetch_bind.sv
+rtl/fetch/ams_fetch_checker.sv
+rtl/tcm/ams_dtcm_bind.sv
+rtl/tcm/ams_dtcm_checker.sv
+rtl/tcm/ams_itcm_bind.sv
+rtl/tcm/ams_itcm_checker.sv
+rtl/tcm/ams_tcm_scrub_bind.sv
+rtl/tcm/ams_tcm_scrub_checker.sv
+rtl/core/ams_regfile_checker.sv
+rtl/core/ams_decoder_checker.sv
+rtl/core/ams_mul_checker.sv
+rtl/core/ams_div_checker.sv
+rtl/core/ams_lsu_checker.sv
+rtl/core/ams_backend_checker.sv
+rtl/core/ams_backend_bind.sv
