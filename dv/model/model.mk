@@ -14,11 +14,12 @@ $(MODEL_BIN): $(MODEL_SOURCES)
 .PHONY: model
 model: $(MODEL_BIN)
 
-# ISA programs that QEMU cannot run the way the hart does. QEMU emulates
-# misaligned accesses instead of trapping, maps RAM and devices where the hart
-# has none, implements a different CSR set, and its counters are not cycle
-# exact. These still run on the model and in the testbench.
-QEMU_SKIP = access_fault misaligned csr_rules counters timing
+# ISA programs that QEMU cannot run the way the hart does: it emulates
+# misaligned accesses instead of trapping, and maps RAM and devices where the
+# hart has none. These still run on the model and in the testbench. Programs
+# that branch on counters or on CSRs that QEMU implements differently are
+# compared up to the first such branch.
+QEMU_SKIP = access_fault misaligned
 QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model

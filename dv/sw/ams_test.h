@@ -20,7 +20,7 @@
 
 #ifdef __ASSEMBLER__
 
-# Test body entry, called from crt0
+// Test body entry, called from crt0
 .macro TEST_BEGIN
   .text
   .globl main
@@ -28,7 +28,7 @@
 main:
 .endm
 
-# Store a code to tohost and stop
+// Store a code to tohost and stop
 .macro TEST_END code
   li t6, \code
   la t5, tohost
@@ -45,7 +45,7 @@ main:
   TEST_END \code
 .endm
 
-# Fail with code unless reg equals value; t6 is clobbered
+// Fail with code unless reg equals value; t6 is clobbered
 .macro CHECK_EQ reg, value, code
   li t6, \value
   beq \reg, t6, 98f
@@ -53,32 +53,32 @@ main:
 98:
 .endm
 
-# Fail with code unless two registers are equal
+// Fail with code unless two registers are equal
 .macro CHECK_REG a, b, code
   beq \a, \b, 98f
   TEST_FAIL \code
 98:
 .endm
 
-# Install a trap handler
+// Install a trap handler
 .macro SET_TRAP label
   la t6, \label
   csrw mtvec, t6
 .endm
 
-# Expect the trap handler ams_trap_record to be in place
+// Expect the trap handler ams_trap_record to be in place
 .macro TRAP_RECORD_ON
   SET_TRAP ams_trap_record
 .endm
 
-# Resume at label after the next trap (in M-mode)
+// Resume at label after the next trap (in M-mode)
 .macro TRAP_RESUME_AT label
   la t5, ams_trap_log
   la t6, \label
   sw t6, AMS_LOG_RESUME(t5)
 .endm
 
-# Check the last trap's count, cause and value; t4 to t6 are clobbered
+// Check the last trap count, cause and value; t4 to t6 are clobbered
 .macro CHECK_TRAP count, cause, tval, code
   la t4, ams_trap_log
   lw t5, AMS_LOG_COUNT(t4)
@@ -89,14 +89,14 @@ main:
   CHECK_EQ t5, \tval, \code
 .endm
 
-# Running count of expected traps; EXPECT_TRAP checks the latest one
+// Running count of expected traps; EXPECT_TRAP checks the latest one
 .set ams_expected_traps, 0
 .macro EXPECT_TRAP cause, tval, code
   .set ams_expected_traps, ams_expected_traps + 1
   CHECK_TRAP ams_expected_traps, \cause, \tval, \code
 .endm
 
-# Same, with mtval held in a register other than t4 to t6
+// Same, with mtval held in a register other than t4 to t6
 .macro EXPECT_TRAP_REG cause, tval_reg, code
   .set ams_expected_traps, ams_expected_traps + 1
   la t4, ams_trap_log
@@ -108,7 +108,7 @@ main:
   CHECK_REG t5, \tval_reg, \code
 .endm
 
-# Same, with mtval and mepc given as labels
+// Same, with mtval and mepc given as labels
 .macro EXPECT_TRAP_AT cause, tval_label, epc_label, code
   .set ams_expected_traps, ams_expected_traps + 1
   la t4, ams_trap_log
@@ -122,7 +122,7 @@ main:
   CHECK_TRAP_EPC \epc_label, \code
 .endm
 
-# Check the last trap's mepc against a label
+// Check the last trap mepc against a label
 .macro CHECK_TRAP_EPC label, code
   la t4, ams_trap_log
   lw t5, AMS_LOG_EPC(t4)

@@ -10,6 +10,7 @@ RISCV_OBJCOPY = $(RISCV_PREFIX)objcopy
 RISCV_OBJDUMP = $(RISCV_PREFIX)objdump
 
 SW_CFLAGS = -march=rv32imc_zicsr_zifencei -mabi=ilp32 -O2 -nostdlib -nostartfiles \
+            -ffreestanding -fno-tree-loop-distribute-patterns \
             -T dv/sw/link.ld -Wl,--no-warn-rwx-segments -Idv/sw -Wall
 SW_COMMON = dv/sw/crt0.S dv/sw/ams_test.h dv/sw/link.ld
 SW_GROUPS = $(notdir $(wildcard dv/tests/cases/*))
