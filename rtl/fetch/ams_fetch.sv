@@ -1,0 +1,412 @@
+// Front end: IF1 to IF3, the fetch queue and the aligner. IF1 reads the
+// packet at a redirect target and the next one, then one packet a cycle, as
+// long as the queue, IF2 and IF3 together have room for what it reads. IF2
+// takes the raw words and their syndromes, and IF3 corrects them, predecodes
+// them and registers the redirect of the first predicted-taken transfer.
+module ams_fetch
+  import ams_pkg::*;
+  import ams_fetch_pkg::*;
+#(
+    parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               freeze_i,
+    input  ams_pkg::fetch_redirect_t                           redirect_i,
+    output ams_pkg::itcm_fetch_req_t                           itcm_req_o,
+    input  logic                                               itcm_gnt_i,
+    input  logic                     [ams_pkg::TCM_WORD_W-1:0] itcm_even_rdata_i,
+    input  logic                     [ams_pkg::TCM_WORD_W-1:0] itcm_odd_rdata_i,
+    output ams_pkg::tcm_ecc_report_t                           ecc_even_o,
+    output ams_pkg::tcm_ecc_report_t                           ecc_odd_o,
+    output ams_pkg::fetch_instr_t    [                    1:0] id_instr_o,
+    input  logic                     [                    1:0] id_issue_cnt_i
+);
+
+  localparam int unsigned COUNT_W = $clog2(FETCH_QUEUE_DEPTH + 1);
+  localparam int unsigned CREDIT_W = $clog2(FETCH_QUEUE_DEPTH + 8);
+
+  // Cross-stage signals
+  logic                      lookahead_valid;
+  logic        [       31:1] lookahead_target;
+  logic        [COUNT_W-1:0] queue_count;
+  logic        [        1:0] queue_push_cnt;
+  logic        [        1:0] queue_pop_cnt;
+  logic                      queue_flush;
+  logic                      if3_hold;
+  fetch_lane_t [        1:0] if2_lane_q;
+  fetch_lane_t [        1:0] if3_lane_q;
+  logic                      advance;
+
+  assign advance     = !freeze_i;
+  assign queue_flush = redirect_i.valid;
+
+  // ---------------------------------------------------------------------------
+  // IF1
+  // ---------------------------------------------------------------------------
+
+  logic               if1_active_q;
+  logic               if1_first_q;
+  logic         [1:0] if1_start_q;
+  packet_addr_t       if1_addr_q;
+
+  logic               if1_valid;
+  logic               if1_first;
+  logic         [1:0] if1_start;
+  packet_addr_t       if1_addr;
+  fetch_lane_t  [1:0] if1_lane;
+  logic         [1:0] if1_read;
+  logic               if1_room;
+  logic               if1_go;
+  logic               if1_done;
+  packet_addr_t       if1_addr_after;
+
+  // Back end redirect first, then the stored address
+  always_comb begin
+    if (redirect_i.valid) begin
+      if1_valid = 1'b1;
+      if1_first = 1'b1;
+      if1_start = redirect_i.target[2:1];
+      if1_addr  = redirect_i.target[31:TCM_BYTE_OFFSET_W];
+    end else begin
+      if1_valid = if1_active_q;
+      if1_first = if1_first_q;
+      if1_start = if1_start_q;
+      if1_addr  = if1_addr_q;
+    end
+  end
+
+  always_comb begin
+    if1_lane[0].addr = if1_addr;
+    if1_lane[1].addr = if1_addr + 1'b1;
+    for (int unsigned l = 0; l < 2; l++) begin
+      if1_lane[l].fault = if1_lane[l].addr[PACKET_AW-1:ITCM_WORD_AW] != ITCM_BASE[31:16];
+      if1_lane[l].live  = (l == 0) || if1_first;
+      if1_read[l]       = if1_lane[l].live && !if1_lane[l].fault;
+      if1_lane[l].read  = if1_read[l];
+    end
+  end
+
+  // Room for what is in flight. IF3 may hold one packet beyond the queue, so
+  // the budget is one more than the queue depth.
+  logic [CREDIT_W-1:0] if1_in_flight;
+
+  always_comb begin
+    if1_in_flight = CREDIT_W'(queue_count) + CREDIT_W'(if2_lane_q[0].live)
+                  + CREDIT_W'(if2_lane_q[1].live) + CREDIT_W'(if3_lane_q[0].live)
+                  + CREDIT_W'(if3_lane_q[1].live) + (if1_first ? CREDIT_W'(2) : CREDIT_W'(1));
+    if1_room = redirect_i.valid || if1_in_flight <= CREDIT_W'(FETCH_QUEUE_DEPTH + 1);
+  end
+
+  assign if1_go         = if1_valid && if1_room && advance;
+  assign if1_done       = if1_go && (itcm_gnt_i || !itcm_req_o.req);
+  assign if1_addr_after = if1_addr + (if1_first ? PACKET_AW'(2) : PACKET_AW'(1));
+
+  // ITCM request, banks by packet address bit 0
+  always_comb begin
+    itcm_req_o = '0;
+    itcm_req_o.req = if1_go && |if1_read;
+    itcm_req_o.even_en   = if1_go && ((if1_read[0] && !if1_lane[0].addr[0])
+                                   || (if1_read[1] && !if1_lane[1].addr[0]));
+    itcm_req_o.odd_en    = if1_go && ((if1_read[0] && if1_lane[0].addr[0])
+                                   || (if1_read[1] && if1_lane[1].addr[0]));
+    itcm_req_o.even_addr = if1_lane[0].addr[0] ? if1_lane[1].addr[ITCM_BANK_AW:1]
+                                               : if1_lane[0].addr[ITCM_BANK_AW:1];
+    itcm_req_o.odd_addr  = if1_lane[0].addr[0] ? if1_lane[0].addr[ITCM_BANK_AW:1]
+                                               : if1_lane[1].addr[ITCM_BANK_AW:1];
+  end
+
+  // Next read. The back end wins over the lookahead redirect.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if1_active_q <= 1'b0;
+      if1_first_q  <= 1'b0;
+      if1_start_q  <= '0;
+      if1_addr_q   <= '0;
+    end else if (advance) begin
+      if (redirect_i.valid) begin
+        if1_active_q <= 1'b1;
+        if1_first_q  <= !if1_done;
+        if1_start_q  <= if1_start;
+        if1_addr_q   <= if1_done ? if1_addr_after : if1_addr;
+      end else if (lookahead_valid) begin
+        if1_first_q <= 1'b1;
+        if1_start_q <= lookahead_target[2:1];
+        if1_addr_q  <= lookahead_target[31:TCM_BYTE_OFFSET_W];
+      end else if (if1_done) begin
+        if1_first_q <= 1'b0;
+        if1_addr_q  <= if1_addr_after;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // IF2
+  // ---------------------------------------------------------------------------
+
+  logic       if2_first_q;
+  logic [1:0] if2_start_q;
+  logic       if2_kill;
+
+  // A back end redirect or a lookahead redirect drops the packets now in IF1
+  // and IF2. Their reads still go on to IF3 for the ECC check.
+  assign if2_kill = redirect_i.valid || lookahead_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if2_lane_q  <= '0;
+      if2_first_q <= 1'b0;
+      if2_start_q <= '0;
+    end else if (advance) begin
+      for (int unsigned l = 0; l < 2; l++) begin
+        if2_lane_q[l].addr <= if1_lane[l].addr;
+        if2_lane_q[l].fault <= if1_lane[l].fault;
+        if2_lane_q[l].read <= if1_done && if1_read[l];
+        if2_lane_q[l].live  <= if1_done && if1_lane[l].live
+                               && (redirect_i.valid || !lookahead_valid);
+      end
+      if2_first_q <= if1_first;
+      if2_start_q <= if1_start;
+    end
+  end
+
+  // The read data of a granted read shows for one cycle only. A slot cycle
+  // lets the slave port read, so a word that arrives in a frozen cycle is
+  // kept here until IF2 moves on.
+  logic                  if2_hold_valid_q;
+  logic [TCM_WORD_W-1:0] if2_hold_even_q;
+  logic [TCM_WORD_W-1:0] if2_hold_odd_q;
+  logic                  if2_hold_capture;
+
+  assign if2_hold_capture = freeze_i && !if2_hold_valid_q
+                          && (if2_lane_q[0].read || if2_lane_q[1].read);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if2_hold_valid_q <= 1'b0;
+    end else if (if2_hold_capture) begin
+      if2_hold_valid_q <= 1'b1;
+    end else if (advance) begin
+      if2_hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if2_hold_even_q <= '0;
+      if2_hold_odd_q  <= '0;
+    end else if (if2_hold_capture) begin
+      if2_hold_even_q <= itcm_even_rdata_i;
+      if2_hold_odd_q  <= itcm_odd_rdata_i;
+    end
+  end
+
+  logic [TCM_WORD_W-1:0]                  if2_even_word;
+  logic [TCM_WORD_W-1:0]                  if2_odd_word;
+  logic [           1:0][ TCM_WORD_W-1:0] if2_word;
+  logic [           1:0][TCM_CHECK_W-1:0] if2_syndrome;
+
+  assign if2_even_word = if2_hold_valid_q ? if2_hold_even_q : itcm_even_rdata_i;
+  assign if2_odd_word  = if2_hold_valid_q ? if2_hold_odd_q : itcm_odd_rdata_i;
+
+  for (genvar l = 0; l < 2; l++) begin : gen_if2_lane
+    assign if2_word[l] = if2_lane_q[l].addr[0] ? if2_odd_word : if2_even_word;
+
+    ams_secded_syndrome u_syndrome (
+        .word_i    (if2_word[l]),
+        .syndrome_o(if2_syndrome[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // IF3
+  // ---------------------------------------------------------------------------
+
+  logic [           1:0][ TCM_WORD_W-1:0] if3_word_q;
+  logic [           1:0][TCM_CHECK_W-1:0] if3_syndrome_q;
+  logic                                   if3_first_q;
+  logic [           1:0]                  if3_start_q;
+  logic                                   if3_fresh_q;
+  logic                                   if3_carry_valid_q;
+  logic [HALFWORD_W-1:0]                  if3_carry_hw_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if3_lane_q  <= '0;
+      if3_first_q <= 1'b0;
+      if3_start_q <= '0;
+      if3_fresh_q <= 1'b0;
+    end else if (advance) begin
+      if (!if3_hold) begin
+        for (int unsigned l = 0; l < 2; l++) begin
+          if3_lane_q[l]      <= if2_lane_q[l];
+          if3_lane_q[l].live <= if2_lane_q[l].live && !if2_kill;
+        end
+        if3_first_q <= if2_first_q;
+        if3_start_q <= if2_start_q;
+        if3_fresh_q <= 1'b1;
+      end else begin
+        if3_fresh_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && !if3_hold) begin
+      if3_word_q     <= if2_word;
+      if3_syndrome_q <= if2_syndrome;
+    end
+  end
+
+  // Correction
+  logic [1:0][TCM_DATA_W-1:0] if3_corrected;
+  logic [1:0]                 if3_corrected_flag;
+  logic [1:0]                 if3_uncorrectable_flag;
+  logic [1:0][TCM_DATA_W-1:0] if3_data;
+  logic [1:0]                 if3_error;
+  logic [1:0]                 if3_ecc_fault;
+  logic [1:0]                 if3_fault;
+
+  for (genvar l = 0; l < 2; l++) begin : gen_if3_lane
+    ams_secded_correct u_correct (
+        .word_i         (if3_word_q[l]),
+        .syndrome_i     (if3_syndrome_q[l]),
+        .data_o         (if3_corrected[l]),
+        .corrected_o    (if3_corrected_flag[l]),
+        .uncorrectable_o(if3_uncorrectable_flag[l])
+    );
+
+    assign if3_error[l]     = if3_lane_q[l].read
+                            && (if3_corrected_flag[l] || if3_uncorrectable_flag[l]);
+    assign if3_ecc_fault[l] = if3_lane_q[l].read && if3_uncorrectable_flag[l];
+    assign if3_fault[l] = if3_lane_q[l].fault || if3_ecc_fault[l];
+    assign if3_data[l] = if3_lane_q[l].fault ? '0 : if3_corrected[l];
+  end
+
+  // ECC reports, once per read and wrong path included
+  tcm_ecc_report_t [1:0] if3_report;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 2; l++) begin
+      if3_report[l].valid         = if3_error[l] && if3_fresh_q && advance;
+      if3_report[l].uncorrectable = if3_uncorrectable_flag[l];
+      if3_report[l].addr          = if3_lane_q[l].addr[TCM_WORD_AW-1:0];
+      if3_report[l].syndrome      = if3_syndrome_q[l];
+      if3_report[l].data          = if3_corrected[l];
+    end
+    ecc_even_o = '0;
+    ecc_odd_o  = '0;
+    for (int unsigned l = 0; l < 2; l++) begin
+      if (if3_lane_q[l].addr[0]) begin
+        if (if3_report[l].valid) ecc_odd_o = if3_report[l];
+      end else begin
+        if (if3_report[l].valid) ecc_even_o = if3_report[l];
+      end
+    end
+  end
+
+  // Lookahead decoder
+  hw_mask_t [           1:0] if3_hw_valid;
+  hw_mask_t [           1:0] if3_hw_is32;
+  hw_mask_t [           1:0] if3_hw_taken;
+  logic                      if3_redirect;
+  logic     [          31:1] if3_target;
+  logic                      if3_carry_valid;
+  logic     [HALFWORD_W-1:0] if3_carry_hw;
+
+  ams_fetch_predecode u_predecode (
+      .addr_i       (if3_lane_q[0].addr),
+      .data_i       (if3_data),
+      .present_i    ({if3_lane_q[1].live, if3_lane_q[0].live}),
+      .fault_i      (if3_fault),
+      .first_i      (if3_first_q),
+      .start_hw_i   (if3_start_q),
+      .carry_valid_i(if3_carry_valid_q),
+      .carry_hw_i   (if3_carry_hw_q),
+      .hw_valid_o   (if3_hw_valid),
+      .hw_is32_o    (if3_hw_is32),
+      .hw_taken_o   (if3_hw_taken),
+      .redirect_o   (if3_redirect),
+      .target_o     (if3_target),
+      .carry_valid_o(if3_carry_valid),
+      .carry_hw_o   (if3_carry_hw)
+  );
+
+  // The redirect goes out once, in the first IF3 cycle of the packet
+  assign lookahead_valid  = if3_redirect && if3_fresh_q && if3_lane_q[0].live;
+  assign lookahead_target = if3_target;
+
+  // Packets for the queue
+  fetch_packet_t [1:0] if3_packet;
+  logic          [1:0] if3_push;
+  logic          [1:0] if3_push_cnt;
+  logic                if3_room;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 2; l++) begin
+      if3_packet[l].addr      = if3_lane_q[l].addr;
+      if3_packet[l].data      = if3_data[l];
+      if3_packet[l].hw_valid  = if3_hw_valid[l];
+      if3_packet[l].hw_is32   = if3_hw_is32[l];
+      if3_packet[l].hw_taken  = if3_hw_taken[l];
+      if3_packet[l].fault     = if3_fault[l];
+      if3_packet[l].fault_ecc = if3_ecc_fault[l] && !if3_lane_q[l].fault;
+      if3_push[l]             = if3_lane_q[l].live && if3_hw_valid[l] != '0;
+    end
+    if3_push_cnt = 2'(if3_push[0]) + 2'(if3_push[1]);
+    if3_room = (CREDIT_W'(queue_count) - CREDIT_W'(queue_pop_cnt) + CREDIT_W'(if3_push_cnt))
+             <= CREDIT_W'(FETCH_QUEUE_DEPTH);
+  end
+
+  // Both packets go in together or IF3 holds them
+  assign if3_hold       = if3_push_cnt != 2'd0 && !if3_room && !redirect_i.valid;
+  assign queue_push_cnt = (if3_hold || redirect_i.valid) ? 2'd0 : if3_push_cnt;
+
+  // Boundary for the next packet of the stream
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if3_carry_valid_q <= 1'b0;
+      if3_carry_hw_q    <= '0;
+    end else if (advance && queue_push_cnt != 2'd0) begin
+      if3_carry_valid_q <= if3_carry_valid;
+      if3_carry_hw_q    <= if3_carry_hw;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue and aligner
+  // ---------------------------------------------------------------------------
+
+  fetch_packet_t [1:0] queue_head;
+  logic          [1:0] queue_head_valid;
+  hw_mask_t      [1:0] aligner_hw_valid;
+  logic          [1:0] aligner_pop_cnt;
+
+  assign queue_pop_cnt = redirect_i.valid ? 2'd0 : aligner_pop_cnt;
+
+  ams_fetch_queue #(
+      .DEPTH(FETCH_QUEUE_DEPTH)
+  ) u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .en_i           (advance),
+      .flush_i        (queue_flush),
+      .push_cnt_i     (queue_push_cnt),
+      .push_packet_i  (if3_packet),
+      .pop_cnt_i      (queue_pop_cnt),
+      .head_hw_valid_i(aligner_hw_valid),
+      .head_o         (queue_head),
+      .head_valid_o   (queue_head_valid),
+      .count_o        (queue_count)
+  );
+
+  ams_fetch_aligner u_aligner (
+      .head_i         (queue_head),
+      .head_valid_i   (queue_head_valid),
+      .issue_cnt_i    (id_issue_cnt_i),
+      .instr_o        (id_instr_o),
+      .head_hw_valid_o(aligner_hw_valid),
+      .pop_cnt_o      (aligner_pop_cnt)
+  );
+
+endmodule

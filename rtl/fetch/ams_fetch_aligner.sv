@@ -1,0 +1,100 @@
+// Aligner. It offers the two oldest instructions from the two head packets
+// of the queue, joining a 32-bit instruction whose halves lie in both. The
+// issue count of the back end then clears the halfwords taken and names the
+// head packets that run empty.
+module ams_fetch_aligner
+  import ams_pkg::*;
+  import ams_fetch_pkg::*;
+(
+    input  fetch_packet_t [1:0] head_i,
+    input  logic          [1:0] head_valid_i,
+    input  logic          [1:0] issue_cnt_i,
+    output fetch_instr_t  [1:0] instr_o,
+    output hw_mask_t      [1:0] head_hw_valid_o,
+    output logic          [1:0] pop_cnt_o
+);
+
+  localparam int unsigned ALIGN_HW = 2 * PACKET_SLOTS;
+  localparam int unsigned POS_W = $clog2(ALIGN_HW);
+
+  // Halfword view of both head packets
+  logic [ALIGN_HW-1:0][HALFWORD_W-1:0] align_hw;
+  logic [ALIGN_HW-1:0]                 align_valid;
+  logic [ALIGN_HW-1:0]                 align_is32;
+  logic [ALIGN_HW-1:0]                 align_taken;
+
+  always_comb begin
+    for (int unsigned k = 0; k < ALIGN_HW; k++) begin
+      align_hw[k] = head_i[k/PACKET_SLOTS].data[HALFWORD_W*(k%PACKET_SLOTS)+:HALFWORD_W];
+      align_valid[k] = head_valid_i[k/PACKET_SLOTS] && head_i[k/PACKET_SLOTS].hw_valid[k%PACKET_SLOTS];
+      align_is32[k] = head_i[k/PACKET_SLOTS].hw_is32[k%PACKET_SLOTS];
+      align_taken[k] = head_i[k/PACKET_SLOTS].hw_taken[k%PACKET_SLOTS];
+    end
+  end
+
+  // Instruction positions
+  logic [1:0][POS_W-1:0] pos_start;
+  logic [1:0][POS_W-1:0] pos_end;
+  logic [1:0]            slot_valid;
+
+  always_comb begin
+    pos_start[0] = POS_W'(PACKET_SLOTS - 1);
+    for (int k = PACKET_SLOTS - 1; k >= 0; k--) begin
+      if (head_i[0].hw_valid[k]) begin
+        pos_start[0] = POS_W'(k);
+      end
+    end
+    pos_end[0] = pos_start[0] + POS_W'(align_is32[pos_start[0]]);
+    slot_valid[0] = align_valid[pos_start[0]] && align_valid[pos_end[0]];
+
+    pos_start[1] = pos_end[0] + 1'b1;
+    pos_end[1] = pos_start[1] + POS_W'(align_is32[pos_start[1]]);
+    slot_valid[1] = slot_valid[0] && !align_taken[pos_end[0]] && align_valid[pos_start[1]]
+                    && align_valid[pos_end[1]];
+  end
+
+  // Offered instructions
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      logic start_fault;
+      logic start_fault_ecc;
+      logic end_fault;
+      logic end_fault_ecc;
+      start_fault      = head_i[pos_start[s][POS_W-1]].fault;
+      start_fault_ecc  = head_i[pos_start[s][POS_W-1]].fault_ecc;
+      end_fault        = head_i[pos_end[s][POS_W-1]].fault;
+      end_fault_ecc    = head_i[pos_end[s][POS_W-1]].fault_ecc;
+
+      instr_o[s].valid = slot_valid[s];
+      instr_o[s].pc    = {head_i[pos_start[s][POS_W-1]].addr, pos_start[s][POS_W-2:0], 1'b0};
+      if (align_is32[pos_start[s]]) begin
+        instr_o[s].instr = {align_hw[pos_end[s]], align_hw[pos_start[s]]};
+      end else begin
+        instr_o[s].instr = {16'h0000, align_hw[pos_start[s]]};
+      end
+      instr_o[s].compressed  = !align_is32[pos_start[s]];
+      instr_o[s].pred_taken  = align_taken[pos_end[s]];
+      instr_o[s].btic_hit    = 1'b0;
+      instr_o[s].fault       = start_fault || end_fault;
+      instr_o[s].fault_upper = !start_fault && end_fault;
+      instr_o[s].fault_ecc   = start_fault ? start_fault_ecc : end_fault_ecc;
+    end
+  end
+
+  // Halfwords taken by the back end
+  logic [ALIGN_HW-1:0] taken_hw;
+
+  always_comb begin
+    for (int unsigned k = 0; k < ALIGN_HW; k++) begin
+      taken_hw[k] = (issue_cnt_i != 2'd0 && k >= pos_start[0] && k <= pos_end[0])
+                  || (issue_cnt_i == 2'd2 && k >= pos_start[1] && k <= pos_end[1]);
+    end
+    head_hw_valid_o[0] = head_i[0].hw_valid & ~taken_hw[PACKET_SLOTS-1:0];
+    head_hw_valid_o[1] = head_i[1].hw_valid & ~taken_hw[ALIGN_HW-1:PACKET_SLOTS];
+    pop_cnt_o = 2'd0;
+    if (head_valid_i[0] && head_hw_valid_o[0] == '0) begin
+      pop_cnt_o = (head_valid_i[1] && head_hw_valid_o[1] == '0) ? 2'd2 : 2'd1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+// Assertions on the fetch queue, the in-flight budget and the ports
+// The checker looks at a few fields of wide ports
+/* verilator lint_off UNUSEDSIGNAL */
+module ams_fetch_checker
+  import ams_pkg::*;
+  import ams_fetch_pkg::*;
+#(
+    parameter int unsigned FETCH_QUEUE_DEPTH = FETCH_QUEUE_DEPTH_DEFAULT,
+    localparam int unsigned COUNT_W = $clog2(FETCH_QUEUE_DEPTH + 1)
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          freeze_i,
+    input fetch_redirect_t               redirect_i,
+    input itcm_fetch_req_t               itcm_req_o,
+    input fetch_instr_t    [        1:0] id_instr_o,
+    input logic            [        1:0] id_issue_cnt_i,
+    input logic            [COUNT_W-1:0] queue_count,
+    input logic            [        1:0] queue_push_cnt,
+    input logic            [        1:0] queue_pop_cnt,
+    input logic                          if1_active_q,
+    input logic                          if3_hold,
+    input fetch_lane_t     [        1:0] if2_lane_q,
+    input fetch_lane_t     [        1:0] if3_lane_q
+);
+
+  logic [3:0] slots_valid;
+  logic [3:0] in_flight;
+
+  assign slots_valid = 4'(id_instr_o[0].valid) + 4'(id_instr_o[1].valid);
+  assign in_flight   = 4'(queue_count) + 4'(if2_lane_q[0].live) + 4'(if2_lane_q[1].live)
+                     + 4'(if3_lane_q[0].live) + 4'(if3_lane_q[1].live);
+
+  // Queue
+  queue_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    freeze_i || redirect_i.valid
+    || 4'(queue_count) - 4'(queue_pop_cnt) + 4'(queue_push_cnt) <= 4'(FETCH_QUEUE_DEPTH));
+
+  queue_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(queue_pop_cnt) <= 4'(queue_count));
+
+  queue_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(queue_count) <= 4'(FETCH_QUEUE_DEPTH));
+
+  // In-flight budget: the queue plus one packet held in IF3
+  in_flight_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight <= 4'(FETCH_QUEUE_DEPTH + 1));
+
+  hold_only_with_empty_if2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    if3_hold |-> !(if2_lane_q[0].read || if2_lane_q[0].live || if2_lane_q[1].read
+                   || if2_lane_q[1].live));
+
+  // Slots and issue count
+  slot1_needs_slot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    id_instr_o[1].valid |-> id_instr_o[0].valid);
+
+  issue_within_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(id_issue_cnt_i) <= slots_valid);
+
+  no_issue_on_redirect_or_freeze :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (redirect_i.valid || freeze_i) |-> id_issue_cnt_i == 2'd0);
+
+  no_btic_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !id_instr_o[0].btic_hit && !id_instr_o[1].btic_hit);
+
+  // ITCM request
+  no_request_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) freeze_i |-> !itcm_req_o.req);
+
+  no_request_before_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !if1_active_q && !redirect_i.valid |-> !itcm_req_o.req);
+
+  request_names_a_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    itcm_req_o.req == (itcm_req_o.even_en || itcm_req_o.odd_en));
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

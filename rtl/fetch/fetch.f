@@ -1,0 +1,5 @@
+rtl/fetch/ams_fetch_pkg.sv
+rtl/fetch/ams_fetch_predecode.sv
+rtl/fetch/ams_fetch_queue.sv
+rtl/fetch/ams_fetch_aligner.sv
+rtl/fetch/ams_fetch.sv
