@@ -1,0 +1,233 @@
+Back end
+========
+
+The back end takes instructions from the two fetch slots and runs them through
+ID, EX, MEM and WB in two pipes. Nothing below ID ever stalls, so every cost
+in the timing page is decided in ID, by ``ams_issue``. The stages are
+registered per pipe, and every stage register, the scoreboard and the release
+counter hold while ``freeze_i`` is high.
+
+==================  ============================================================
+file                contents
+==================  ============================================================
+``ams_backend``     stage registers, decoders, register file, EX data path,
+                    load-store unit, multiplier, divider, CSR file, boot
+                    redirect and cycle count
+``ams_issue``       pairing, scoreboard, store rule, frozen cycles, release rule
+``ams_ex_bypass``   operand select for one source register in EX
+``ams_wb_commit``   commit order, exceptions, trap and WB redirect, register
+                    write, counters and commit trace
+``ams_backend_pkg`` stage register types
+==================  ============================================================
+
+Stages
+------
+
+==========  ==================================================================
+stage       work
+==========  ==================================================================
+ID          decode both slots, pair, check the scoreboard and the release
+            rule, read four registers, issue into the EX registers
+EX          bypass, two ALUs, branch and ``jalr`` resolve in pipe 0, address
+            add and TCM request in pipe 1, multiplier operands, divider start
+MEM         load data from the load-store unit, store write, multiplier
+            stage 1
+WB          multiplier stage 2, CSR access, commit, traps, register write
+==========  ==================================================================
+
+The EX, MEM and WB registers are held in pipe order, not slot order. Each
+entry carries a ``slot_b`` bit, and WB uses it to put the older instruction
+in ``lane0`` of the commit trace.
+
+Pairing and pipe assignment
+---------------------------
+
+Slot A issues when the stream is released, the cycle is neither frozen nor a
+redirect cycle, no divide is in flight, its source registers are ready and
+the store rule allows it. Slot B joins it under the pairing rules of the
+timing page. An instruction with an instruction access fault is decoded as
+``CLASS_ILLEGAL`` with no register enables, so it issues alone and does
+nothing until it traps in WB.
+
+Branches and jumps go to pipe 0 and memory ops to pipe 1. The multiplier and
+the divider take their operands from the pipe their instruction lands in.
+Everything else sends slot A to pipe 0, so instructions that issue alone
+(CSR, system, fences) always sit in pipe 0. For example ``lw`` in slot A with
+a forward ``beq`` in slot B puts the load in pipe 1 and the branch in pipe 0.
+
+Scoreboard
+----------
+
+Each register has a two-bit count of the cycles left before a reader may
+issue. Issue loads it with the producer's use latency and every cycle except
+a slot cycle counts it down, so a reader issues no earlier than ``p + 1 + L``.
+
+==================================  =======
+producer                            latency
+==================================  =======
+ALU, ``lui``, ``auipc``, link       0
+load                                1
+multiply, CSR read                  2
+divide                              0, issue is blocked while it runs
+==================================  =======
+
+A younger producer of the same register overwrites the count, and WB writes
+in program order, so write-after-write needs nothing else. Entries left by
+flushed instructions are never cleared. They run out before the first
+instruction of the new stream can issue, because every redirect costs at
+least three cycles and the longest latency is two.
+
+Bypass network
+--------------
+
+Registers are read in ID and written at the end of WB, without write-through.
+EX picks each operand from the youngest match among these sources:
+
+#. the MEM stage registers (ALU result or link),
+#. the WB stage registers (ALU result, or the load data captured at the end
+   of MEM),
+#. a register of last cycle's two write-back values,
+#. the value read in ID.
+
+The scoreboard keeps a value that is not ready yet (a load in MEM, a multiply
+or CSR read in WB) from being selected. The two pipes of one stage never
+write the same register, because slot B may not write slot A's ``rd``.
+
+Release rule
+------------
+
+``ams_issue`` keeps a three-bit count of the unfrozen cycles still needed
+before the current stream may issue. It is loaded at the anchor and counts
+down in every unfrozen cycle after it, and slot A may issue only at zero.
+
+========================================  ============================  =======
+event                                     loaded at the end of          value
+========================================  ============================  =======
+hart start                                reset                         3
+predicted-taken transfer issued           its issue cycle               2, or 0
+                                                                        on a
+                                                                        BTIC hit
+EX redirect (mispredict, ``jalr``)        its EX cycle                  3, or 4
+                                                                        if EX is
+                                                                        frozen
+WB redirect                               its WB cycle                  3
+========================================  ============================  =======
+
+The EX redirect is known one cycle after its anchor (the issue cycle), so
+that cycle is counted at once unless it is frozen. Priority is WB, then EX,
+then a new transfer, because a flushed group may have issued a transfer in
+the same cycle. The BTIC hit bit comes from the transfer's own fetch slot.
+Without frozen cycles this gives the target of a ``jal`` three cycles after
+it, of a mispredict or ``jalr`` five cycles after it, and the trap handler
+four cycles after the WB cycle.
+
+Frozen cycles
+-------------
+
+An ITCM access that the load-store unit starts in EX (``ex_itcm_o`` with a
+live, unkilled op) freezes the next cycle, and a store also the one after.
+Two flops hold the freezes still due. A WB redirect clears them, because the
+instruction behind them is flushed. An op killed in EX never reaches the
+load-store unit, so it freezes nothing. In a frozen cycle nothing issues and
+the release count stands still, while the pipeline below ID runs on.
+
+Redirects and kills
+-------------------
+
+All redirects leave through one flop, ``fetch_redirect_o``. Its next value is
+chosen in this order: the boot redirect, a WB redirect, an EX redirect. In the
+cycle it is valid nothing issues.
+
+An EX redirect is raised by a ``jalr`` or by a branch whose outcome differs
+from ``pred_taken``. It kills slot B of its own group in EX, including that
+op's TCM request, and the group issued in the same cycle never enters EX. A
+WB redirect flushes MEM and EX, stops a store in MEM from writing
+(``mem_kill_i``) and keeps the group in ID out of EX.
+
+Commit and traps
+----------------
+
+WB takes the older instruction first. It commits unless it carries an
+exception, and the younger one commits only if the older one did and it has
+no exception of its own. The first exception in program order is taken as a
+trap, and everything behind it is dropped. Exceptions are found in three
+places:
+
+==========  =================================================================
+stage       exceptions
+==========  =================================================================
+ID          instruction access fault (``mtval`` is ``pc`` or ``pc + 2``),
+            illegal encoding
+EX          load or store misaligned, access fault outside the TCMs
+MEM         uncorrectable TCM error on a load or a store's read
+WB          illegal CSR access, ``mret`` or ``wfi`` in U-mode, ``ecall``,
+            ``ebreak``
+==========  =================================================================
+
+An instruction carries at most one of them, since faulting and illegal
+instructions do nothing else, so the priority order of the timing page holds.
+A trap caused by an uncorrectable error raises ``ecc_uncorrectable_o`` in the
+trap cycle.
+
+Instructions that issue alone are always in pipe 0, so the CSR port is driven
+from pipe 0's WB entry. ``mret``, ``fence.i`` and a CSR write that
+``ams_csr`` flags as refetching give a WB redirect to ``mepc`` or to the next
+instruction. ``fence`` and ``wfi`` retire as no-ops.
+
+Divide
+------
+
+A divide starts the divider in its EX cycle ``s = p + 1``. It passes MEM and
+WB like any instruction, then waits in a register of its own until
+``done_o`` in ``p + 18``, when it commits alone in ``lane0`` and writes
+through pipe 0's port. Issue is blocked while a divide sits in EX, MEM, WB
+or the waiting register, so the next instruction issues in ``p + 19``. A
+divide ends its group. A divide killed in EX never starts, and one that a WB
+redirect flushes in MEM, or in WB behind a trapping older instruction, is
+dropped with ``abort_i``.
+
+Start and cycle count
+---------------------
+
+The boot redirect is set from a flop in the cycle after ``start_i`` is first
+high, and that cycle is cycle 0. The ``cycle`` field of the commit trace and
+``run_i`` of the CSR file both start there, and ``cycle`` counts every clock
+from then on, frozen cycles included. With the hart start anchor at cycle -1
+the first instruction issues in cycle 3 and commits in cycle 6.
+
+Counters and trace
+------------------
+
+==================  ===========================================================
+output              source
+==================  ===========================================================
+``retire_cnt``      committed lanes, plus a finishing divide
+``btic_miss``       every committed predicted-taken transfer, since the BTIC is
+                    not built yet
+``ex_redirect``     committed mispredicts and ``jalr``
+``ecc_corrected``   ``ecc_corrected_i`` as it comes
+``slot_used``       0 for now
+==================  ===========================================================
+
+A retiring store fills the trace's memory fields with its byte address, the
+strobe of its bytes within the aligned word and the data shifted into those
+bytes. Other bytes of ``mem_wdata`` are zero.
+
+Checks
+------
+
+``ams_backend_checker`` is bound into ``ams_backend`` for simulation. It
+asserts that the two trace lanes are in program order, that nothing commits
+in a frozen cycle, that nothing issues in a redirect cycle, in a frozen cycle
+or while a divide is in flight, that a finishing divide finds WB empty, that
+the two write ports never name one register, that pipe 1 never holds a
+branch or an instruction that issues alone, and that ``pred_taken`` from
+fetch follows the static rule. It also asserts that from the release on,
+until the next redirect, slot 0 holds an instruction in every cycle in which
+issue is not held by a frozen cycle or a divide.
+
+The unit test in ``dv/unit/issue`` (``make test-issue``) drives ``ams_issue``
+with random fetch slots, slot cycles, redirects and ITCM accesses and
+compares every issue decision and pipe choice with a model that keeps
+absolute ready cycles per register and counts unfrozen cycles from the
+anchor, as the timing page states the rules.
