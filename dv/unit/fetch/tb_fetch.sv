@@ -205,6 +205,13 @@ module tb_fetch #(
   int            stream_steals;
   int            stream_bubbles;
   bit            stream_span;
+  bit            stream_after_full;
+  longint        last_full;
+  int            strict_count                                               [2] [5];
+  int            strict_max                                                 [2] [5];
+  int            strict_after_full;
+  int            if3_holds;
+  int            freeze_captures;
   int            latency_count                                              [2] [5];
   int            latency_max                                                [2] [5];
   int            bubbles_total;
@@ -249,21 +256,23 @@ module tb_fetch #(
     redirect_held  = 0;
     stream_open    = 0;
     stream_offered = 1;
+    last_full      = -100;
     foreach (ecc_due[b, i]) ecc_due[b][i] = 0;
   endfunction
 
   function automatic void open_stream(int kind, logic [31:0] target);
     expect_t first;
-    stream_open    = 1;
-    release_left   = 2;
-    stream_anchor  = ucycle;
-    stream_kind    = kind;
-    stream_target  = target;
-    stream_offered = 0;
-    stream_steals  = 0;
-    stream_bubbles = 0;
-    first          = expect_at(target);
-    stream_span    = target[2:1] == 2'd3 && first.is32 && !first.fault;
+    stream_open       = 1;
+    release_left      = 2;
+    stream_anchor     = ucycle;
+    stream_kind       = kind;
+    stream_target     = target;
+    stream_offered    = 0;
+    stream_steals     = 0;
+    stream_bubbles    = 0;
+    first             = expect_at(target);
+    stream_span       = target[2:1] == 2'd3 && first.is32 && !first.fault;
+    stream_after_full = ucycle - last_full <= 6;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -413,6 +422,14 @@ module tb_fetch #(
         stream_offered = 1;
         latency_count[stream_kind][bin]++;
         if (latency > latency_max[stream_kind][bin]) latency_max[stream_kind][bin] = latency;
+        if (phase.strict) begin
+          strict_count[stream_kind][bin]++;
+          if (latency > strict_max[stream_kind][bin]) strict_max[stream_kind][bin] = latency;
+          if (stream_kind == 1 && stream_after_full) strict_after_full++;
+          if (stream_kind == 0 && latency != 3) begin
+            fail($sformatf("redirect target %08h offered in cycle t+%0d", stream_target, latency));
+          end
+        end
         if (TIMING_CHECKS && latency > 3 + stream_steals) begin
           fail($sformatf(
                "%s target %08h offered %0d cycles after its anchor, %0d reads lost",
@@ -509,8 +526,11 @@ module tb_fetch #(
         next_odd      = {rng.next(), rng.next(), rng.next()};
       end
       issue_frozen = steal;
+      if (u_dut.queue_count == QUEUE_DEPTH) last_full = ucycle;
+      if (u_dut.if3_hold) if3_holds++;
       ucycle++;
     end else begin
+      if (u_dut.if2_hold_capture) freeze_captures++;
       if (ecc_even.valid || ecc_odd.valid) fail("ECC report in a frozen cycle");
       if (rng.chance(50)) begin
         next_even_set = 1;
@@ -688,16 +708,26 @@ module tb_fetch #(
         fail("an error class was not exercised");
       end
     end
+    // Target offered, counted from the redirect cycle or the cycle the
+    // transfer was taken: all phases, then the phases without lost reads
     missing = 0;
+    $display("target offered         all phases          no lost reads");
     for (int kind = 0; kind < 2; kind++) begin
       for (int bin = 0; bin < 5; bin++) begin
-        $display("%-9s target %-13s: %5d streams, longest %0d cycles",
-                 kind ? "lookahead" : "redirect", bin == 4 ? "32-bit at 6" : $sformatf
-                 ("offset %0d", 2 * bin), latency_count[kind][bin], latency_max[kind][bin]);
+        $display("%-9s %-12s %6d, longest %0d   %6d, longest %0d", kind ? "lookahead" : "redirect",
+                 bin == 4 ? "32-bit at 6" : $sformatf("offset %0d", 2 * bin),
+                 latency_count[kind][bin], latency_max[kind][bin], strict_count[kind][bin],
+                 strict_max[kind][bin]);
         if (latency_count[kind][bin] == 0) missing++;
+        if (TIMING_CHECKS && strict_count[kind][bin] == 0) missing++;
       end
     end
     if (missing != 0) fail($sformatf("%0d target bins never measured", missing));
+    $display(
+        "lookahead targets after a full queue %0d, IF3 holds %0d, read data kept in a slot cycle %0d",
+        strict_after_full, if3_holds, freeze_captures);
+    if (TIMING_CHECKS && strict_after_full == 0) fail("no lookahead transfer after a full queue");
+    if (if3_holds == 0 || freeze_captures == 0) fail("IF3 hold or slot-cycle capture never seen");
     if (taken_total == 0 || checks == 0) fail("nothing was checked");
 
     if (errors == 0) begin
