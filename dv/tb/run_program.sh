@@ -28,7 +28,7 @@ plusargs=()
 seeds=(1)
 if [ -n "$source_file" ]; then
   while read -r word; do
-    if [[ "$word" == *@* ]]; then
+    while [[ "$word" == *@* ]]; do
       symbol="${word#*@}"
       symbol="${symbol%%[,:]*}"
       address="$("$nm" "$elf" | awk -v s="$symbol" '$3 == s { print $1 }')"
@@ -37,7 +37,7 @@ if [ -n "$source_file" ]; then
         exit 0
       fi
       word="${word/@$symbol/$address}"
-    fi
+    done
     plusargs+=("$word")
   done < <(sed -n 's/^.*tb-args: *//p' "$source_file" | tr ' ' '\n' | grep -v '^$')
   seed_line="$(sed -n 's/^.*tb-seeds: *//p' "$source_file" | head -1)"
