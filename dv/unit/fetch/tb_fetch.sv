@@ -84,6 +84,9 @@ module tb_fetch #(
       if (size == 2) halfwords[halfword+1] = instr[31:16];
       halfword += size;
     end
+    // A 32-bit instruction whose upper half would lie past the end of ITCM
+    instr = plain32(rng);
+    halfwords[WORDS*4-1] = instr[15:0];
     for (int w = 0; w < WORDS; w++) begin
       image[w] = {halfwords[4*w+3], halfwords[4*w+2], halfwords[4*w+1], halfwords[4*w]};
       stored[w] = secded_encode(image[w]);
@@ -160,6 +163,27 @@ module tb_fetch #(
   // ---------------------------------------------------------------------------
   // Test state
   // ---------------------------------------------------------------------------
+
+  // Cover points of the test plan
+  typedef enum int {
+    COV_TAKEN_HW0,
+    COV_TAKEN_HW1,
+    COV_TAKEN_HW2,
+    COV_TAKEN_HW3,
+    COV_TAKEN_SPLIT,
+    COV_BOTH_REDIRECTS,
+    COV_LOST_FIRST_READ,
+    COV_LOST_SEQUENTIAL_READ,
+    COV_END_OF_ITCM,
+    COV_FAULT_UPPER_ECC,
+    COV_FREEZE_IF2,
+    COV_FREEZE_IF3,
+    COV_FREEZE_QUEUE,
+    COV_FREEZE_REDIRECT,
+    COV_COUNT
+  } cover_e;
+
+  int cover_hits[COV_COUNT];
 
   typedef enum int {
     CONSUME_MAX,    // back end takes all it may, obeying the release rule
@@ -482,8 +506,14 @@ module tb_fetch #(
         if (expected.fault) begin
           halted         = 1;
           trap_countdown = rng.below(4);
-          if (expected.fault_ecc) ecc_reports[2] += 0;
+          if (expected.fault_upper) begin
+            cover_hits[expected.fault_ecc?COV_FAULT_UPPER_ECC : COV_END_OF_ITCM]++;
+          end
           break;
+        end
+        if (expected.taken) begin
+          if (expected.is32 && exp_pc[2:1] == 2'd3) cover_hits[COV_TAKEN_SPLIT]++;
+          else cover_hits[COV_TAKEN_HW0+exp_pc[2:1]]++;
         end
         exp_pc = expected.next_pc;
         if (expected.taken) begin
@@ -526,11 +556,19 @@ module tb_fetch #(
         next_odd      = {rng.next(), rng.next(), rng.next()};
       end
       issue_frozen = steal;
+      if (redirect_now && u_dut.lookahead_valid) cover_hits[COV_BOTH_REDIRECTS]++;
+      if (itcm_req.req && !itcm_gnt) begin
+        cover_hits[u_dut.if1_first?COV_LOST_FIRST_READ : COV_LOST_SEQUENTIAL_READ]++;
+      end
       if (u_dut.queue_count == QUEUE_DEPTH) last_full = ucycle;
       if (u_dut.if3_hold) if3_holds++;
       ucycle++;
     end else begin
       if (u_dut.if2_hold_capture) freeze_captures++;
+      if (u_dut.if2_lane_q[0].read) cover_hits[COV_FREEZE_IF2]++;
+      if (u_dut.if3_lane_q[0].live) cover_hits[COV_FREEZE_IF3]++;
+      if (id_instr[0].valid) cover_hits[COV_FREEZE_QUEUE]++;
+      if (redirect_now) cover_hits[COV_FREEZE_REDIRECT]++;
       if (ecc_even.valid || ecc_odd.valid) fail("ECC report in a frozen cycle");
       if (rng.chance(50)) begin
         next_even_set = 1;
@@ -728,6 +766,11 @@ module tb_fetch #(
         strict_after_full, if3_holds, freeze_captures);
     if (TIMING_CHECKS && strict_after_full == 0) fail("no lookahead transfer after a full queue");
     if (if3_holds == 0 || freeze_captures == 0) fail("IF3 hold or slot-cycle capture never seen");
+    for (int c = 0; c < COV_COUNT; c++) begin
+      cover_e point = cover_e'(c);
+      $display("cover %-26s %0d", point.name(), cover_hits[c]);
+      if (cover_hits[c] == 0) fail($sformatf("cover point %s never hit", point.name()));
+    end
     if (taken_total == 0 || checks == 0) fail("nothing was checked");
 
     if (errors == 0) begin
