@@ -67,3 +67,6 @@ model-random: $(MODEL_BIN) $(RANDOM_HEX)
 qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) \
 	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(RANDOM_PROGRAMS)))
+
+# Keep generated sources for the testbench and for debugging
+.SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_PROGRAMS)))

@@ -10,7 +10,7 @@ RISCV_OBJCOPY = $(RISCV_PREFIX)objcopy
 RISCV_OBJDUMP = $(RISCV_PREFIX)objdump
 
 SW_CFLAGS = -march=rv32imc_zicsr_zifencei -mabi=ilp32 -O2 -nostdlib -nostartfiles \
-            -ffreestanding -fno-tree-loop-distribute-patterns \
+            -mno-relax -ffreestanding -fno-tree-loop-distribute-patterns \
             -T dv/sw/link.ld -Wl,--no-warn-rwx-segments -Idv/sw -Wall
 SW_COMMON = dv/sw/crt0.S dv/sw/ams_test.h dv/sw/link.ld
 SW_GROUPS = $(notdir $(wildcard dv/tests/cases/*))
@@ -36,7 +36,7 @@ $(SW_BUILD)/%.hex: $(SW_BUILD)/%.elf
 $(SW_BUILD)/%.dis: $(SW_BUILD)/%.elf
 	$(RISCV_OBJDUMP) -d $< > $@
 
-.PRECIOUS: $(SW_BUILD)/%.elf $(SW_BUILD)/%.hex
+.PRECIOUS: $(SW_BUILD)/%.elf $(SW_BUILD)/%.hex $(SW_BUILD)/gen/%.S
 
 # Directed ISA programs
 ISA_SOURCES = $(wildcard dv/tests/cases/isa/*.S dv/tests/cases/isa/*.c)

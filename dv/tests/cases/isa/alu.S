@@ -51,6 +51,14 @@ auipc_far:
   CHECK_EQ a2, 1, 26
   sltu a2, a3, a1
   CHECK_EQ a2, 0, 27
+  sltu a2, a3, a3
+  CHECK_EQ a2, 0, 28
+  sltu a2, a1, a3
+  CHECK_EQ a2, 1, 29
+  sltiu a2, a1, 1
+  CHECK_EQ a2, 0, 15
+  slti a2, a1, 1
+  CHECK_EQ a2, 0, 16
 
   # logic
   li a0, 0xF0F0A5A5

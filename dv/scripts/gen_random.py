@@ -1,0 +1,254 @@
+#!/usr/bin/env python3
+"""Random RV32IMC program for the model, the testbench and QEMU."""
+
+import argparse
+import random
+
+# s0 and s1 hold the DTCM and ITCM data bases, s10 jalr targets, s11 loop
+# counts, ra calls, t5 and t6 the end macros. CSR reads land in the sink
+# registers, which nothing reads, so counter values never steer the program.
+POOL = [3, 4, 5, 6, 7, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25]
+SINKS = [28, 29]
+COMPRESSED_POOL = [r for r in POOL if 8 <= r <= 15]
+DTCM_BYTES = 1024
+ITCM_BYTES = 256
+STACK_FRAME = 512
+
+ALU_RR = ["add", "sub", "sll", "slt", "sltu", "xor", "srl", "sra", "or", "and"]
+ALU_RI = ["addi", "slti", "sltiu", "xori", "ori", "andi"]
+SHIFT_RI = ["slli", "srli", "srai"]
+MUL = ["mul", "mulh", "mulhsu", "mulhu"]
+DIV = ["div", "divu", "rem", "remu"]
+BRANCH = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+LOADS = [("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4)]
+STORES = [("sb", 1), ("sh", 2), ("sw", 4)]
+CSR_READS = ["mcycle", "minstret", "mscratch", "mhpmcounter3", "mhpmcounter4", "mhartid",
+             "mcycleh", "misa"]
+INTERESTING = [0, 1, -1, 0x7FFFFFFF, -0x80000000, 0x80000001, 0xFFFF, 2, -2]
+
+
+class Generator:
+    def __init__(self, seed, blocks):
+        self.rng = random.Random(seed)
+        self.blocks = blocks
+        self.lines = []
+        self.label = 0
+        self.subroutines = []
+
+    def emit(self, text):
+        self.lines.append("  " + text)
+
+    def new_label(self):
+        self.label += 1
+        return f"L{self.label}"
+
+    def reg(self):
+        return f"x{self.rng.choice(POOL)}"
+
+    def value(self):
+        if self.rng.random() < 0.3:
+            return self.rng.choice(INTERESTING) & 0xFFFFFFFF
+        return self.rng.getrandbits(32)
+
+    def compressed(self, text):
+        self.emit(".option push")
+        self.emit(".option rvc")
+        self.emit(text)
+        self.emit(".option pop")
+
+    # Straight-line instructions, safe inside loops and skipped regions
+    def simple(self):
+        kind = self.rng.choices(["alu", "rvc", "load", "store", "mul", "div", "csr"],
+                                [30, 25, 12, 10, 8, 3, 4])[0]
+        getattr(self, "gen_" + kind)()
+
+    def gen_alu(self):
+        choice = self.rng.random()
+        if choice < 0.45:
+            self.emit(f"{self.rng.choice(ALU_RR)} {self.reg()}, {self.reg()}, {self.reg()}")
+        elif choice < 0.75:
+            self.emit(f"{self.rng.choice(ALU_RI)} {self.reg()}, {self.reg()}, "
+                      f"{self.rng.randint(-2048, 2047)}")
+        elif choice < 0.9:
+            self.emit(f"{self.rng.choice(SHIFT_RI)} {self.reg()}, {self.reg()}, "
+                      f"{self.rng.randint(0, 31)}")
+        elif choice < 0.95:
+            self.emit(f"lui {self.reg()}, {self.rng.randint(0, 0xFFFFF)}")
+        else:
+            self.emit(f"auipc {self.reg()}, {self.rng.randint(0, 0xFFFFF)}")
+
+    def gen_rvc(self):
+        rd = self.rng.choice(POOL)
+        rs = self.rng.choice(POOL)
+        small = self.rng.choice(COMPRESSED_POOL)
+        small2 = self.rng.choice(COMPRESSED_POOL)
+        nonzero = self.rng.choice([i for i in range(-32, 32) if i])
+        forms = [
+            f"c.addi x{rd}, {nonzero}",
+            f"c.li x{rd}, {self.rng.randint(-32, 31)}",
+            f"c.lui x{rd}, {self.rng.choice([self.rng.randint(1, 31), self.rng.randint(0xFFFE0, 0xFFFFF)])}",
+            f"c.mv x{rd}, x{rs}",
+            f"c.add x{rd}, x{rs}",
+            f"c.slli x{rd}, {self.rng.randint(1, 31)}",
+            f"c.srli x{small}, {self.rng.randint(1, 31)}",
+            f"c.srai x{small}, {self.rng.randint(1, 31)}",
+            f"c.andi x{small}, {self.rng.randint(-32, 31)}",
+            f"c.sub x{small}, x{small2}",
+            f"c.xor x{small}, x{small2}",
+            f"c.or x{small}, x{small2}",
+            f"c.and x{small}, x{small2}",
+            f"c.lw x{small}, {4 * self.rng.randint(0, 31)}(s0)",
+            f"c.sw x{small}, {4 * self.rng.randint(0, 31)}(s0)",
+            f"c.lw x{small}, {4 * self.rng.randint(0, 31)}(s1)",
+            f"c.lwsp x{rd}, {4 * self.rng.randint(0, 63)}(sp)",
+            f"c.swsp x{rs}, {4 * self.rng.randint(0, 63)}(sp)",
+            f"c.addi4spn x{small}, sp, {4 * self.rng.randint(1, 255)}",
+            "c.nop",
+        ]
+        self.compressed(self.rng.choice(forms))
+
+    def address(self, size):
+        if self.rng.random() < 0.7:
+            return "s0", self.rng.randrange(0, DTCM_BYTES, size) - DTCM_BYTES // 2
+        return "s1", self.rng.randrange(0, ITCM_BYTES, size)
+
+    def gen_load(self):
+        op, size = self.rng.choice(LOADS)
+        base, offset = self.address(size)
+        self.emit(f"{op} {self.reg()}, {offset}({base})")
+
+    def gen_store(self):
+        op, size = self.rng.choice(STORES)
+        base, offset = self.address(size)
+        self.emit(f"{op} {self.reg()}, {offset}({base})")
+
+    def gen_mul(self):
+        self.emit(f"{self.rng.choice(MUL)} {self.reg()}, {self.reg()}, {self.reg()}")
+
+    def gen_div(self):
+        self.emit(f"{self.rng.choice(DIV)} {self.reg()}, {self.reg()}, {self.reg()}")
+
+    def gen_csr(self):
+        if self.rng.random() < 0.25:
+            self.emit(f"csrw mscratch, {self.reg()}")
+        else:
+            self.emit(f"csrr x{self.rng.choice(SINKS)}, {self.rng.choice(CSR_READS)}")
+
+    # Control flow
+    def gen_forward_branch(self):
+        label = self.new_label()
+        self.emit(f"{self.rng.choice(BRANCH)} {self.reg()}, {self.reg()}, {label}")
+        for _ in range(self.rng.randint(0, 4)):
+            self.simple()
+        self.lines.append(f"{label}:")
+
+    def gen_compressed_branch(self):
+        label = self.new_label()
+        op = self.rng.choice(["c.beqz", "c.bnez"])
+        self.compressed(f"{op} x{self.rng.choice(COMPRESSED_POOL)}, {label}")
+        for _ in range(self.rng.randint(0, 3)):
+            self.simple()
+        self.lines.append(f"{label}:")
+
+    def gen_loop(self):
+        label = self.new_label()
+        self.emit(f"li s11, {self.rng.randint(1, 4)}")
+        self.lines.append(f"{label}:")
+        for _ in range(self.rng.randint(1, 5)):
+            self.simple()
+        self.emit("addi s11, s11, -1")
+        if self.rng.random() < 0.5:
+            self.emit(f"bnez s11, {label}")
+        else:
+            self.emit(f"blt zero, s11, {label}")
+
+    def gen_jump(self):
+        label = self.new_label()
+        if self.rng.random() < 0.5:
+            self.emit(f"j {label}")
+        else:
+            self.compressed(f"c.j {label}")
+        for _ in range(self.rng.randint(0, 2)):
+            self.simple()
+        self.lines.append(f"{label}:")
+
+    def gen_jalr(self):
+        label = self.new_label()
+        offset = self.rng.choice([0, 2, 4, -4, 8, 1])
+        self.emit(f"la s10, {label} - {offset}")
+        if offset == 0 and self.rng.random() < 0.5:
+            self.compressed("c.jr s10")
+        else:
+            self.emit(f"jalr {self.reg()}, {offset}(s10)")
+        for _ in range(self.rng.randint(0, 2)):
+            self.simple()
+        self.emit(".align 1")
+        self.lines.append(f"{label}:")
+
+    def gen_call(self):
+        index = len(self.subroutines)
+        name = f"sub_{index}"
+        body = []
+        saved, self.lines = self.lines, body
+        for _ in range(self.rng.randint(1, 6)):
+            self.simple()
+        self.lines = saved
+        self.subroutines.append((name, body))
+        if self.rng.random() < 0.3:
+            self.compressed(f"c.jal {name}")
+        else:
+            self.emit(f"jal ra, {name}")
+
+    def block(self):
+        kind = self.rng.choices(
+            ["simple", "forward", "cbranch", "loop", "jump", "jalr", "call"],
+            [60, 10, 4, 8, 5, 6, 5])[0]
+        if kind == "simple":
+            self.simple()
+        else:
+            getattr(self, {"forward": "gen_forward_branch", "cbranch": "gen_compressed_branch",
+                           "loop": "gen_loop", "jump": "gen_jump", "jalr": "gen_jalr",
+                           "call": "gen_call"}[kind])()
+
+    def program(self, seed):
+        out = [f"# Random program, seed {seed}", '#include "ams_test.h"', "", "TEST_BEGIN",
+               "  .option norvc"]
+        self.emit(f"addi sp, sp, -{STACK_FRAME}")
+        self.emit("la s0, random_dtcm + %d" % (DTCM_BYTES // 2))
+        self.emit("la s1, random_itcm")
+        for reg in POOL + SINKS:
+            self.emit(f"li x{reg}, 0x{self.value():08x}")
+        for _ in range(self.blocks):
+            self.block()
+        self.emit(f"addi sp, sp, {STACK_FRAME}")
+        self.emit("TEST_PASS")
+        for name, body in self.subroutines:
+            self.lines.append("  .align 1")
+            self.lines.append(f"{name}:")
+            self.lines.extend(body)
+            self.emit("ret")
+        self.lines.append("  .align 3")
+        self.lines.append("random_itcm:")
+        for _ in range(ITCM_BYTES // 4):
+            self.emit(f".word 0x{self.value():08x}")
+        self.lines.append("  .data")
+        self.lines.append("  .align 3")
+        self.lines.append("random_dtcm:")
+        for _ in range(DTCM_BYTES // 4):
+            self.emit(f".word 0x{self.value():08x}")
+        return "\n".join(out + self.lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--blocks", type=int, default=400)
+    parser.add_argument("--output", required=True)
+    args = parser.parse_args()
+    text = Generator(args.seed, args.blocks).program(args.seed)
+    with open(args.output, "w") as handle:
+        handle.write(text)
+
+
+if __name__ == "__main__":
+    main()
