@@ -833,7 +833,7 @@ static int branch_taken(int f3, uint32_t a, uint32_t b) {
   }
 }
 
-static void raise(outcome_t *out, uint32_t cause, uint32_t tval) {
+static void raise_trap(outcome_t *out, uint32_t cause, uint32_t tval) {
   out->trap = 1;
   out->cause = cause;
   out->tval = tval;
@@ -855,10 +855,10 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
 
   switch (in->cls) {
     case CLASS_FETCH_FAULT:
-      raise(out, CAUSE_FETCH_ACCESS, in->fetch_tval);
+      raise_trap(out, CAUSE_FETCH_ACCESS, in->fetch_tval);
       return;
     case CLASS_ILLEGAL:
-      raise(out, CAUSE_ILLEGAL, in->bits);
+      raise_trap(out, CAUSE_ILLEGAL, in->bits);
       return;
     case CLASS_ALU: {
       int opcode = w & 0x7F;
@@ -920,16 +920,16 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       uint32_t addr = a + (uint32_t)imm_i;
       int size = 1 << (f3 & 3);
       if (addr & (size - 1)) {
-        raise(out, CAUSE_LOAD_MISALIGNED, addr);
+        raise_trap(out, CAUSE_LOAD_MISALIGNED, addr);
         return;
       }
       if (!in_itcm(addr) && !in_dtcm(addr)) {
-        raise(out, CAUSE_LOAD_ACCESS, addr);
+        raise_trap(out, CAUSE_LOAD_ACCESS, addr);
         return;
       }
       if (in_itcm(addr)) out->itcm_access = 1;
       if (word_bad(addr)) {
-        raise(out, CAUSE_LOAD_ACCESS, addr);
+        raise_trap(out, CAUSE_LOAD_ACCESS, addr);
         return;
       }
       uint32_t value = mem_read(addr, size);
@@ -944,16 +944,16 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       uint32_t addr = a + (uint32_t)sign_extend(bits(w, 31, 25) << 5 | bits(w, 11, 7), 12);
       int size = 1 << (f3 & 3);
       if (addr & (size - 1)) {
-        raise(out, CAUSE_STORE_MISALIGNED, addr);
+        raise_trap(out, CAUSE_STORE_MISALIGNED, addr);
         return;
       }
       if (!in_itcm(addr) && !in_dtcm(addr)) {
-        raise(out, CAUSE_STORE_ACCESS, addr);
+        raise_trap(out, CAUSE_STORE_ACCESS, addr);
         return;
       }
       if (in_itcm(addr)) out->itcm_access = 2;
       if (word_bad(addr)) {
-        raise(out, CAUSE_STORE_ACCESS, addr);
+        raise_trap(out, CAUSE_STORE_ACCESS, addr);
         return;
       }
       uint32_t data = size == 4 ? b : b & ((1u << (8 * size)) - 1u);
@@ -972,12 +972,12 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       return;
     case CLASS_SYSTEM:
       if (w == 0x00000073) {
-        raise(out, m->priv == PRIV_U ? CAUSE_ECALL_U : CAUSE_ECALL_M, 0);
+        raise_trap(out, m->priv == PRIV_U ? CAUSE_ECALL_U : CAUSE_ECALL_M, 0);
       } else if (w == 0x00100073) {
-        raise(out, CAUSE_BREAKPOINT, pc);
+        raise_trap(out, CAUSE_BREAKPOINT, pc);
       } else if (w == 0x30200073) {
         if (m->priv == PRIV_U) {
-          raise(out, CAUSE_ILLEGAL, in->bits);
+          raise_trap(out, CAUSE_ILLEGAL, in->bits);
           return;
         }
         uint32_t mpp = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
@@ -990,7 +990,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
         out->next_pc = m->mepc;
         out->redirect = REDIRECT_WB;
       } else if (m->priv == PRIV_U) { /* wfi */
-        raise(out, CAUSE_ILLEGAL, in->bits);
+        raise_trap(out, CAUSE_ILLEGAL, in->bits);
       }
       return;
     case CLASS_CSR: {
@@ -1000,7 +1000,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       int write = op == 1 || zimm != 0;
       uint32_t operand = (f3 & 4) ? (uint32_t)zimm : a;
       if (!csr_legal(csr, write)) {
-        raise(out, CAUSE_ILLEGAL, in->bits);
+        raise_trap(out, CAUSE_ILLEGAL, in->bits);
         return;
       }
       int unknown, taint;
@@ -1039,7 +1039,7 @@ static void take_trap(outcome_t *out) {
 /* ------------------------------------------------------------------------ */
 
 int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
-  if (!m) m = malloc(sizeof(*m));
+  if (!m) m = (model_t *)malloc(sizeof(*m));
   if (!m) return -1;
   memset(m, 0, sizeof(*m));
   if (load_hex(hex_path)) return -1;
