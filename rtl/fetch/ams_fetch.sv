@@ -47,6 +47,7 @@ module ams_fetch
 
   logic               if1_active_q;
   logic               if1_first_q;
+  logic               if1_lookahead_q;  // stream started by a lookahead redirect
   logic         [1:0] if1_start_q;
   packet_addr_t       if1_addr_q;
 
@@ -119,26 +120,43 @@ module ams_fetch
   // Next read. The back end wins over the lookahead redirect.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if1_active_q <= 1'b0;
-      if1_first_q  <= 1'b0;
-      if1_start_q  <= '0;
-      if1_addr_q   <= '0;
+      if1_active_q    <= 1'b0;
+      if1_first_q     <= 1'b0;
+      if1_lookahead_q <= 1'b0;
+      if1_start_q     <= '0;
+      if1_addr_q      <= '0;
     end else if (advance) begin
       if (redirect_i.valid) begin
-        if1_active_q <= 1'b1;
-        if1_first_q  <= !if1_done;
-        if1_start_q  <= if1_start;
-        if1_addr_q   <= if1_done ? if1_addr_after : if1_addr;
+        if1_active_q    <= 1'b1;
+        if1_first_q     <= !if1_done;
+        if1_lookahead_q <= 1'b0;
+        if1_start_q     <= if1_start;
+        if1_addr_q      <= if1_done ? if1_addr_after : if1_addr;
       end else if (lookahead_valid) begin
-        if1_first_q <= 1'b1;
-        if1_start_q <= lookahead_target[2:1];
-        if1_addr_q  <= lookahead_target[31:TCM_BYTE_OFFSET_W];
+        if1_first_q     <= 1'b1;
+        if1_lookahead_q <= 1'b1;
+        if1_start_q     <= lookahead_target[2:1];
+        if1_addr_q      <= lookahead_target[31:TCM_BYTE_OFFSET_W];
       end else if (if1_done) begin
-        if1_first_q <= 1'b0;
-        if1_addr_q  <= if1_addr_after;
+        if1_first_q     <= 1'b0;
+        if1_lookahead_q <= 1'b0;
+        if1_addr_q      <= if1_addr_after;
       end
     end
   end
+
+  // BTIC lookup point. A stream started by a lookahead redirect looks up its
+  // target until its first read goes out. There is no BTIC yet, so every
+  // lookup misses and IF1 reads the target itself.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        btic_lookup_valid;
+  logic [31:1] btic_lookup_target;
+  logic        btic_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign btic_lookup_valid  = if1_lookahead_q && !redirect_i.valid;
+  assign btic_lookup_target = {if1_addr_q, if1_start_q};
+  assign btic_hit           = 1'b0;
 
   // ---------------------------------------------------------------------------
   // IF2
@@ -359,8 +377,14 @@ module ams_fetch
   end
 
   // Both packets go in together or IF3 holds them
-  assign if3_hold       = if3_push_cnt != 2'd0 && !if3_room && !redirect_i.valid;
-  assign queue_push_cnt = (if3_hold || redirect_i.valid) ? 2'd0 : if3_push_cnt;
+  assign if3_hold = if3_push_cnt != 2'd0 && !if3_room && !redirect_i.valid;
+
+  // Queue input. The two-packet port is also where a BTIC hit will supply
+  // the 16 bytes at its target; today IF3 is the only source.
+  fetch_packet_t [1:0] queue_push_packet;
+
+  assign queue_push_cnt    = (if3_hold || redirect_i.valid) ? 2'd0 : if3_push_cnt;
+  assign queue_push_packet = if3_packet;
 
   // Boundary for the next packet of the stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -392,7 +416,7 @@ module ams_fetch
       .en_i           (advance),
       .flush_i        (queue_flush),
       .push_cnt_i     (queue_push_cnt),
-      .push_packet_i  (if3_packet),
+      .push_packet_i  (queue_push_packet),
       .pop_cnt_i      (queue_pop_cnt),
       .head_hw_valid_i(aligner_hw_valid),
       .head_o         (queue_head),

@@ -1,4 +1,5 @@
 // Assertions on the fetch queue, the in-flight budget and the ports
+
 // The checker looks at a few fields of wide ports
 /* verilator lint_off UNUSEDSIGNAL */
 module ams_fetch_checker
@@ -21,7 +22,9 @@ module ams_fetch_checker
     input logic                          if1_active_q,
     input logic                          if3_hold,
     input fetch_lane_t     [        1:0] if2_lane_q,
-    input fetch_lane_t     [        1:0] if3_lane_q
+    input fetch_lane_t     [        1:0] if3_lane_q,
+    input logic                          btic_lookup_valid,
+    input logic                          btic_hit
 );
 
   logic [3:0] slots_valid;
@@ -63,6 +66,9 @@ module ams_fetch_checker
   no_issue_on_redirect_or_freeze :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (redirect_i.valid || freeze_i) |-> id_issue_cnt_i == 2'd0);
+
+  btic_hit_needs_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) btic_hit |-> btic_lookup_valid);
 
   no_btic_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
