@@ -15,6 +15,13 @@ SW_CFLAGS = -march=rv32imc_zicsr_zifencei -mabi=ilp32 -O2 -nostdlib -nostartfile
 SW_COMMON = dv/sw/crt0.S dv/sw/ams_test.h dv/sw/link.ld
 SW_GROUPS = $(notdir $(wildcard dv/tests/cases/*))
 
+# Every program lands in one folder, so names must be unique across groups
+SW_NAMES = $(basename $(notdir $(wildcard dv/tests/cases/*/*.S dv/tests/cases/*/*.c)))
+SW_DUPLICATES = $(strip $(foreach name,$(sort $(SW_NAMES)),$(if $(word 2,$(filter $(name),$(SW_NAMES))),$(name))))
+ifneq ($(SW_DUPLICATES),)
+$(error test programs with the same name in two groups: $(SW_DUPLICATES))
+endif
+
 define SW_GROUP_RULES
 $$(SW_BUILD)/%.elf: dv/tests/cases/$(1)/%.S $$(SW_COMMON)
 	@mkdir -p $$(@D)
