@@ -1,0 +1,35 @@
+# Synthesis of the whole design at the ASAP7 slow corner with gatesyn.
+# Usage (make synth): gatesyn tools/synth.tcl OUT_DIR FILES.f TOP SDC THREADS
+lassign $argv out_dir file_list top sdc threads
+file mkdir $out_dir
+
+set platform $::env(FLOW_HOME)/platforms/asap7
+set libs {}
+foreach group {AO INVBUF OA SIMPLE} {
+  lappend libs {*}[glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
+}
+lappend libs {*}[glob $platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+# Macros last, because the first library sets the time unit
+lappend libs $platform/lib/NLDM/fakeram7_2048x39.lib
+
+set_thread_count $threads
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
+
+set sources {}
+set fh [open $file_list r]
+foreach line [split [read $fh] "\n"] {
+  set line [string trim $line]
+  if {$line ne ""} { lappend sources $line }
+}
+close $fh
+
+set_design_rules -same_polarity
+read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions {*}$sources
+read_sdc $sdc
+synthesize -effort medium -goal speed
+
+report_design_area
+report_worst_slack -max
+report_tns -max
+report_checks -path_count 5 -format full
+write_verilog -noattr $out_dir/$top.v
