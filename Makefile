@@ -4,6 +4,7 @@
 #   make test    unit tests and top-level programs against the reference model
 #   make elab    synthesis front end reads the whole design (latches, loops, drivers)
 #   make ipc     IPC of the field-oriented-control step
+#   make synth   synthesis of the full-size design at the slow corner, with timing
 
 BUILD_DIR ?= build
 SHELL := /bin/bash
@@ -24,7 +25,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-verilator lint-slang test elab synth clean
 
 all: lint test elab
 
@@ -45,6 +46,11 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 # Elaboration check by the synthesis front end
 elab:
 	$(ELAB) $(TOP) $(RTL_FILES)
+
+# Full-size synthesis and timing estimate at the slow corner
+synth:
+	$(SYNTH) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(shell nproc) | tee $(BUILD_DIR)/synth.log
+	@grep -q '^worst slack' $(BUILD_DIR)/synth.log
 
 clean:
 	rm -rf $(BUILD_DIR)
