@@ -8,6 +8,7 @@
 
 BUILD_DIR ?= build
 SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
 
 # Tool commands of the team flow (simulator, synthesis) live in tools/
 include tools/tools.mk
@@ -50,7 +51,7 @@ elab:
 # Full-size synthesis and timing estimate at the slow corner
 synth:
 	$(SYNTH) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(shell nproc) | tee $(BUILD_DIR)/synth.log
-	@grep -q '^worst slack' $(BUILD_DIR)/synth.log
+	@grep -q "^worst slack" $(BUILD_DIR)/synth.log || { echo "synth: no timing report" >&2; exit 1; }
 
 clean:
 	rm -rf $(BUILD_DIR)
