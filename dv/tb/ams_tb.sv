@@ -459,7 +459,11 @@ module ams_tb;
 
     // Instruction
     if (lane.pc !== pending.pc) mismatch("pc", lane.pc, pending.pc, lane.pc);
-    if (lane.instr !== pending.instr) mismatch("instr", lane.pc, pending.instr, lane.instr);
+    // The bits of an instruction that failed to fetch have no defined value:
+    // the model gives the image, the design what it read
+    if (!(pending.trap != 0 && pending.cause == 32'(EXC_INSTR_ACCESS)) && lane.instr !== pending.instr) begin
+      mismatch("instr", lane.pc, pending.instr, lane.instr);
+    end
     if (lane.trap !== (pending.trap != 0)) mismatch("trap", lane.pc, 32'(pending.trap != 0), 32'(lane.trap));
     if (pending.trap != 0) begin
       if (lane.trap_cause !== pending.cause) mismatch("mcause", lane.pc, pending.cause, lane.trap_cause);

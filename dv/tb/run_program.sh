@@ -56,7 +56,7 @@ for seed in "${seeds[@]}"; do
   code=$?
   if [ $code -ne 0 ] || ! grep -q "^ams_tb: PASS" "$log"; then
     status="FAIL"
-    first_error="$(grep -m1 -E 'ERROR|FATAL|Error|error' "$log" | cut -c1-160)"
+    first_error="$(grep -m1 -E '^(ERROR|FATAL)|%Error|%Fatal|[Aa]ssertion' "$log" | cut -c1-200)"
     reason="${reason}seed $seed: exit $code${first_error:+, $first_error}; "
   fi
 done

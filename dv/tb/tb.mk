@@ -5,10 +5,8 @@ TB_BUILD = $(BUILD_DIR)/tb
 TB_MODEL_C = dv/model/ams_model.c
 TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 
-# Cycles from the core_rst_ni release edge to cycle 0: the two-flop
-# synchronizer on both edges of the core reset
-TB_START_OFFSET = 1
-TB_PLUSARGS = +start_offset=$(TB_START_OFFSET)
+# Extra plusargs for every run (for example +trace)
+TB_PLUSARGS ?=
 
 TOP_GROUPS = timing isa reset
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
