@@ -676,7 +676,12 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
     case 0x341: m->mepc = value & ~1u; break;
     case 0x342: m->mcause = value & 0x8000001Fu; break;
     case 0x343: m->mtval = value; break;
-    case 0x7C8: m->mtcmarb = value & 1u; break;
+    case 0x7C8:
+      if ((value & 1u) && !m->mtcmarb)
+        fprintf(stderr, "ams_model: warning: slot mode is not modelled, commit cycles from "
+                        "cycle %lld on are not predicted\n", (long long)cycle + 1);
+      m->mtcmarb = value & 1u;
+      break;
     default: break; /* read-only fields, captures and ignored writes */
   }
 }

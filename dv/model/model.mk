@@ -39,12 +39,19 @@ qemu-check: $(MODEL_BIN) $(ISA_HEX)
 	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) \
 	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(QEMU_ISA)))
 
-# Random programs on fixed seeds
+# Random programs on fixed seeds. The fault seeds add misaligned and
+# out-of-map accesses, which QEMU does not trap the same way.
 RANDOM_SEEDS = 1 2 3 5 8 13 21 34 55 89 144 233
+RANDOM_FAULT_SEEDS = 4 7 11 19
 RANDOM_COUNT ?= $(words $(RANDOM_SEEDS))
 RANDOM_USED_SEEDS = $(wordlist 1,$(RANDOM_COUNT),$(RANDOM_SEEDS))
-RANDOM_PROGRAMS = $(addprefix random_,$(RANDOM_USED_SEEDS))
+RANDOM_ISS_PROGRAMS = $(addprefix random_,$(RANDOM_USED_SEEDS))
+RANDOM_PROGRAMS = $(RANDOM_ISS_PROGRAMS) $(addprefix random_fault_,$(RANDOM_FAULT_SEEDS))
 RANDOM_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(RANDOM_PROGRAMS)))
+
+$(SW_BUILD)/gen/random_fault_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --faults --output $@
 
 $(SW_BUILD)/gen/random_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
@@ -66,7 +73,7 @@ model-random: $(MODEL_BIN) $(RANDOM_HEX)
 .PHONY: qemu-check-random
 qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) \
-	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(RANDOM_PROGRAMS)))
+	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(RANDOM_ISS_PROGRAMS)))
 
 # Keep generated sources for the testbench and for debugging
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_PROGRAMS)))

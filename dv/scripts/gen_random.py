@@ -28,9 +28,10 @@ INTERESTING = [0, 1, -1, 0x7FFFFFFF, -0x80000000, 0x80000001, 0xFFFF, 2, -2]
 
 
 class Generator:
-    def __init__(self, seed, blocks):
+    def __init__(self, seed, blocks, faults):
         self.rng = random.Random(seed)
         self.blocks = blocks
+        self.faults = faults
         self.lines = []
         self.label = 0
         self.subroutines = []
@@ -58,8 +59,8 @@ class Generator:
 
     # Straight-line instructions, safe inside loops and skipped regions
     def simple(self):
-        kind = self.rng.choices(["alu", "rvc", "load", "store", "mul", "div", "csr"],
-                                [30, 25, 12, 10, 8, 3, 4])[0]
+        kind = self.rng.choices(["alu", "rvc", "load", "store", "mul", "div", "csr", "system"],
+                                [30, 25, 12, 10, 8, 3, 4, 3])[0]
         getattr(self, "gen_" + kind)()
 
     def gen_alu(self):
@@ -133,6 +134,22 @@ class Generator:
             self.emit(f"csrw mscratch, {self.reg()}")
         else:
             self.emit(f"csrr x{self.rng.choice(SINKS)}, {self.rng.choice(CSR_READS)}")
+
+    # Instructions that redirect from WB: traps, fence.i and refetching CSR
+    # writes. Every trap here is a 32-bit instruction, so the handler steps
+    # over it by adding 4 to mepc.
+    def gen_system(self):
+        forms = ["ecall", "ebreak", "fence.i", "fence", "csrw mie, zero", "csrs mstatus, zero"]
+        if self.faults:
+            size = self.rng.choice([2, 4])
+            load = "lh" if size == 2 else "lw"
+            store = "sh" if size == 2 else "sw"
+            odd = self.rng.randrange(1, size, 1) + 4 * self.rng.randint(0, 15)
+            forms += [f"{load} {self.reg()}, {odd}(s0)", f"{store} {self.reg()}, {odd}(s1)",
+                      f"lw {self.reg()}, {4 * self.rng.randint(0, 255)}(zero)",
+                      f"sb {self.reg()}, {self.rng.randint(-2048, 2047)}(zero)",
+                      f".word 0x{self.rng.choice([0x0000000B, 0x00004073, 0x02001013]):08x}"]
+        self.emit(self.rng.choice(forms))
 
     # Control flow
     def gen_forward_branch(self):
@@ -216,12 +233,21 @@ class Generator:
         self.emit(f"addi sp, sp, -{STACK_FRAME}")
         self.emit("la s0, random_dtcm + %d" % (DTCM_BYTES // 2))
         self.emit("la s1, random_itcm")
+        self.emit("la x28, random_trap")
+        self.emit("csrw mtvec, x28")
         for reg in POOL + SINKS:
             self.emit(f"li x{reg}, 0x{self.value():08x}")
         for _ in range(self.blocks):
             self.block()
         self.emit(f"addi sp, sp, {STACK_FRAME}")
         self.emit("TEST_PASS")
+        self.lines.append("  .align 2")
+        self.lines.append("random_trap:")
+        self.emit("csrr x29, mcause")
+        self.emit("csrr x28, mepc")
+        self.emit("addi x28, x28, 4")
+        self.emit("csrw mepc, x28")
+        self.emit("mret")
         for name, body in self.subroutines:
             self.lines.append("  .align 1")
             self.lines.append(f"{name}:")
@@ -243,9 +269,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--blocks", type=int, default=400)
+    parser.add_argument("--faults", action="store_true",
+                        help="add misaligned and out-of-map accesses and illegal instructions")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
-    text = Generator(args.seed, args.blocks).program(args.seed)
+    text = Generator(args.seed, args.blocks, args.faults).program(args.seed)
     with open(args.output, "w") as handle:
         handle.write(text)
 
