@@ -79,13 +79,13 @@ class QemuStream:
         return None
 
     def stop(self):
+        # QEMU spins on the final jump and may be blocked on a full pipe, so
+        # it is killed outright rather than asked to stop.
         if self.process.poll() is None:
-            os.killpg(self.process.pid, signal.SIGTERM)
-        try:
-            self.process.wait(timeout=5)
-        except subprocess.TimeoutExpired:
             os.killpg(self.process.pid, signal.SIGKILL)
-            self.process.wait()
+        self.process.stdout.close()
+        self.process.stderr.close()
+        self.process.wait()
 
 
 def compare(commits, stream, boot):
