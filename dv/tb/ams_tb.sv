@@ -369,11 +369,13 @@ module ams_tb;
       int unsigned addr;
       int unsigned count;
       logic [WORD_W-1:0] word;
+      logic [31:0]       value;
 
       if ($sscanf(items[i], "%h:%d", addr, count) != 2) $fatal(1, "ams_tb: bad +dump item '%s'", items[i]);
       for (int unsigned n = 0; n < count; n++) begin
         word = tcm_read(addr + 4 * n);
-        $display("ams_tb: dump %08h %08h", addr + 4 * n, ((addr + 4 * n) % 8 == 4) ? word[63:32] : word[31:0]);
+        value = ((addr + 4 * n) % 8 == 4) ? word[63:32] : word[31:0];
+        $display("ams_tb: dump %08h %08h %0d", addr + 4 * n, value, value);
       end
     end
   endfunction

@@ -58,3 +58,45 @@ $(TB_BUILD)/coverage/Vams_tb: $(TB_DEPS) $(TB_MODEL_OBJ)
 .PHONY: tb-verilator coverage-build
 tb-verilator: $(TB_BUILD)/verilator/Vams_tb
 coverage-build: $(TB_BUILD)/coverage/Vams_tb
+
+# FOC step: built for plain rv32imc at -O2, checked against the host build of
+# the same C code, and its IPC measured from mcycle and minstret
+HOST_CC ?= cc
+FOC_DIR = dv/tests/cases/foc
+FOC_BUILD = $(BUILD_DIR)/foc
+FOC_TARGET_SOURCES = $(FOC_DIR)/foc.c $(FOC_DIR)/foc_step.c
+FOC_CFLAGS = -O2 -march=rv32imc -mabi=ilp32 -nostdlib -nostartfiles -T dv/sw/link.ld \
+             -Wl,--no-warn-rwx-segments -Idv/sw -I$(FOC_BUILD) -I$(FOC_DIR) -Wall
+FOC_IPC_TARGET = 1.25
+
+$(FOC_BUILD)/foc_reference: $(FOC_DIR)/foc_reference.c $(FOC_DIR)/foc_step.c $(FOC_DIR)/foc.h
+	@mkdir -p $(@D)
+	$(HOST_CC) -O2 -Wall -Wextra -o $@ $(FOC_DIR)/foc_reference.c $(FOC_DIR)/foc_step.c
+
+$(FOC_BUILD)/foc_expected.h: $(FOC_BUILD)/foc_reference
+	$< > $@
+
+$(FOC_BUILD)/crt0.o: dv/sw/crt0.S dv/sw/ams_test.h
+	@mkdir -p $(@D)
+	$(RISCV_CC) -march=rv32imc_zicsr_zifencei -mabi=ilp32 -Idv/sw -c -o $@ $<
+
+$(SW_BUILD)/foc.elf: $(FOC_BUILD)/crt0.o $(FOC_TARGET_SOURCES) $(FOC_DIR)/foc.h $(FOC_BUILD)/foc_expected.h dv/sw/link.ld
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(FOC_CFLAGS) -o $@ $(FOC_BUILD)/crt0.o $(FOC_TARGET_SOURCES)
+
+TOP_RESULTS += $(TB_BUILD)/run/foc.result
+
+# Figures come from the testbench's dump of foc_measure: steps, cycles,
+# instructions, errors. A run that fails gives no figure.
+.PHONY: ipc
+ipc: $(SW_BUILD)/foc.hex
+	@mkdir -p $(TB_BUILD)/run
+	@rm -f $(TB_BUILD)/run/foc.result
+	@$(TB_RUN_ENV) dv/tb/run_program.sh foc $< $(TB_BUILD)/run/foc.result
+	@cat $(TB_BUILD)/run/foc.result
+	@grep -q '^PASS' $(TB_BUILD)/run/foc.result || { echo "ipc: the FOC run failed, no figure"; exit 1; }
+	@awk -v target=$(FOC_IPC_TARGET) '/^ams_tb: dump/ { value[n++] = $$5 } \
+	  END { if (n < 4 || value[1] == 0) { print "ipc: no measurement in the log"; exit 1 } \
+	        printf "ipc: %d FOC steps, %d instructions in %d cycles, IPC %.3f (target %.2f, %s)\n", \
+	          value[0], value[2], value[1], value[2] / value[1], target, \
+	          (value[2] / value[1] >= target) ? "met" : "missed" }' $(TB_BUILD)/run/foc.seed1.log
