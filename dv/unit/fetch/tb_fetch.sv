@@ -767,7 +767,8 @@ module tb_fetch #(
     if (TIMING_CHECKS && strict_after_full == 0) fail("no lookahead transfer after a full queue");
     if (if3_holds == 0 || freeze_captures == 0) fail("IF3 hold or slot-cycle capture never seen");
     for (int c = 0; c < COV_COUNT; c++) begin
-      cover_e point = cover_e'(c);
+      cover_e point;
+      point = cover_e'(c);
       $display("cover %-26s %0d", point.name(), cover_hits[c]);
       if (cover_hits[c] == 0) fail($sformatf("cover point %s never hit", point.name()));
     end
