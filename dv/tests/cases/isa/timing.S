@@ -191,22 +191,116 @@ TEST_BEGIN
   TIME_END 3, 26
   .option pop
 
-  # trap cost: ecall WB at c+4, handler's first instruction at c+8
+  # one multiply a pair: c+1, c+2, read at c+3
+  TIME_BEGIN
+  mul a1, s4, s5
+  mul a2, s4, s5
+  TIME_END 3, 30
+
+  # slot B may not write slot A's rd either
+  TIME_BEGIN
+  addi a1, s4, 1
+  addi a1, s5, 1
+  TIME_END 3, 31
+
+  # one branch a pair
+  TIME_BEGIN
+  beq s4, s5, 1f
+  bne s4, s4, 1f
+1:
+  TIME_END 3, 32
+
+  # the store rule holds slot B as well: sw and addi c+1, addi c+2, lw c+3
+  TIME_BEGIN
+  sw s4, 8(s2)
+  addi a1, s4, 1
+  addi a2, s4, 1
+  lw a3, 12(s2)
+  TIME_END 4, 33
+
+  # a divide as slot B still blocks issue until c+20
+  TIME_BEGIN
+  addi a1, s4, 1
+  div a2, s5, s4
+  TIME_END 20, 34
+
+  # multiply result as store data: mul c+1, sw c+4, read c+5
+  TIME_BEGIN
+  mul a1, s4, s5
+  sw a1, 16(s2)
+  TIME_END 5, 35
+
+  # CSR result into a mispredicted branch: csrr c+1, beq c+4, target c+9
+  TIME_BEGIN
+  csrr a1, mscratch
+  beq a1, a1, 1f
+1:
+  TIME_END 9, 36
+
+  # ITCM load paired with a jal: the freeze in c+3 delays the target to c+5
+  TIME_BEGIN
+  lw a1, 0(s3)
+  j 1f
+1:
+  TIME_END 5, 37
+
+  # divide then an ITCM load: div c+1, lw and addi c+20, addi pair c+21,
+  # c+22 frozen, read at c+23
+  TIME_BEGIN
+  div a1, s5, s4
+  lw a2, 0(s3)
+  addi a3, s4, 1
+  addi a4, s4, 1
+  addi a5, s4, 1
+  TIME_END 23, 38
+
+  # Trap costs, measured by a handler that reads mcycle first and returns
+  # to the address in s6
   la t0, timing_trap
   csrw mtvec, t0
+
+  # ecall: WB at c+4, handler's first instruction at c+8
+  la s6, 1f
   TIME_BEGIN
   ecall
   TEST_FAIL 27
-timing_back:
+1:
   CHECK_EQ s1, 8, 28
+
+  # misaligned load as slot B: the same
+  la s6, 1f
+  TIME_BEGIN
+  addi a1, s4, 1
+  lw a2, 1(s2)
+  TEST_FAIL 40
+1:
+  CHECK_EQ s1, 8, 41
+
+  # ITCM store then ecall: ecall c+2, handler at c+9; the freezes in c+3 and
+  # c+4 lie before the anchor and do not count
+  la s6, 1f
+  TIME_BEGIN
+  sw s4, 0(s3)
+  ecall
+  TEST_FAIL 42
+1:
+  CHECK_EQ s1, 9, 43
+
+  # illegal instruction after an ITCM load: c+2, handler at c+9
+  la s6, 1f
+  TIME_BEGIN
+  lw a1, 0(s3)
+  .word 0x0000000B
+  TEST_FAIL 44
+1:
+  CHECK_EQ s1, 9, 45
   TEST_PASS
 
   .align 2
 timing_trap:
   csrr s1, mcycle
   sub s1, s1, s0
-  la t0, timing_back
-  csrw mepc, t0
+  csrw mepc, s6
   mret
 
   .align 3
