@@ -7,8 +7,8 @@ through the plan (requests meeting on one state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. Every fault they could
 show is listed below with the failing case, its severity, the fix now in the
 design, and the test or run that covers it. A covering entry names only a test
-that exists in the repository. Where the test is still to be written, the
-entry says which unit it waits for.
+that exists in the repository, and it says which unit the rest of the case
+waits for. Whether a named test passes is reported by ``make test``.
 
 First review
 ------------
@@ -43,8 +43,9 @@ First review
      - The release rule now only holds the first issue of a stream until its
        release cycle. Every event that takes an ITCM cycle from fetch also
        stops issue for that cycle and stops the release clock.
-     - not built yet, waits for the back end (aligner-never-waits assertion)
-       and the top-level timing programs (divide followed by ITCM table loads)
+     - the assertion that a released stream always has an instruction in
+       slot 0 (``ams_backend_checker``, bound in every simulation), and
+       ``dv/tests/cases/timing/divide_then_itcm_loads.S``
    * - DR-3
      - A branch target, return address, loop head or handler whose first
        32-bit instruction starts at byte 6 of a packet spans two packets. With
@@ -54,8 +55,10 @@ First review
      - ITCM is split into an even and an odd packet bank, and the first read
        of a stream takes two packets. A BTIC entry holds the 16 bytes from the
        target.
-     - not built yet, waits for the fetch unit and the top-level timing
-       programs (every target offset 0, 2, 4 and 6)
+     - ``dv/unit/fetch/tb_fetch.sv`` (target offered in time at every
+       offset) and ``dv/tests/cases/timing/target_offsets.S`` (miss,
+       mispredict and ``jalr``). Hits wait for the BTIC and interrupt entry
+       for the interrupt controller.
    * - DR-4
      - A backward branch predicted taken resolves not taken. Its pending fill
        was not younger than the flush point, so it survived and later wrote
@@ -86,8 +89,10 @@ First review
      - high
      - An initializer writes zero with valid check bits into every word after
        ``rst_ni``. The hart and the slave port wait for it.
-     - not built yet, waits for the TCM subsystem and the top-level reset
-       programs (first store to every DTCM region from random initial state)
+     - ``dv/tests/cases/timing/dtcm_first_store.S`` (first stores all over
+       DTCM from a random start state) and
+       ``dv/tests/cases/reset/system_reset_mid_program.S``. The slave write
+       to an unwritten word waits for the slave port.
    * - DR-7
      - A TCM store writes at the end of MEM. An interrupt taken while it sat
        in WB replayed it, rewriting a command word after the handler had
@@ -98,8 +103,9 @@ First review
        being taken, and a store in MEM does not write in a take cycle. A TCM
        memory op waits in ID while an older peripheral access is in EX, MEM or
        WB.
-     - not built yet, waits for the back end (store next to a trapping
-       instruction) and the master port and interrupt controller
+     - ``dv/tests/cases/timing/store_next_to_trap.S`` (a store in MEM
+       beside a trap). The interrupt and peripheral cases wait for the
+       interrupt controller and the master port.
    * - DR-8
      - In slot mode a core loop stores to one DTCM word every cycle, and a
        slave partial write to that word re-reads it in every slot because the
@@ -135,9 +141,8 @@ First review
      - An ITCM data access stops issue for the cycles it takes from fetch (one
        for a load, two for a store), so it has its own fixed cost and branch
        costs do not change.
-     - not built yet, waits for the back end and the top-level timing
-       programs (ITCM load then taken branch, ITCM store paired with a
-       ``jalr`` and with a mispredicted branch)
+     - ``dv/tests/cases/timing/itcm_access_then_transfer.S`` and
+       ``dv/tests/cases/timing/itcm_freeze.S``
    * - DR-12
      - A slave slot inside an interrupt entry made the entry 11 cycles on some
        runs.
@@ -186,8 +191,9 @@ Second review
      - The core reset is synchronized on both edges. Its assertion first
        blocks the hart's TCM and bus requests and asserts the hart's reset one
        cycle later.
-     - built (``ams_reset_ctrl``). The test waits for the top-level reset
-       programs (core reset in mid-program).
+     - ``dv/tests/cases/reset/core_reset_early.S``,
+       ``core_reset_mid_program.S`` and ``core_reset_long.S`` in the same
+       folder
    * - DR-15
      - A packet with a double-bit error is captured into a BTIC entry or a
        pending fill without its error flag. Every later hit supplies the
@@ -202,8 +208,8 @@ Second review
        already done, runs a second time after the return.
      - high
      - A divide ends its issue group.
-     - built in the back end's pairing rule. The test waits for the top-level
-       timing programs and the interrupt controller.
+     - ``dv/unit/issue/tb_issue.sv`` (its pairing model ends a group at a
+       divide). The abandoned divide waits for the interrupt controller.
    * - DR-17
      - In strict mode a slave write into ITCM is granted in whatever cycle the
        hart leaves ITCM free, which depends on fetch run-ahead. The BTIC flush
