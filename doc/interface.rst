@@ -233,7 +233,11 @@ When the synchronized core reset is released, the hart's reset and the request
 block are released in the same cycle. The hart starts fetching from
 ``boot_addr_i`` in the first cycle after the initializer has finished and the
 synchronized core reset has been released. This is cycle 0 of *Timing*, and
-``boot_addr_i`` and ``hart_id_i`` are sampled in it.
+``boot_addr_i`` and ``hart_id_i`` are sampled in it. Later changes on either
+input have no effect until the next hart start. ``boot_addr_i`` must be a
+halfword-aligned ITCM address. Any other address gives an instruction access
+fault on the first instruction, and since ``mtvec`` is 0 after reset the hart
+then keeps faulting.
 
 For example, number the rising clock edges from the first one that samples
 ``core_rst_ni`` high (edge 1), with the initializer long finished. The
@@ -241,11 +245,7 @@ synchronized reset is released at edge 2, the hart's reset and the request
 block at edge 3, and cycle 0 begins at edge 4. Assertion takes the same path,
 so the requests are blocked from edge 2 and the hart is in reset from edge 3.
 When the initializer finishes later than that, cycle 0 begins at the edge
-after the one at which the initializer reports that it has finished. Later changes on
-either input have no effect until the next hart start. ``boot_addr_i`` must be
-a halfword-aligned ITCM address. Any other address gives an instruction access
-fault on the first instruction, and since ``mtvec`` is 0 after reset the hart
-then keeps faulting.
+after the one at which the initializer reports that it has finished.
 
 No port accepts a transfer while the logic behind it is in reset. The slave
 port holds ``awready`` and ``arready`` low during ``rst_ni`` and the
