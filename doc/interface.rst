@@ -232,9 +232,11 @@ Hart start
 When the synchronized core reset is released, the hart's reset and the request
 block are released in the same cycle. The hart starts fetching from
 ``boot_addr_i`` in the first cycle after the initializer has finished and the
-synchronized core reset has been released. This is cycle 0 of *Timing*, and
-``boot_addr_i`` and ``hart_id_i`` are sampled in it. Later changes on either
-input have no effect until the next hart start. ``boot_addr_i`` must be a
+synchronized core reset has been released. This is cycle 0 of *Timing*.
+``boot_addr_i`` is sampled at the clock edge that begins cycle 0 and
+``hart_id_i`` at the edge that ends it, so both must be stable from the release
+of ``core_rst_ni`` to the end of cycle 0. Later changes on either input have
+no effect until the next hart start. ``boot_addr_i`` must be a
 halfword-aligned ITCM address. Any other address gives an instruction access
 fault on the first instruction, and since ``mtvec`` is 0 after reset the hart
 then keeps faulting.
