@@ -924,6 +924,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
     case CLASS_LOAD: {
       uint32_t addr = a + (uint32_t)imm_i;
       int size = 1 << (f3 & 3);
+      out->diverge = m->x_taint[in->rs1];
       if (addr & (size - 1)) {
         raise_trap(out, CAUSE_LOAD_MISALIGNED, addr);
         return;
@@ -948,6 +949,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
     case CLASS_STORE: {
       uint32_t addr = a + (uint32_t)sign_extend(bits(w, 31, 25) << 5 | bits(w, 11, 7), 12);
       int size = 1 << (f3 & 3);
+      out->diverge = m->x_taint[in->rs1];
       if (addr & (size - 1)) {
         raise_trap(out, CAUSE_STORE_MISALIGNED, addr);
         return;

@@ -194,7 +194,7 @@ class Generator:
         offset = self.rng.choice([0, 2, 4, -4, 8, 1])
         self.emit(f"la s10, {label} - {offset}")
         if offset == 0 and self.rng.random() < 0.5:
-            self.compressed("c.jr s10")
+            self.compressed(self.rng.choice(["c.jr s10", "c.jalr s10"]))
         else:
             self.emit(f"jalr {self.reg()}, {offset}(s10)")
         for _ in range(self.rng.randint(0, 2)):
