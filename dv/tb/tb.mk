@@ -23,7 +23,6 @@ TB_DEPS = $(TB_FILES) $(wildcard dv/tb/*.sv) $(TB_MODEL_C) dv/tb/run_program.sh
 $(TB_BUILD)/run/%.result: $(SW_BUILD)/%.hex $(TB_DEPS)
 	@mkdir -p $(@D)
 	@$(TB_RUN_ENV) dv/tb/run_program.sh $* $< $@
-	@cat $@
 
 .PHONY: test-top
 test-top: $(TOP_RESULTS)
