@@ -12,7 +12,8 @@ results on the ISA programs, standing in for Spike.
 
 This page lists the features, the test or program that covers each, and the
 cover points we expect to hit. A test marked *planned* does not exist in the
-repository yet. Results are not recorded here. The README gives the measured
+repository yet, and one that exists may not pass yet. Until the top level
+builds end to end, no top-level program runs. Results are not recorded here. The README gives the measured
 figures and the make target that produced each.
 
 Make targets
@@ -28,7 +29,7 @@ target          what it runs
 ``ipc``         the FOC step, reporting instructions per cycle against 1.25
 ``qemu-check``  the ISA programs on the reference model and on QEMU, commit by commit
 ``coverage``    line and branch coverage under Verilator, plus the cover points
-                below (planned)
+                below (planned, the coverage build exists)
 ``formal``      the proofs at small sizes (planned)
 ``mutants``     the mutant table, each row against its test (planned)
 ==============  =====================================================================
@@ -36,10 +37,10 @@ target          what it runs
 Unit tests
 ----------
 
-TCM subsystem (``test-tcm``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+TCM subsystem (``test-tcm``, planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The testbench (``dv/unit/tcm/tb_tcm.sv``) drives random requests from every
+The testbench drives random requests from every
 requester on both TCMs against its own model of the arbiter, the
 initializer, the scrubber and the error capture, and checks the SECDED code
 with its own encoder built from the column rule.
@@ -56,10 +57,10 @@ Cover points:
 * a held read-modify-write copy updated by another requester's write;
 * a slot cycle in slot mode with and without a slave request.
 
-Fetch path (``test-fetch``, planned)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Fetch path (``test-fetch``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A behavioral ITCM with random grant drops feeds the fetch unit with random
+In ``dv/unit/fetch/tb_fetch.sv`` a behavioral ITCM with random grant drops feeds the fetch unit with random
 programs of 16- and 32-bit instructions. An order checker walks the memory
 image from every redirect target with the static rule and checks that the
 offered stream has nothing lost, duplicated or out of order.
@@ -79,10 +80,10 @@ Cover points:
 * a fetch that runs past the end of ITCM (``fault_upper``);
 * ``freeze_i`` high in every stage.
 
-Multiply and divide (``test-muldiv``, planned)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Multiply and divide (``test-muldiv``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both units are compared with SystemVerilog arithmetic in the testbench.
+In ``dv/unit/muldiv/tb_muldiv.sv`` both units are compared with SystemVerilog arithmetic in the testbench.
 
 Cover points: zero, -1, the most negative and most positive values and powers
 of two as either operand, divide by zero, signed overflow, every operation,
@@ -103,13 +104,36 @@ Cover points: every compressed opcode and funct field, every reserved
 compressed encoding, HINT encodings, every SYSTEM encoding, shifts with
 ``shamt[5]`` set.
 
-Load-store unit (``dv/unit/lsu``, planned target)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Issue control (``test-issue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Cover points: every size at every alignment on both TCMs, each misaligned
+``dv/unit/issue/tb_issue.sv`` drives ``ams_issue`` with random instruction
+pairs and checks every issue decision against its own model of the pairing,
+scoreboard, store, freeze and release rules of *Timing*.
+
+Cover points: every pairing restriction blocking slot B, every use latency
+stalling by its exact count, the store rule, a freeze from an ITCM load and
+from an ITCM store, a freeze cancelled by a WB redirect, a divide ending its
+group and blocking issue, and each release kind with frozen cycles between
+anchor and release.
+
+Load-store unit and CSR file (``test-lsu``, ``test-csr``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/lsu/tb_lsu.sv`` runs the load-store unit against behavioral TCMs with
+a slave-port writer and injected errors. ``dv/unit/lsu/tb_csr.sv`` runs random
+CSR accesses, traps and ``mret`` against a model of the CSR rules.
+
+Cover points of the load-store unit: every size at every alignment on both TCMs, each misaligned
 case, an address in each hole of the map, corrected and uncorrectable errors
 on a load and on a store's read, a store killed in MEM, ``en_i`` low between
 a store's read and its write with a snooped write to the same word.
+
+Cover points of the CSR file: every CSR read and written from M-mode and
+U-mode, legal and illegal, a write of each read-only CSR, an unsupported MPP
+value, PMP entries locked as OFF, TOR, NA4 and NAPOT with writes to them and
+to the address below, every counter inhibited, written and wrapping into its
+high half, and ``mret`` to each privilege with MPRV set.
 
 Top-level tests
 ---------------
@@ -127,45 +151,53 @@ runs every program below on fixed seeds, starting from a random state.
      - covered by
      - status
    * - RV32IMC instructions and every RVC form
-     - ISA programs in ``dv/tests/cases/isa/``, and random programs on fixed
-       seeds
-     - ``smoke.S`` exists, the rest planned
+     - ISA programs in ``dv/tests/cases/isa/`` (``alu.S``, ``branch.S``,
+       ``loadstore.S``, ``muldiv.S``, ``rvc.S``, ``c_kernels.c``), and random
+       programs from ``dv/scripts/gen_random.py`` on fixed seeds
+     - exist
    * - every exception cause with its ``mcause`` and ``mtval``
-     - ISA programs
-     - planned
+     - ``exceptions.S``, ``misaligned.S``, ``access_fault.S`` in
+       ``dv/tests/cases/isa/``
+     - exist
    * - CSR access rules, WARL fields, PMP register locks, counters and
        ``mcounteren`` from U-mode
-     - ISA programs
-     - planned
+     - ``csr_rules.S`` and ``counters.S`` in ``dv/tests/cases/isa/``
+     - exist
    * - U-mode entry through ``mret`` and exit through ``ecall``
-     - ISA programs
-     - planned
+     - ``umode.S`` in ``dv/tests/cases/isa/``
+     - exists
    * - issue groups, every pairing restriction and use latency, the store
        rule, the divide
-     - timing programs in ``dv/tests/cases/timing/``
-     - planned
+     - ``alu_pairs.S``, ``use_latency.S``, ``store_rule.S``, ``divide.S``
+       in ``dv/tests/cases/timing/``
+     - exist
    * - ITCM load and store freezes, paired with taken transfers, ``jalr`` and
        mispredicts
-     - timing programs
-     - planned
+     - ``itcm_freeze.S``, ``itcm_access_then_transfer.S``
+     - exist
    * - branch costs: predicted-taken miss 2, mispredict and ``jalr`` 4, WB
        redirects, at every target offset
-     - timing programs
-     - planned
+     - ``branches.S``, ``target_offsets.S``, ``traps.S``, ``fence_i.S``,
+       ``csr_refetch.S``
+     - exist
    * - double errors in executed and in never-executed ITCM packets, single
        errors everywhere
-     - timing programs with the ``+flip`` and ``+double`` plusargs
-     - planned
+     - ``ecc_fetch_corrected.S``, ``ecc_fetched_and_executed.S``,
+       ``ecc_fetched_not_executed.S`` with the ``+flip`` and ``+double``
+       plusargs
+     - exist
    * - core reset alone in mid-program, ``rst_ni`` in mid-program, a fetch
        in the first cycle after each
-     - reset programs in ``dv/tests/cases/reset/``
-     - planned
+     - ``core_reset_early.S``, ``core_reset_mid_program.S``,
+       ``core_reset_long.S``, ``system_reset_mid_program.S``,
+       ``hart_start_offset.S`` in ``dv/tests/cases/reset/``
+     - exist
    * - IPC of at least 1.25 on the FOC step
      - ``dv/tests/cases/foc/`` through ``make ipc``
-     - planned
+     - exists
    * - ``mcycle`` equal to the model's prediction for every program
      - every top-level program (the testbench compares every commit cycle)
-     - planned
+     - exists
    * - slave port, master port, BTIC, interrupts, PMP checks, debug
      - directed programs and bus models, once the units are built
      - not built yet
@@ -193,9 +225,9 @@ Corner cases of the requirements
      - test
      - status
    * - a branch target whose first 32-bit instruction spans two packets
-     - fetch unit test (redirect at offset 6), timing programs at every
-       target offset
-     - planned
+     - ``dv/unit/fetch/tb_fetch.sv`` (redirect at offset 6) and
+       ``dv/tests/cases/timing/target_offsets.S``
+     - exist
    * - a locked BTIC entry after a DMA write to its target
      - directed program with the DMA model on the slave port
      - not built yet (BTIC, slave port)
@@ -203,9 +235,9 @@ Corner cases of the requirements
      - directed program with the interrupt source model, every cycle offset
      - not built yet (interrupt controller)
    * - a double-bit ITCM error in a packet fetched but never executed
-     - fetch unit test, and a timing program with ``+double`` on a word after
-       a taken jump
-     - planned
+     - ``dv/unit/fetch/tb_fetch.sv`` and
+       ``dv/tests/cases/timing/ecc_fetched_not_executed.S``
+     - exist
    * - a new interrupt arriving as ``mret`` tail-chains
      - directed program with the interrupt source model
      - not built yet (interrupt controller)
