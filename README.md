@@ -44,11 +44,11 @@ has one. The hart does not run a program at the top level yet.
 | reset control (system reset, core reset synchronized on both edges) | built |
 | SECDED encoder, syndrome and correction | built |
 | TCM arbiters, initializer, scrubber, error capture, RAM wrapper | not built yet |
-| fetch, lookahead decoder, fetch queue and aligner | not built yet |
+| fetch, lookahead decoder, fetch queue and aligner | built |
 | RV32IMC decoder with RVC expansion | built |
 | ALU, branch compare, register file | built |
-| two-stage multiplier, 18-cycle divider | not built yet |
-| issue, pairing, scoreboard, release rule, trap and commit | not built yet |
+| two-stage multiplier, 18-cycle divider | built |
+| issue, pairing, scoreboard, release rule, trap and commit | built |
 | load-store unit (TCM read-modify-write, misalignment traps) | built |
 | CSR file, counters, PMP registers | built |
 | BTIC | not built yet |
@@ -98,8 +98,9 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 - Debug is tied off in `ams_top`. The hart never halts, and a register access
   request never finishes.
 - `irq_i` is ignored, and `wfi` retires as a no-op.
-- The units listed as not built yet above are missing, so the top level does
-  not build end to end yet.
+- The TCM subsystem (arbiters, initializer, scrubber, error capture, RAM
+  wrapper) is missing, so the top level does not build end to end yet and no
+  top-level program has run.
 - Until the BTIC is built, every predicted-taken transfer costs 2 cycles.
 - The PMP registers hold their values, but no access is checked against them.
 - The mutant table has not been drawn yet.
