@@ -7,6 +7,8 @@ MODEL_BUILD = $(BUILD_DIR)/model
 MODEL_BIN = $(MODEL_BUILD)/ams_model
 MODEL_SOURCES = dv/model/ams_model.c dv/model/ams_model_main.c dv/model/ams_model.h
 
+RUN_MODEL = $(PYTHON) dv/scripts/run_model.py --model $(MODEL_BIN) --nm $(RISCV_PREFIX)nm
+
 $(MODEL_BIN): $(MODEL_SOURCES)
 	@mkdir -p $(@D)
 	$(HOST_CC) -O2 -g -Wall -Wextra -Werror -std=c11 -o $@ dv/model/ams_model.c dv/model/ams_model_main.c
@@ -15,18 +17,18 @@ $(MODEL_BIN): $(MODEL_SOURCES)
 model: $(MODEL_BIN)
 
 # ISA programs that QEMU cannot run the way the hart does: it emulates
-# misaligned accesses instead of trapping, and maps RAM and devices where the
-# hart has none. These still run on the model and in the testbench. Programs
+# misaligned accesses instead of trapping, maps RAM and devices where the hart
+# has none, and has no uncorrectable memory words. These still run on the model and in the testbench. Programs
 # that branch on counters or on CSRs that QEMU implements differently are
 # compared up to the first such branch.
-QEMU_SKIP = access_fault misaligned
+QEMU_SKIP = access_fault misaligned ecc_data
 QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model
 .PHONY: model-isa
 model-isa: $(MODEL_BIN) $(ISA_HEX)
 	@status=0; for program in $(ISA_PROGRAMS); do \
-	  if $(MODEL_BIN) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
 	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
 	  else \
 	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
@@ -63,7 +65,7 @@ gen-random: $(RANDOM_HEX)
 .PHONY: model-random
 model-random: $(MODEL_BIN) $(RANDOM_HEX)
 	@status=0; for program in $(RANDOM_PROGRAMS); do \
-	  if $(MODEL_BIN) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
 	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
 	  else \
 	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \

@@ -1,0 +1,73 @@
+#!/usr/bin/env python3
+"""Run one program on the standalone model with the injections its source asks for.
+
+A source line "tb-args: ..." may carry +double=ADDR,... (uncorrectable words,
+@symbol for a symbol's address) and +hart_id=HEX, the same as for the testbench.
+"""
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+
+
+def find_source(name, hexfile):
+    candidates = glob.glob(f"dv/tests/cases/*/{name}.S") + glob.glob(f"dv/tests/cases/*/{name}.c")
+    candidates.append(os.path.join(os.path.dirname(hexfile), "gen", f"{name}.S"))
+    for candidate in candidates:
+        if os.path.isfile(candidate):
+            return candidate
+    return None
+
+
+def symbols(nm, elf):
+    table = {}
+    output = subprocess.run([nm, elf], capture_output=True, text=True, check=True).stdout
+    for line in output.splitlines():
+        fields = line.split()
+        if len(fields) == 3:
+            table[fields[2]] = int(fields[0], 16)
+    return table
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--model", required=True)
+    parser.add_argument("--nm", default="riscv64-unknown-elf-nm")
+    parser.add_argument("hexfile")
+    args, extra = parser.parse_known_args()
+
+    name = os.path.splitext(os.path.basename(args.hexfile))[0]
+    elf = os.path.splitext(args.hexfile)[0] + ".elf"
+    command = [args.model, args.hexfile] + extra
+    source = find_source(name, args.hexfile)
+    words = []
+    if source:
+        with open(source) as handle:
+            for line in handle:
+                match = re.search(r"tb-args:\s*(.*)", line)
+                if match:
+                    words += match.group(1).split()
+    table = None
+    for word in words:
+        key, _, value = word.partition("=")
+        if key == "+double":
+            for item in filter(None, value.split(",")):
+                if item.startswith("@"):
+                    table = table or symbols(args.nm, elf)
+                    if item[1:] not in table:
+                        print(f"{name}: symbol {item[1:]} not found", file=sys.stderr)
+                        return 2
+                    address = table[item[1:]]
+                else:
+                    address = int(item, 16)
+                command += ["--uncorrectable", hex(address)]
+        elif key == "+hart_id":
+            command += ["--hart", hex(int(value, 16))]
+    return subprocess.run(command).returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())
