@@ -96,10 +96,14 @@ def compare(commits, stream, boot):
     if state is None:
         return ["QEMU never reached the boot address"], 0, ""
     errors = []
+    steered = False
     for index, commit in enumerate(commits):
         pc, before, _ = state
         where = f"commit {index} pc {commit['pc']:08x}"
         if pc != commit["pc"]:
+            if steered:
+                return errors, index, ("stopped where QEMU took another path at a transfer "
+                                       "that depends on an implementation-specific value")
             errors.append(f"{where}: QEMU is at pc {pc:08x}")
             return errors, index, ""
         if "E" in commit["flags"]:
@@ -129,9 +133,7 @@ def compare(commits, stream, boot):
             errors.append(f"{where}: QEMU also writes x{reg} = {after[reg]:08x}")
         if errors:
             return errors, index + 1, ""
-        if "D" in commit["flags"]:
-            return errors, index + 1, ("stopped at a transfer that depends on an "
-                                       "implementation-specific value")
+        steered = "D" in commit["flags"]
     return errors, len(commits), ""
 
 
