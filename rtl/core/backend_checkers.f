@@ -1,2 +1,4 @@
 rtl/core/ams_backend_checker.sv
 rtl/core/ams_backend_bind.sv
+rtl/core/ams_issue_checker.sv
+rtl/core/ams_issue_bind.sv
