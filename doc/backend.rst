@@ -224,7 +224,9 @@ the two write ports never name one register, that pipe 1 never holds a
 branch or an instruction that issues alone, and that ``pred_taken`` from
 fetch follows the static rule. It also asserts that from the release on,
 until the next redirect, slot 0 holds an instruction in every cycle in which
-issue is not held by a frozen cycle or a divide.
+issue is not held by a frozen cycle or a divide. ``ams_issue_checker`` adds
+the invariants of the issue control itself. Both are listed in
+``rtl/core/backend_checkers.f``.
 
 The unit test in ``dv/unit/issue`` (``make test-issue``) drives ``ams_issue``
 with random fetch slots, slot cycles, redirects and ITCM accesses and
