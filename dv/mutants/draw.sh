@@ -92,7 +92,7 @@ function plus_minus(text) {
   return ""
 }
 
-# Add one to the first sized decimal or bare decimal constant outside a select
+# Add one to the first sized or bare decimal constant outside a select or a replication
 function constant_off_by_one(text,    i, c, previous, depth, j, digits, width, value, limit) {
   depth = 0
   for (i = 1; i <= length(text); i++) {
@@ -115,7 +115,7 @@ function constant_off_by_one(text,    i, c, previous, depth, j, digits, width, v
       value = (value + 1 < limit) ? value + 1 : value - 1
       return substr(text, 1, i - 1) value substr(text, j)
     }
-    if (substr(text, j, 1) ~ /[A-Za-z_']/) continue
+    if (substr(text, j, 1) ~ /[A-Za-z_'{]/) continue
     return substr(text, 1, i - 1) (digits + 1) substr(text, j)
   }
   return ""
@@ -228,8 +228,9 @@ FNR == 1 { in_block = 0; depth = 0 }
   if (code ~ /^[ ]*(input|output|inout|logic|wire|reg|bit|int|parameter|localparam|module|endmodule|import|typedef|function|endfunction|task|endtask|package|endpackage|bind|genvar|end|begin|default:|always|initial|assert|assume|cover|property|endproperty|sequence)([^A-Za-z0-9_]|$)/) next
   if (code !~ /(assign |<=| = |if \(|case \(|\?|^[ ]*\.[A-Za-z_]+ *\(.*[^A-Za-z0-9_ ].*\))/) next
 
-  # Reset branches are left alone, their values are not
+  # Reset branches and enum encodings are left alone
   if (code ~ /if \(!?[A-Za-z_]*rst_n/) next
+  if (code ~ /^[ ]*[A-Z][A-Z0-9_]* *= [^;]*$/) next
 
   applicable = 0
   for (operator = 0; operator < operator_count; operator++) {

@@ -17,14 +17,14 @@ make_copy() {
   git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$1"
 }
 
-# File list that builds the mutated file: MUTANT_FILELIST, the full design, or its unit's list
+# File list that builds the mutated file: MUTANT_FILELIST, its unit's list, or the full design
 file_list() {
   local tree="$1" file="$2" list
   if [ -n "${MUTANT_FILELIST:-}" ]; then
     echo "$MUTANT_FILELIST"
     return
   fi
-  for list in rtl/ams.f rtl/*/*.f; do
+  for list in rtl/*/*.f rtl/ams.f; do
     [ -f "$tree/$list" ] || continue
     case "$list" in *checkers.f) continue ;; esac
     if grep -qx "$file" "$tree/$list"; then
