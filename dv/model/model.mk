@@ -79,3 +79,6 @@ qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 
 # Keep generated sources for the testbench and for debugging
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_PROGRAMS)))
+
+# Part of make test
+TOP_TESTS += model-isa model-random qemu-check qemu-check-random
