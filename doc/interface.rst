@@ -60,6 +60,9 @@ port                dir    width      meaning
 Peripheral bus (AXI4 master, not built yet)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The ports carry their AXI4 meaning. The planned use is described under *Bus
+ports as planned*, and the last column gives what each port does today.
+
 =====================  =====  =====  ============================================
 port                   dir    width  today
 =====================  =====  =====  ============================================
@@ -102,6 +105,9 @@ port                   dir    width  today
 
 TCM access (AXI4 slave, not built yet)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+As for the master port, the ports carry their AXI4 meaning and the last column
+gives what each does today.
 
 =====================  =====  ==========  ======================================
 port                   dir    width       today
@@ -287,6 +293,35 @@ that check comes first (see the exception order in *Timing*). A load or store
 to ITCM takes ITCM cycles from fetch and freezes issue as *Timing* describes.
 Instructions written into ITCM by a store become visible to fetch only after
 a ``fence.i``.
+
+TCM errors
+----------
+
+Every TCM word carries a (72,64) SECDED code, given in the TCM subsystem page.
+A single-bit error is corrected in the cycle the data returns, so it costs no
+cycle. It is also recorded in the TCM's error capture, counted in
+``mhpmcounter5`` and queued for a scrub write. A double-bit error is
+uncorrectable, with these outcomes:
+
+============================  ===============================================================
+where it is read              outcome
+============================  ===============================================================
+fetch                         The packet is marked. An instruction from it raises an
+                              instruction access fault (``mcause`` 1) only if it reaches
+                              commit, with ``mtval`` = ``pc``, or ``pc + 2`` when only the
+                              packet of its second halfword is bad. A packet that is fetched
+                              but never executed causes nothing but the capture.
+load                          load access fault (``mcause`` 5, ``mtval`` the address), no
+                              register written
+store (its read)              store access fault (``mcause`` 7, ``mtval`` the address),
+                              nothing written
+slave port read or partial    SLVERR and nothing written, once the slave port is built
+write
+============================  ===============================================================
+
+``ecc_uncorrectable_o`` pulses in the cycle such a fault is taken. Every
+error, corrected or not, is reported to the TCM's error capture, whether or not
+it leads to a trap.
 
 CSRs
 ----
