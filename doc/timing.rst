@@ -110,17 +110,44 @@ The first instruction of the program issues in cycle 3.
 
 A conditional branch that the static rule predicts correctly costs nothing
 beyond its own issue slot. A forward branch that is taken, or a backward branch
-that is not taken, is a mispredict. Until the BTIC is built every
-predicted-taken transfer counts as a BTIC miss.
+that is not taken, is a mispredict. Whether a predicted-taken transfer hits
+the BTIC follows from the program alone (next section).
 
 Note that frozen cycles count for every kind, so an ITCM store paired with a
 jalr costs the jalr's 4 cycles plus the store's 2.
 
+BTIC hits and misses
+--------------------
+
+The BTIC is modelled as a table that changes in program order only. Each of
+its BTIC_ENTRIES entries has a valid bit, a lock bit and a tag (a halfword
+target address). A round-robin pointer starts at entry 0.
+
+When a predicted-taken transfer commits, its target is looked up:
+
+* a valid entry with that tag is a hit;
+* otherwise it is a miss, and the entry for the target is chosen: a locked
+  entry whose tag is the target if there is one, else the first unlocked
+  entry at or after the round-robin pointer (counting cyclically), after which
+  the pointer moves to the entry following it. The chosen entry becomes valid
+  with that tag. When every entry is locked and none has the tag, nothing
+  changes and every transfer to that target misses.
+
+A predicted-taken branch that resolves not taken (a mispredict) neither hits
+nor misses and leaves the table alone. ``mbtictag`` writes set the selected
+entry's tag and lock bit and clear its valid bit. A flush clears every valid
+bit and keeps tags and lock bits. ``fence.i``, every store into ITCM and every
+slave-port write into ITCM flush the table.
+
+The hardware looks entries up when the lookahead decoder predicts a transfer,
+long before it commits, and keeps pending fills so that its answers are the
+same as this table's.
+
 WB redirects
 ------------
 
-``ecall``, ``ebreak``, every exception, ``mret`` and ``fence.i`` redirect from
-WB. So does a CSR instruction that writes (``csrrw`` and ``csrrwi`` always,
+``ecall``, ``ebreak``, every exception, ``mret``, ``fence.i`` and every store
+into ITCM redirect from WB. So does a CSR instruction that writes (``csrrw`` and ``csrrwi`` always,
 the set and clear forms when their operand field is not zero) any of these
 CSRs: ``mstatus``, ``mstatush``, ``mie``, ``pmpcfg0`` to ``pmpcfg3``,
 ``pmpaddr0`` to ``pmpaddr15``, and every custom CSR in the ranges

@@ -14,3 +14,5 @@ rtl/core/ams_div_checker.sv
 rtl/core/ams_lsu_checker.sv
 rtl/core/ams_backend_checker.sv
 rtl/core/ams_backend_bind.sv
+rtl/core/ams_issue_checker.sv
+rtl/core/ams_issue_bind.sv
