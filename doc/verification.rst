@@ -99,9 +99,11 @@ plusarg                        effect
                                ``+sys_reset_len`` cycles (4); the core reset is
                                then asserted too, the initializer runs, the
                                program is loaded again and the hart restarts
-``+load_at=N``                 release the hart together with ``rst_ni`` and write
-                               the image in cycle ``N`` after the release, to put
-                               the first fetch right behind the initializer
+``+preload``                   release the hart together with ``rst_ni`` and write
+                               the image again at every falling edge until the
+                               first commit, so the first fetch comes right
+                               behind the initializer (no ``+flip`` or
+                               ``+double`` with it)
 ``+start_offset=N``            require cycle 0 to lie ``N`` cycles after the first
                                edge that sees the core reset release
 ``+dump=A:N[,...]``            print ``N`` words from address ``A`` at the end
@@ -189,12 +191,19 @@ program                         what it shows
 ``core_reset_long``             a core reset held for 50 cycles in the store loop
 ``system_reset_mid_program``    ``rst_ni`` alone in the middle of the program, then a
                                 full restart with the initializer, on two seeds
+``system_reset_first_fetch``    the hart leaves reset with ``rst_ni``, so its first fetch
+                                follows the initializer at once, at power-up and after a
+                                system reset in the middle of the program
+``system_reset_during_init``    ``rst_ni`` while the initializer runs, which starts over
 ``hart_start_offset``           cycle 0 lies one cycle after the first edge that sees the
                                 core reset release
 ==============================  ============================================================
 
-After each core reset the hart fetches in the first cycle it is out of reset,
-which is the access right behind the reset that the requirements ask for.
+After a core reset the hart fetches in the first cycle it is out of reset, and
+with ``+preload`` it does so in the first cycle after the initializer. These
+are the accesses right behind each reset. With ``+preload`` the testbench
+prints where cycle 0 fell (4098 cycles after the ``rst_ni`` release with the
+design today).
 
 FOC step (``dv/tests/cases/foc/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -240,7 +249,7 @@ Measured with the design as committed when this page was last changed.
 ======================  =========================================================
 target                  result
 ======================  =========================================================
-``make test-top``       53 passed, 0 failed, and ``hart_start_offset`` failing
+``make test-top``       56 passed, 0 failed, and ``hart_start_offset`` failing
                         as listed: cycle 0 comes 3 cycles after the first edge
                         that sees the core reset release, not 1
 ``make ipc``            2906 instructions in 2917 cycles over 16 steps, IPC
@@ -249,5 +258,4 @@ target                  result
 ======================  =========================================================
 
 No interrupt, debug, slave-port or peripheral-bus program exists yet, because
-those units are not built. ``+load_at`` has not been used by a program yet,
-because the initializer's exact duration is not written down yet.
+those units are not built.

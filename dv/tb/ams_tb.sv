@@ -234,7 +234,8 @@ module ams_tb;
   int unsigned core_reset_len;
   int          sys_reset_at;
   int unsigned sys_reset_len;
-  int          load_at;
+  bit          preload;
+  bit          preload_active;
   bit          trace_on;
   string       flip_list;
   string       double_list;
@@ -273,10 +274,10 @@ module ams_tb;
   endfunction
 
   // Every 8-byte word that holds a byte of the image, with fresh check bits
-  function automatic int unsigned load_region(logic [31:0] base, logic [31:0] bytes);
-    int unsigned words_written;
+  logic [31:0]       image_addr[$];
+  logic [WORD_W-1:0] image_word[$];
 
-    words_written = 0;
+  function automatic void collect_region(logic [31:0] base, logic [31:0] bytes);
     for (logic [32:0] addr = {1'b0, base}; addr < {1'b0, base} + {1'b0, bytes}; addr += TCM_WORD_BYTES) begin
       int unsigned low;
       int unsigned high;
@@ -286,20 +287,27 @@ module ams_tb;
       low_present = ams_model_image_word(addr[31:0], low);
       high_present = ams_model_image_word(addr[31:0] + 4, high);
       if (low_present != 0 || high_present != 0) begin
-        tcm_write(addr[31:0], ecc_encode({high, low}));
-        words_written++;
+        image_addr.push_back(addr[31:0]);
+        image_word.push_back(ecc_encode({high, low}));
       end
     end
-    return words_written;
+  endfunction
+
+  function automatic void collect_image();
+    image_addr.delete();
+    image_word.delete();
+    collect_region(ITCM_BASE, ITCM_BYTES);
+    collect_region(DTCM_BASE, DTCM_BYTES);
+  endfunction
+
+  function automatic void write_image();
+    foreach (image_addr[i]) tcm_write(image_addr[i], image_word[i]);
   endfunction
 
   function automatic void load_image();
-    int unsigned itcm_words;
-    int unsigned dtcm_words;
-
-    itcm_words = load_region(ITCM_BASE, ITCM_BYTES);
-    dtcm_words = load_region(DTCM_BASE, DTCM_BYTES);
-    $display("ams_tb: loaded %0d ITCM and %0d DTCM words", itcm_words, dtcm_words);
+    collect_image();
+    write_image();
+    $display("ams_tb: loaded %0d TCM words", image_addr.size());
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -444,6 +452,8 @@ module ams_tb;
     if (!offset_known) begin
       offset_known = 1'b1;
       cycle_offset = run_cycle - int'(pending.cycle);
+      $display("ams_tb: cycle 0 lies %0d cycles after the %s release", cycle_offset,
+               preload ? "rst_ni" : "core_rst_ni");
       if (start_offset >= 0 && cycle_offset != start_offset) begin
         error_count++;
         $error("ams_tb: %s cycle 0 lies %0d cycles after core_rst_ni release, expected %0d",
@@ -538,22 +548,21 @@ module ams_tb;
   // ---------------------------------------------------------------------------
 
   // rst_ni release, initializer, program load, then the hart's own reset
-  // release. With +load_at=N the hart is let go together with rst_ni and the
-  // image is written in cycle N after the release instead, to put the first
-  // fetch right behind the initializer. Inputs change 1 ns after a falling
-  // edge, so the checker at that edge has already counted the cycle.
+  // release. With +preload the hart is let go together with rst_ni and the
+  // image is written again at every falling edge until the first commit, so
+  // that it is in place however the initializer ends and the hart's first
+  // fetch comes right behind it. Inputs change 1 ns after a falling edge, so
+  // the checker at that edge has already counted the cycle.
   task automatic bring_up();
     @(negedge clk);
     #1;
     rst_n = 1'b1;
     model_start();
-    if (load_at >= 0) begin
+    if (preload) begin
+      collect_image();
       core_rst_n = 1'b1;
+      preload_active = 1'b1;
       running = 1'b1;
-      repeat (load_at + 1) @(negedge clk);
-      #1;
-      load_image();
-      inject_faults();
     end else begin
       repeat (init_wait) @(negedge clk);
       load_image();
@@ -595,8 +604,6 @@ module ams_tb;
     void'($value$plusargs("sys_reset_at=%d", sys_reset_at));
     sys_reset_len = 4;
     void'($value$plusargs("sys_reset_len=%d", sys_reset_len));
-    load_at = -1;
-    void'($value$plusargs("load_at=%d", load_at));
     trace_on = $test$plusargs("trace");
     flip_list = "";
     void'($value$plusargs("flip=%s", flip_list));
@@ -604,6 +611,11 @@ module ams_tb;
     void'($value$plusargs("double=%s", double_list));
     dump_list = "";
     void'($value$plusargs("dump=%s", dump_list));
+    preload = $test$plusargs("preload");
+    preload_active = 1'b0;
+    if (preload && (flip_list != "" || double_list != "")) begin
+      $fatal(1, "ams_tb: +preload does not take +flip or +double");
+    end
 
     repeat (8) @(negedge clk);
     bring_up();
@@ -616,6 +628,10 @@ module ams_tb;
       run_cycle++;
       total_cycles++;
       check_cycle();
+      if (preload_active) begin
+        if (offset_known) preload_active = 1'b0;
+        else write_image();
+      end
 
       if (program_done) begin
         running = 1'b0;
