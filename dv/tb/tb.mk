@@ -24,12 +24,6 @@ $(TB_BUILD)/run/%.result: $(SW_BUILD)/%.hex $(TB_DEPS)
 	@mkdir -p $(@D)
 	@$(TB_RUN_ENV) dv/tb/run_program.sh $* $< $@
 
-.PHONY: test-top
-test-top: $(TOP_RESULTS)
-	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS)
-
-TOP_TESTS += test-top
-
 # One program by name: make run-top PROGRAM=alu_pairs
 .PHONY: run-top
 run-top: $(SW_BUILD)/$(PROGRAM).hex
@@ -99,3 +93,26 @@ ipc: $(SW_BUILD)/foc.hex
 	        printf "ipc: %d FOC steps, %d instructions in %d cycles, IPC %.3f (target %.2f, %s)\n", \
 	          value[0], value[2], value[1], value[2] / value[1], target, \
 	          (value[2] / value[1] >= target) ? "met" : "missed" }' $(TB_BUILD)/run/foc.seed1.log
+
+# The check itself must be able to fail: two data bits flipped behind the
+# model's back in a word that use_latency loads must give a mismatch
+$(TB_BUILD)/run/tb_catches_hidden_error.result: $(SW_BUILD)/use_latency.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@address=$$($(RISCV_PREFIX)nm $(SW_BUILD)/use_latency.elf | awk '$$3 == "t_dtcm_buffer" { print $$1 }'); \
+	log=$(@D)/tb_catches_hidden_error.log; \
+	$(SIM) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$< +flip=$$address:8,$$address:9 > $$log 2>&1 || true; \
+	if grep -q "^ERROR.*ams_tb: .*expected" $$log && ! grep -q "^ams_tb: PASS" $$log; then \
+	  echo "PASS tb_catches_hidden_error" > $@; \
+	else \
+	  echo "FAIL tb_catches_hidden_error (the testbench did not report the hidden error)" > $@; \
+	fi
+
+TOP_RESULTS += $(TB_BUILD)/run/tb_catches_hidden_error.result
+
+# Summary over every result, listed last so that all additions above count
+.PHONY: test-top
+test-top: $(TOP_RESULTS)
+	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS)
+
+TOP_TESTS += test-top
