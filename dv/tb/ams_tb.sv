@@ -31,194 +31,194 @@ module ams_tb;
 
   logic                  m_awvalid;
   logic                  m_awready;
-  logic [0:0]            m_awid;
-  logic [31:0]           m_awaddr;
-  logic [7:0]            m_awlen;
-  logic [2:0]            m_awsize;
-  logic [1:0]            m_awburst;
+  logic [           0:0] m_awid;
+  logic [          31:0] m_awaddr;
+  logic [           7:0] m_awlen;
+  logic [           2:0] m_awsize;
+  logic [           1:0] m_awburst;
   logic                  m_awlock;
-  logic [3:0]            m_awcache;
-  logic [2:0]            m_awprot;
+  logic [           3:0] m_awcache;
+  logic [           2:0] m_awprot;
   logic                  m_wvalid;
   logic                  m_wready;
-  logic [31:0]           m_wdata;
-  logic [3:0]            m_wstrb;
+  logic [          31:0] m_wdata;
+  logic [           3:0] m_wstrb;
   logic                  m_wlast;
   logic                  m_bvalid;
   logic                  m_bready;
-  logic [0:0]            m_bid;
-  logic [1:0]            m_bresp;
+  logic [           0:0] m_bid;
+  logic [           1:0] m_bresp;
   logic                  m_arvalid;
   logic                  m_arready;
-  logic [0:0]            m_arid;
-  logic [31:0]           m_araddr;
-  logic [7:0]            m_arlen;
-  logic [2:0]            m_arsize;
-  logic [1:0]            m_arburst;
+  logic [           0:0] m_arid;
+  logic [          31:0] m_araddr;
+  logic [           7:0] m_arlen;
+  logic [           2:0] m_arsize;
+  logic [           1:0] m_arburst;
   logic                  m_arlock;
-  logic [3:0]            m_arcache;
-  logic [2:0]            m_arprot;
+  logic [           3:0] m_arcache;
+  logic [           2:0] m_arprot;
   logic                  m_rvalid;
   logic                  m_rready;
-  logic [0:0]            m_rid;
-  logic [31:0]           m_rdata;
-  logic [1:0]            m_rresp;
+  logic [           0:0] m_rid;
+  logic [          31:0] m_rdata;
+  logic [           1:0] m_rresp;
   logic                  m_rlast;
 
   logic                  s_awready;
   logic                  s_wready;
   logic                  s_bvalid;
   logic [S_AXI_ID_W-1:0] s_bid;
-  logic [1:0]            s_bresp;
+  logic [           1:0] s_bresp;
   logic                  s_arready;
   logic                  s_rvalid;
   logic [S_AXI_ID_W-1:0] s_rid;
-  logic [63:0]           s_rdata;
-  logic [1:0]            s_rresp;
+  logic [          63:0] s_rdata;
+  logic [           1:0] s_rresp;
   logic                  s_rlast;
 
   logic                  dbg_halted;
   logic                  dbg_running;
   logic                  dbg_havereset;
-  logic [31:0]           dbg_reg_rdata;
+  logic [          31:0] dbg_reg_rdata;
   logic                  dbg_reg_done;
   logic                  dbg_reg_error;
   logic                  sleep;
   logic                  ecc_uncorrectable;
 
   ams_top #(
-    .NUM_IRQ   (NUM_IRQ),
-    .S_AXI_ID_W(S_AXI_ID_W)
+      .NUM_IRQ   (NUM_IRQ),
+      .S_AXI_ID_W(S_AXI_ID_W)
   ) dut (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .core_rst_ni        (core_rst_n),
-    .boot_addr_i        (BOOT_ADDR),
-    .hart_id_i          (hart_id),
-    .irq_i              ('0),
-    .m_axi_awvalid_o    (m_awvalid),
-    .m_axi_awready_i    (m_awready),
-    .m_axi_awid_o       (m_awid),
-    .m_axi_awaddr_o     (m_awaddr),
-    .m_axi_awlen_o      (m_awlen),
-    .m_axi_awsize_o     (m_awsize),
-    .m_axi_awburst_o    (m_awburst),
-    .m_axi_awlock_o     (m_awlock),
-    .m_axi_awcache_o    (m_awcache),
-    .m_axi_awprot_o     (m_awprot),
-    .m_axi_wvalid_o     (m_wvalid),
-    .m_axi_wready_i     (m_wready),
-    .m_axi_wdata_o      (m_wdata),
-    .m_axi_wstrb_o      (m_wstrb),
-    .m_axi_wlast_o      (m_wlast),
-    .m_axi_bvalid_i     (m_bvalid),
-    .m_axi_bready_o     (m_bready),
-    .m_axi_bid_i        (m_bid),
-    .m_axi_bresp_i      (m_bresp),
-    .m_axi_arvalid_o    (m_arvalid),
-    .m_axi_arready_i    (m_arready),
-    .m_axi_arid_o       (m_arid),
-    .m_axi_araddr_o     (m_araddr),
-    .m_axi_arlen_o      (m_arlen),
-    .m_axi_arsize_o     (m_arsize),
-    .m_axi_arburst_o    (m_arburst),
-    .m_axi_arlock_o     (m_arlock),
-    .m_axi_arcache_o    (m_arcache),
-    .m_axi_arprot_o     (m_arprot),
-    .m_axi_rvalid_i     (m_rvalid),
-    .m_axi_rready_o     (m_rready),
-    .m_axi_rid_i        (m_rid),
-    .m_axi_rdata_i      (m_rdata),
-    .m_axi_rresp_i      (m_rresp),
-    .m_axi_rlast_i      (m_rlast),
-    .s_axi_awvalid_i    (1'b0),
-    .s_axi_awready_o    (s_awready),
-    .s_axi_awid_i       ('0),
-    .s_axi_awaddr_i     ('0),
-    .s_axi_awlen_i      ('0),
-    .s_axi_awsize_i     ('0),
-    .s_axi_awburst_i    ('0),
-    .s_axi_awlock_i     (1'b0),
-    .s_axi_awcache_i    ('0),
-    .s_axi_awprot_i     ('0),
-    .s_axi_wvalid_i     (1'b0),
-    .s_axi_wready_o     (s_wready),
-    .s_axi_wdata_i      ('0),
-    .s_axi_wstrb_i      ('0),
-    .s_axi_wlast_i      (1'b0),
-    .s_axi_bvalid_o     (s_bvalid),
-    .s_axi_bready_i     (1'b1),
-    .s_axi_bid_o        (s_bid),
-    .s_axi_bresp_o      (s_bresp),
-    .s_axi_arvalid_i    (1'b0),
-    .s_axi_arready_o    (s_arready),
-    .s_axi_arid_i       ('0),
-    .s_axi_araddr_i     ('0),
-    .s_axi_arlen_i      ('0),
-    .s_axi_arsize_i     ('0),
-    .s_axi_arburst_i    ('0),
-    .s_axi_arlock_i     (1'b0),
-    .s_axi_arcache_i    ('0),
-    .s_axi_arprot_i     ('0),
-    .s_axi_rvalid_o     (s_rvalid),
-    .s_axi_rready_i     (1'b1),
-    .s_axi_rid_o        (s_rid),
-    .s_axi_rdata_o      (s_rdata),
-    .s_axi_rresp_o      (s_rresp),
-    .s_axi_rlast_o      (s_rlast),
-    .dbg_halt_req_i     (1'b0),
-    .dbg_resume_req_i   (1'b0),
-    .dbg_halted_o       (dbg_halted),
-    .dbg_running_o      (dbg_running),
-    .dbg_havereset_o    (dbg_havereset),
-    .dbg_ackhavereset_i (1'b0),
-    .dbg_reg_req_i      (1'b0),
-    .dbg_reg_we_i       (1'b0),
-    .dbg_reg_regno_i    ('0),
-    .dbg_reg_wdata_i    ('0),
-    .dbg_reg_rdata_o    (dbg_reg_rdata),
-    .dbg_reg_done_o     (dbg_reg_done),
-    .dbg_reg_error_o    (dbg_reg_error),
-    .sleep_o            (sleep),
-    .ecc_uncorrectable_o(ecc_uncorrectable)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .core_rst_ni        (core_rst_n),
+      .boot_addr_i        (BOOT_ADDR),
+      .hart_id_i          (hart_id),
+      .irq_i              ('0),
+      .m_axi_awvalid_o    (m_awvalid),
+      .m_axi_awready_i    (m_awready),
+      .m_axi_awid_o       (m_awid),
+      .m_axi_awaddr_o     (m_awaddr),
+      .m_axi_awlen_o      (m_awlen),
+      .m_axi_awsize_o     (m_awsize),
+      .m_axi_awburst_o    (m_awburst),
+      .m_axi_awlock_o     (m_awlock),
+      .m_axi_awcache_o    (m_awcache),
+      .m_axi_awprot_o     (m_awprot),
+      .m_axi_wvalid_o     (m_wvalid),
+      .m_axi_wready_i     (m_wready),
+      .m_axi_wdata_o      (m_wdata),
+      .m_axi_wstrb_o      (m_wstrb),
+      .m_axi_wlast_o      (m_wlast),
+      .m_axi_bvalid_i     (m_bvalid),
+      .m_axi_bready_o     (m_bready),
+      .m_axi_bid_i        (m_bid),
+      .m_axi_bresp_i      (m_bresp),
+      .m_axi_arvalid_o    (m_arvalid),
+      .m_axi_arready_i    (m_arready),
+      .m_axi_arid_o       (m_arid),
+      .m_axi_araddr_o     (m_araddr),
+      .m_axi_arlen_o      (m_arlen),
+      .m_axi_arsize_o     (m_arsize),
+      .m_axi_arburst_o    (m_arburst),
+      .m_axi_arlock_o     (m_arlock),
+      .m_axi_arcache_o    (m_arcache),
+      .m_axi_arprot_o     (m_arprot),
+      .m_axi_rvalid_i     (m_rvalid),
+      .m_axi_rready_o     (m_rready),
+      .m_axi_rid_i        (m_rid),
+      .m_axi_rdata_i      (m_rdata),
+      .m_axi_rresp_i      (m_rresp),
+      .m_axi_rlast_i      (m_rlast),
+      .s_axi_awvalid_i    (1'b0),
+      .s_axi_awready_o    (s_awready),
+      .s_axi_awid_i       ('0),
+      .s_axi_awaddr_i     ('0),
+      .s_axi_awlen_i      ('0),
+      .s_axi_awsize_i     ('0),
+      .s_axi_awburst_i    ('0),
+      .s_axi_awlock_i     (1'b0),
+      .s_axi_awcache_i    ('0),
+      .s_axi_awprot_i     ('0),
+      .s_axi_wvalid_i     (1'b0),
+      .s_axi_wready_o     (s_wready),
+      .s_axi_wdata_i      ('0),
+      .s_axi_wstrb_i      ('0),
+      .s_axi_wlast_i      (1'b0),
+      .s_axi_bvalid_o     (s_bvalid),
+      .s_axi_bready_i     (1'b1),
+      .s_axi_bid_o        (s_bid),
+      .s_axi_bresp_o      (s_bresp),
+      .s_axi_arvalid_i    (1'b0),
+      .s_axi_arready_o    (s_arready),
+      .s_axi_arid_i       ('0),
+      .s_axi_araddr_i     ('0),
+      .s_axi_arlen_i      ('0),
+      .s_axi_arsize_i     ('0),
+      .s_axi_arburst_i    ('0),
+      .s_axi_arlock_i     (1'b0),
+      .s_axi_arcache_i    ('0),
+      .s_axi_arprot_i     ('0),
+      .s_axi_rvalid_o     (s_rvalid),
+      .s_axi_rready_i     (1'b1),
+      .s_axi_rid_o        (s_rid),
+      .s_axi_rdata_o      (s_rdata),
+      .s_axi_rresp_o      (s_rresp),
+      .s_axi_rlast_o      (s_rlast),
+      .dbg_halt_req_i     (1'b0),
+      .dbg_resume_req_i   (1'b0),
+      .dbg_halted_o       (dbg_halted),
+      .dbg_running_o      (dbg_running),
+      .dbg_havereset_o    (dbg_havereset),
+      .dbg_ackhavereset_i (1'b0),
+      .dbg_reg_req_i      (1'b0),
+      .dbg_reg_we_i       (1'b0),
+      .dbg_reg_regno_i    ('0),
+      .dbg_reg_wdata_i    ('0),
+      .dbg_reg_rdata_o    (dbg_reg_rdata),
+      .dbg_reg_done_o     (dbg_reg_done),
+      .dbg_reg_error_o    (dbg_reg_error),
+      .sleep_o            (sleep),
+      .ecc_uncorrectable_o(ecc_uncorrectable)
   );
 
   // Peripheral bus
   ams_tb_axi_responder #(
-    .ID_W  (1),
-    .DATA_W(32)
+      .ID_W  (1),
+      .DATA_W(32)
   ) u_periph (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .awvalid_i(m_awvalid),
-    .awready_o(m_awready),
-    .awid_i   (m_awid),
-    .awaddr_i (m_awaddr),
-    .awlen_i  (m_awlen),
-    .awsize_i (m_awsize),
-    .awburst_i(m_awburst),
-    .wvalid_i (m_wvalid),
-    .wready_o (m_wready),
-    .wdata_i  (m_wdata),
-    .wstrb_i  (m_wstrb),
-    .wlast_i  (m_wlast),
-    .bvalid_o (m_bvalid),
-    .bready_i (m_bready),
-    .bid_o    (m_bid),
-    .bresp_o  (m_bresp),
-    .arvalid_i(m_arvalid),
-    .arready_o(m_arready),
-    .arid_i   (m_arid),
-    .araddr_i (m_araddr),
-    .arlen_i  (m_arlen),
-    .arsize_i (m_arsize),
-    .arburst_i(m_arburst),
-    .rvalid_o (m_rvalid),
-    .rready_i (m_rready),
-    .rid_o    (m_rid),
-    .rdata_o  (m_rdata),
-    .rresp_o  (m_rresp),
-    .rlast_o  (m_rlast)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awvalid_i(m_awvalid),
+      .awready_o(m_awready),
+      .awid_i   (m_awid),
+      .awaddr_i (m_awaddr),
+      .awlen_i  (m_awlen),
+      .awsize_i (m_awsize),
+      .awburst_i(m_awburst),
+      .wvalid_i (m_wvalid),
+      .wready_o (m_wready),
+      .wdata_i  (m_wdata),
+      .wstrb_i  (m_wstrb),
+      .wlast_i  (m_wlast),
+      .bvalid_o (m_bvalid),
+      .bready_i (m_bready),
+      .bid_o    (m_bid),
+      .bresp_o  (m_bresp),
+      .arvalid_i(m_arvalid),
+      .arready_o(m_arready),
+      .arid_i   (m_arid),
+      .araddr_i (m_araddr),
+      .arlen_i  (m_arlen),
+      .arsize_i (m_arsize),
+      .arburst_i(m_arburst),
+      .rvalid_o (m_rvalid),
+      .rready_i (m_rready),
+      .rid_o    (m_rid),
+      .rdata_o  (m_rdata),
+      .rresp_o  (m_rresp),
+      .rlast_o  (m_rlast)
   );
 
   // ---------------------------------------------------------------------------
@@ -246,7 +246,9 @@ module ams_tb;
   // ---------------------------------------------------------------------------
 
   function automatic void tcm_write(logic [31:0] addr, logic [WORD_W-1:0] word);
-    case (tcm_bank(addr))
+    case (tcm_bank(
+        addr
+    ))
       TCM_ITCM_EVEN: dut.u_itcm.u_ram_even.backdoor_write(tcm_index(addr), word);
       TCM_ITCM_ODD:  dut.u_itcm.u_ram_odd.backdoor_write(tcm_index(addr), word);
       TCM_DTCM:      dut.u_dtcm.u_ram.backdoor_write(tcm_index(addr), word);
@@ -255,7 +257,9 @@ module ams_tb;
   endfunction
 
   function automatic logic [WORD_W-1:0] tcm_read(logic [31:0] addr);
-    case (tcm_bank(addr))
+    case (tcm_bank(
+        addr
+    ))
       TCM_ITCM_EVEN: return dut.u_itcm.u_ram_even.backdoor_read(tcm_index(addr));
       TCM_ITCM_ODD:  return dut.u_itcm.u_ram_odd.backdoor_read(tcm_index(addr));
       TCM_DTCM:      return dut.u_dtcm.u_ram.backdoor_read(tcm_index(addr));
@@ -265,7 +269,9 @@ module ams_tb;
   endfunction
 
   function automatic void tcm_flip(logic [31:0] addr, int unsigned bit_index);
-    case (tcm_bank(addr))
+    case (tcm_bank(
+        addr
+    ))
       TCM_ITCM_EVEN: dut.u_itcm.u_ram_even.flip_bit(tcm_index(addr), bit_index);
       TCM_ITCM_ODD:  dut.u_itcm.u_ram_odd.flip_bit(tcm_index(addr), bit_index);
       TCM_DTCM:      dut.u_dtcm.u_ram.flip_bit(tcm_index(addr), bit_index);
@@ -274,17 +280,21 @@ module ams_tb;
   endfunction
 
   // Every 8-byte word that holds a byte of the image, with fresh check bits
-  logic [31:0]       image_addr[$];
+  logic [      31:0] image_addr[$];
   logic [WORD_W-1:0] image_word[$];
 
   function automatic void collect_region(logic [31:0] base, logic [31:0] bytes);
-    for (logic [32:0] addr = {1'b0, base}; addr < {1'b0, base} + {1'b0, bytes}; addr += TCM_WORD_BYTES) begin
+    for (
+        logic [32:0] addr = {1'b0, base};
+        addr < {1'b0, base} + {1'b0, bytes};
+        addr += TCM_WORD_BYTES
+    ) begin
       int unsigned low;
       int unsigned high;
       int          low_present;
       int          high_present;
 
-      low_present = ams_model_image_word(addr[31:0], low);
+      low_present  = ams_model_image_word(addr[31:0], low);
       high_present = ams_model_image_word(addr[31:0] + 4, high);
       if (low_present != 0 || high_present != 0) begin
         image_addr.push_back(addr[31:0]);
@@ -374,14 +384,15 @@ module ams_tb;
 
     split_list(dump_list, items);
     foreach (items[i]) begin
-      int unsigned addr;
-      int unsigned count;
-      logic [WORD_W-1:0] word;
-      logic [31:0]       value;
+      int unsigned              addr;
+      int unsigned              count;
+      logic        [WORD_W-1:0] word;
+      logic        [      31:0] value;
 
-      if ($sscanf(items[i], "%h:%d", addr, count) != 2) $fatal(1, "ams_tb: bad +dump item '%s'", items[i]);
+      if ($sscanf(items[i], "%h:%d", addr, count) != 2)
+        $fatal(1, "ams_tb: bad +dump item '%s'", items[i]);
       for (int unsigned n = 0; n < count; n++) begin
-        word = tcm_read(addr + 4 * n);
+        word  = tcm_read(addr + 4 * n);
         value = ((addr + 4 * n) % 8 == 4) ? word[63:32] : word[31:0];
         $display("ams_tb: dump %08h %08h %0d", addr + 4 * n, value, value);
       end
@@ -417,10 +428,21 @@ module ams_tb;
   endfunction
 
   function automatic void fetch_pending();
-    pending.status = ams_model_step(pending.cycle, pending.pc, pending.instr, pending.rd_we,
-                                    pending.rd, pending.rd_wdata, pending.mem_we, pending.mem_addr,
-                                    pending.mem_strb, pending.mem_wdata, pending.trap, pending.cause,
-                                    pending.tval);
+    pending.status = ams_model_step(
+        pending.cycle,
+        pending.pc,
+        pending.instr,
+        pending.rd_we,
+        pending.rd,
+        pending.rd_wdata,
+        pending.mem_we,
+        pending.mem_addr,
+        pending.mem_strb,
+        pending.mem_wdata,
+        pending.trap,
+        pending.cause,
+        pending.tval
+    );
     if (pending.status < 0) $fatal(1, "ams_tb: model error after %0d commits", commit_count);
     pending.rd_unknown = ams_model_rd_unknown();
     have_pending = 1'b1;
@@ -442,10 +464,11 @@ module ams_tb;
     commit_count++;
 
     if (trace_on) begin
-      $display("ams_tb: commit %0d lane %0d pc %08h instr %08h rd %0d/%0b %08h mem %0b %08h %h %08h trap %0b %0d %08h",
-               trace_cycle, lane_index, lane.pc, lane.instr, lane.rd, lane.rd_we, lane.rd_wdata,
-               lane.mem_we, lane.mem_addr, lane.mem_strb, lane.mem_wdata, lane.trap, lane.trap_cause,
-               lane.trap_tval);
+      $display(
+          "ams_tb: commit %0d lane %0d pc %08h instr %08h rd %0d/%0b %08h mem %0b %08h %h %08h trap %0b %0d %08h",
+          trace_cycle, lane_index, lane.pc, lane.instr, lane.rd, lane.rd_we, lane.rd_wdata,
+          lane.mem_we, lane.mem_addr, lane.mem_strb, lane.mem_wdata, lane.trap, lane.trap_cause,
+          lane.trap_tval);
     end
 
     // Cycle, as the design numbers it and as the testbench counts it
@@ -466,8 +489,10 @@ module ams_tb;
       end
     end
     design_cycle = run_cycle - cycle_offset;
-    if (trace_cycle !== pending.cycle) mismatch("commit trace cycle", lane.pc, pending.cycle, trace_cycle);
-    if (design_cycle != int'(pending.cycle)) mismatch("commit cycle", lane.pc, pending.cycle, 32'(design_cycle));
+    if (trace_cycle !== pending.cycle)
+      mismatch("commit trace cycle", lane.pc, pending.cycle, trace_cycle);
+    if (design_cycle != int'(pending.cycle))
+      mismatch("commit cycle", lane.pc, pending.cycle, 32'(design_cycle));
 
     // Instruction
     if (lane.pc !== pending.pc) mismatch("pc", lane.pc, pending.pc, lane.pc);
@@ -476,25 +501,33 @@ module ams_tb;
     if (!(pending.trap != 0 && pending.cause == 32'(EXC_INSTR_ACCESS)) && lane.instr !== pending.instr) begin
       mismatch("instr", lane.pc, pending.instr, lane.instr);
     end
-    if (lane.trap !== (pending.trap != 0)) mismatch("trap", lane.pc, 32'(pending.trap != 0), 32'(lane.trap));
+    if (lane.trap !== (pending.trap != 0))
+      mismatch("trap", lane.pc, 32'(pending.trap != 0), 32'(lane.trap));
     if (pending.trap != 0) begin
-      if (lane.trap_cause !== pending.cause) mismatch("mcause", lane.pc, pending.cause, lane.trap_cause);
+      if (lane.trap_cause !== pending.cause)
+        mismatch("mcause", lane.pc, pending.cause, lane.trap_cause);
       if (lane.trap_tval !== pending.tval) mismatch("mtval", lane.pc, pending.tval, lane.trap_tval);
     end
 
     // Register write
-    if (lane.rd_we !== (pending.rd_we != 0)) mismatch("rd write", lane.pc, 32'(pending.rd_we != 0), 32'(lane.rd_we));
+    if (lane.rd_we !== (pending.rd_we != 0))
+      mismatch("rd write", lane.pc, 32'(pending.rd_we != 0), 32'(lane.rd_we));
     if (pending.rd_we != 0) begin
       if (lane.rd !== pending.rd[4:0]) mismatch("rd", lane.pc, pending.rd, 32'(lane.rd));
-      if (pending.rd_unknown == 0 && lane.rd_wdata !== pending.rd_wdata) mismatch("rd data", lane.pc, pending.rd_wdata, lane.rd_wdata);
+      if (pending.rd_unknown == 0 && lane.rd_wdata !== pending.rd_wdata)
+        mismatch("rd data", lane.pc, pending.rd_wdata, lane.rd_wdata);
     end
 
     // Memory write
-    if (lane.mem_we !== (pending.mem_we != 0)) mismatch("store", lane.pc, 32'(pending.mem_we != 0), 32'(lane.mem_we));
+    if (lane.mem_we !== (pending.mem_we != 0))
+      mismatch("store", lane.pc, 32'(pending.mem_we != 0), 32'(lane.mem_we));
     if (pending.mem_we != 0) begin
-      if (lane.mem_addr !== pending.mem_addr) mismatch("store address", lane.pc, pending.mem_addr, lane.mem_addr);
-      if (lane.mem_strb !== pending.mem_strb[3:0]) mismatch("store strobes", lane.pc, pending.mem_strb, 32'(lane.mem_strb));
-      if (lane.mem_wdata !== pending.mem_wdata) mismatch("store data", lane.pc, pending.mem_wdata, lane.mem_wdata);
+      if (lane.mem_addr !== pending.mem_addr)
+        mismatch("store address", lane.pc, pending.mem_addr, lane.mem_addr);
+      if (lane.mem_strb !== pending.mem_strb[3:0])
+        mismatch("store strobes", lane.pc, pending.mem_strb, 32'(lane.mem_strb));
+      if (lane.mem_wdata !== pending.mem_wdata)
+        mismatch("store data", lane.pc, pending.mem_wdata, lane.mem_wdata);
     end
 
     // End of program
@@ -604,7 +637,7 @@ module ams_tb;
     void'($value$plusargs("sys_reset_at=%d", sys_reset_at));
     sys_reset_len = 4;
     void'($value$plusargs("sys_reset_len=%d", sys_reset_len));
-    trace_on = $test$plusargs("trace");
+    trace_on  = $test$plusargs("trace");
     flip_list = "";
     void'($value$plusargs("flip=%s", flip_list));
     double_list = "";
@@ -667,7 +700,7 @@ module ams_tb;
             model_start();
             mark_uncorrectable();
             in_reset = 1'b0;
-            running = 1'b1;
+            running  = 1'b1;
             $display("ams_tb: core_rst_ni released");
           end
         join_none

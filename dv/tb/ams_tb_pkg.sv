@@ -64,9 +64,9 @@ package ams_tb_pkg;
   // byte values of weight 3 in ascending order, bits 56 to 63 the first
   // eight byte values of weight 5.
   function automatic logic [DATA_W-1:0][CHECK_W-1:0] ecc_columns();
-    logic [DATA_W-1:0][CHECK_W-1:0] columns;
-    int unsigned                    weight3_count;
-    int unsigned                    weight5_count;
+    logic        [DATA_W-1:0][CHECK_W-1:0] columns;
+    int unsigned                           weight3_count;
+    int unsigned                           weight5_count;
 
     columns = '0;
     weight3_count = 0;
@@ -87,11 +87,11 @@ package ams_tb_pkg;
   endfunction
 
   function automatic logic [WORD_W-1:0] ecc_encode(logic [DATA_W-1:0] data);
-    logic [DATA_W-1:0][CHECK_W-1:0] columns;
-    logic [CHECK_W-1:0]             check;
+    logic [ DATA_W-1:0][CHECK_W-1:0] columns;
+    logic [CHECK_W-1:0]              check;
 
     columns = ecc_columns();
-    check = '0;
+    check   = '0;
     for (int i = 0; i < DATA_W; i++) begin
       if (data[i]) check ^= columns[i];
     end
