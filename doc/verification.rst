@@ -197,6 +197,8 @@ program                         what it shows
 ``system_reset_during_init``    ``rst_ni`` while the initializer runs, which starts over
 ``hart_start_offset``           cycle 0 lies one cycle after the first edge that sees the
                                 core reset release
+``hart_id``                     ``hart_id_i`` is sampled at the hart start and again after a
+                                core reset
 ==============================  ============================================================
 
 After a core reset the hart fetches in the first cycle it is out of reset, and
@@ -249,7 +251,7 @@ Measured with the design as committed when this page was last changed.
 ======================  =========================================================
 target                  result
 ======================  =========================================================
-``make test-top``       56 passed, 0 failed, and ``hart_start_offset`` failing
+``make test-top``       58 passed, 0 failed, and ``hart_start_offset`` failing
                         as listed: cycle 0 comes 3 cycles after the first edge
                         that sees the core reset release, not 1
 ``make ipc``            2906 instructions in 2917 cycles over 16 steps, IPC

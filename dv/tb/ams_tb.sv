@@ -479,8 +479,8 @@ module ams_tb;
                preload ? "rst_ni" : "core_rst_ni");
       if (start_offset >= 0 && cycle_offset != start_offset) begin
         error_count++;
-        $error("ams_tb: %s cycle 0 lies %0d cycles after core_rst_ni release, expected %0d",
-               hex_path, cycle_offset, start_offset);
+        $error("ams_tb: %s cycle 0 lies %0d cycles after the %s release, expected %0d", hex_path,
+               cycle_offset, preload ? "rst_ni" : "core_rst_ni", start_offset);
       end
       if (pending.pc == BOOT_ADDR && pending.cycle != FIRST_COMMIT_CYCLE) begin
         error_count++;
