@@ -216,16 +216,30 @@ class Generator:
         else:
             self.emit(f"jal ra, {name}")
 
+    # A stretch in U-mode, entered through mret and left through ecall; CSR
+    # accesses in it trap as illegal and the handler steps over them
+    def gen_user(self):
+        label = self.new_label()
+        self.emit("li x28, 0x1800")
+        self.emit("csrc mstatus, x28")
+        self.emit(f"la x28, {label}")
+        self.emit("csrw mepc, x28")
+        self.emit("mret")
+        self.lines.append(f"{label}:")
+        for _ in range(self.rng.randint(1, 8)):
+            self.simple()
+        self.emit("ecall")
+
     def block(self):
         kind = self.rng.choices(
-            ["simple", "forward", "cbranch", "loop", "jump", "jalr", "call"],
-            [60, 10, 4, 8, 5, 6, 5])[0]
+            ["simple", "forward", "cbranch", "loop", "jump", "jalr", "call", "user"],
+            [60, 10, 4, 8, 5, 6, 5, 2])[0]
         if kind == "simple":
             self.simple()
         else:
             getattr(self, {"forward": "gen_forward_branch", "cbranch": "gen_compressed_branch",
                            "loop": "gen_loop", "jump": "gen_jump", "jalr": "gen_jalr",
-                           "call": "gen_call"}[kind])()
+                           "call": "gen_call", "user": "gen_user"}[kind])()
 
     def program(self, seed):
         out = [f"# Random program, seed {seed}", '#include "ams_test.h"', "", "TEST_BEGIN",
@@ -235,6 +249,11 @@ class Generator:
         self.emit("la s1, random_itcm")
         self.emit("la x28, random_trap")
         self.emit("csrw mtvec, x28")
+        # whole map open to U-mode, for an ISA simulator that checks PMP
+        self.emit("li x28, -1")
+        self.emit("csrw pmpaddr0, x28")
+        self.emit("li x28, 0x1f")
+        self.emit("csrw pmpcfg0, x28")
         for reg in POOL + SINKS:
             self.emit(f"li x{reg}, 0x{self.value():08x}")
         for _ in range(self.blocks):
@@ -247,6 +266,12 @@ class Generator:
         self.emit("csrr x28, mepc")
         self.emit("addi x28, x28, 4")
         self.emit("csrw mepc, x28")
+        # an ecall from U-mode returns to M-mode
+        self.emit("addi x28, x29, -8")
+        self.emit("bnez x28, random_trap_return")
+        self.emit("li x28, 0x1800")
+        self.emit("csrs mstatus, x28")
+        self.lines.append("random_trap_return:")
         self.emit("mret")
         for name, body in self.subroutines:
             self.lines.append("  .align 1")
