@@ -18,10 +18,11 @@ model: $(MODEL_BIN)
 
 # ISA programs that QEMU cannot run the way the hart does: it emulates
 # misaligned accesses instead of trapping, maps RAM and devices where the hart
-# has none, and has no uncorrectable memory words. These still run on the model and in the testbench. Programs
-# that branch on counters or on CSRs that QEMU implements differently are
-# compared up to the first such branch.
-QEMU_SKIP = access_fault misaligned ecc_data
+# has none, has no uncorrectable memory words and always starts hart 0. These
+# still run on the model and in the testbench. Programs that branch on
+# counters or on CSRs that QEMU implements differently are compared up to the
+# first such branch where QEMU goes another way.
+QEMU_SKIP = access_fault misaligned ecc_data mhartid_value
 QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model
