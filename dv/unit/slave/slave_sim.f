@@ -1,0 +1,4 @@
+-f rtl/slave/slave.f
+-f rtl/slave/slave_checkers.f
+dv/unit/slave/tb_axi_slave_pkg.sv
+dv/unit/slave/tb_axi_slave.sv
