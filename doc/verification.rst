@@ -216,7 +216,8 @@ space-vector PWM with sector number and min-max injection. ``foc.c`` runs 16
 steps on fixed inputs and compares each output with a header that the make
 target writes by running the same C code built for the host. It is built with
 ``-O2 -march=rv32imc -mabi=ilp32`` and reads ``mcycle`` and ``minstret``
-around every step. The instructions counted are those of the step (the
+around every step, and ``mhpmcounter3`` and ``mhpmcounter4`` just outside
+them. The instructions counted are those of the step (the
 ``minstret`` read that opens the window is taken off), and the cycles run from
 the opening ``mcycle`` read to the closing one.
 
@@ -255,7 +256,9 @@ target                  result
                         as listed: cycle 0 comes 3 cycles after the first edge
                         that sees the core reset release, not 1
 ``make ipc``            2906 instructions in 2917 cycles over 16 steps, IPC
-                        0.996, below the 1.25 target
+                        0.996, below the 1.25 target. The steps hold 91
+                        BTIC misses (2 cycles each) and 132 mispredicts or
+                        ``jalr`` (4 cycles each), about 44 cycles a step
 ``make tb-verilator``   builds, and the timing programs run in it
 ======================  =========================================================
 

@@ -417,6 +417,12 @@ module ams_tb;
   int unsigned   total_cycles;
   int unsigned   restarts;
 
+  // The reset whose release starts the count
+  function automatic string reset_name();
+    if (preload) return "rst_ni";
+    return "core_rst_ni";
+  endfunction
+
   function automatic void model_start();
     if (ams_model_init(hex_path, BOOT_ADDR, hart_id) != 0) begin
       $fatal(1, "ams_tb: the model could not load %s", hex_path);
@@ -475,12 +481,11 @@ module ams_tb;
     if (!offset_known) begin
       offset_known = 1'b1;
       cycle_offset = run_cycle - int'(pending.cycle);
-      $display("ams_tb: cycle 0 lies %0d cycles after the %s release", cycle_offset,
-               preload ? "rst_ni" : "core_rst_ni");
+      $display("ams_tb: cycle 0 lies %0d cycles after the %s release", cycle_offset, reset_name());
       if (start_offset >= 0 && cycle_offset != start_offset) begin
         error_count++;
         $error("ams_tb: %s cycle 0 lies %0d cycles after the %s release, expected %0d", hex_path,
-               cycle_offset, preload ? "rst_ni" : "core_rst_ni", start_offset);
+               cycle_offset, reset_name(), start_offset);
       end
       if (pending.pc == BOOT_ADDR && pending.cycle != FIRST_COMMIT_CYCLE) begin
         error_count++;

@@ -45,7 +45,7 @@ $(TB_BUILD)/verilator/Vams_tb: $(TB_DEPS) $(TB_MODEL_OBJ)
 	verilator $(TB_VERILATOR_FLAGS) -Mdir $(@D) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(abspath $(TB_MODEL_OBJ))
 
 $(TB_BUILD)/coverage/Vams_tb: $(TB_DEPS) $(TB_MODEL_OBJ)
-	verilator $(TB_VERILATOR_FLAGS) --coverage-line --coverage-user -Mdir $(@D) \
+	verilator $(TB_VERILATOR_FLAGS) --coverage -Mdir $(@D) \
 	  -f $(RTL_SIM_FILES) -f $(TB_FILES) $(abspath $(TB_MODEL_OBJ))
 
 .PHONY: tb-verilator coverage-build
@@ -80,7 +80,8 @@ $(SW_BUILD)/foc.elf: $(FOC_BUILD)/crt0.o $(FOC_TARGET_SOURCES) $(FOC_DIR)/foc.h 
 TOP_RESULTS += $(TB_BUILD)/run/foc.result
 
 # Figures come from the testbench's dump of foc_measure: steps, cycles,
-# instructions, errors. A run that fails gives no figure.
+# instructions, errors, BTIC misses, mispredicts and jalr. A run that fails
+# gives no figure.
 .PHONY: ipc
 ipc: $(SW_BUILD)/foc.hex
 	@mkdir -p $(TB_BUILD)/run
@@ -89,10 +90,12 @@ ipc: $(SW_BUILD)/foc.hex
 	@cat $(TB_BUILD)/run/foc.result
 	@grep -q '^PASS' $(TB_BUILD)/run/foc.result || { echo "ipc: the FOC run failed, no figure"; exit 1; }
 	@awk -v target=$(FOC_IPC_TARGET) '/^ams_tb: dump/ { value[n++] = $$5 } \
-	  END { if (n < 4 || value[1] == 0) { print "ipc: no measurement in the log"; exit 1 } \
+	  END { if (n < 6 || value[1] == 0) { print "ipc: no measurement in the log"; exit 1 } \
 	        printf "ipc: %d FOC steps, %d instructions in %d cycles, IPC %.3f (target %.2f, %s)\n", \
 	          value[0], value[2], value[1], value[2] / value[1], target, \
-	          (value[2] / value[1] >= target) ? "met" : "missed" }' $(TB_BUILD)/run/foc.seed1.log
+	          (value[2] / value[1] >= target) ? "met" : "missed"; \
+	        printf "ipc: in the steps, %d BTIC misses and %d mispredicts or jalr\n", value[4], value[5] }' \
+	  $(TB_BUILD)/run/foc.seed1.log
 
 # The check itself must be able to fail: two data bits flipped behind the
 # model's back in a word that use_latency loads must give a mismatch
