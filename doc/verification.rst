@@ -252,7 +252,7 @@ Measured with the design as committed when this page was last changed.
 ======================  =========================================================
 target                  result
 ======================  =========================================================
-``make test-top``       58 passed, 0 failed, and ``hart_start_offset`` failing
+``make test-top``       59 passed, 0 failed, and ``hart_start_offset`` failing
                         as listed: cycle 0 comes 3 cycles after the first edge
                         that sees the core reset release, not 1
 ``make ipc``            2906 instructions in 2917 cycles over 16 steps, IPC
