@@ -1,7 +1,7 @@
-// The two-flop synchronizer passes the core_rst_ni release at the second
-// clock edge after it, and the hart's cycle 0 starts there. The testbench
-// counts from the first edge, so cycle 0 is its cycle 1.
-// tb-args: +start_offset=1
+// The interface specification numbers the edges from the first one that
+// samples core_rst_ni high (edge 1) and starts cycle 0 at edge 4. The
+// testbench counts its cycles from edge 1, so cycle 0 is its cycle 3.
+// tb-args: +start_offset=3
 #include "reset_program.h"
 
   TEST_BEGIN
