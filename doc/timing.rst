@@ -154,6 +154,34 @@ CSRs: ``mstatus``, ``mstatush``, ``mie``, ``pmpcfg0`` to ``pmpcfg3``,
 ``0x7C0`` to ``0x7FF`` and ``0xBC0`` to ``0xBFF``. The new stream starts at the
 trap vector, at ``mepc`` for ``mret``, and at the next instruction otherwise.
 
+Interrupts
+----------
+
+An interrupt source's input is synchronized by two flops. Cycle 0 of an entry
+is the cycle that begins with the second rising clock edge at which the input
+is sampled asserted. The controller's request is registered and valid in
+cycle 2, and the interrupt is taken at WB in cycle 2 when it is enabled
+(``mie.MEIE`` set, and ``mstatus.MIE`` set or the hart in U-mode). The
+instructions in WB in cycle 2 commit, unless one carries an exception, in
+which case the interrupt wins and that instruction does not commit. Everything
+younger is flushed and a running divide is abandoned. ``mepc`` is the pc of
+the next instruction in program order that did not commit.
+
+Cycles 3 to 5 read the handler's address from the vector table in ITCM
+through IF1 to IF3, cycles 6 to 8 fetch the handler, and its first
+instruction issues in cycle 9 and is in EX in cycle 10. Counted from the take
+cycle ``w``, the handler issues in ``w+7``, with no frozen cycles in between
+(a slot that falls inside the entry is taken in the first cycle after it).
+
+``wfi`` issues alone and no younger instruction issues while it is in EX,
+MEM or WB. It waits in WB until a source is pending and enabled in
+``mirqen``, then commits. If the interrupt can be taken, it is taken in that
+cycle as above. Otherwise ``wfi`` is a WB redirect to the next instruction. An ``mret`` that finds a source above both the level
+it returns to and the threshold, while it would return with interrupts
+enabled, chains straight into that handler: the ``mret`` commits in WB cycle
+``w``, ``mepc`` and the saved level stay, and the new handler issues in
+``w+7``. The source chosen is the one the controller requests in cycle ``w``.
+
 CSR instructions
 ----------------
 
