@@ -191,6 +191,7 @@ module ams_axi_slave_read
 
   // Response queue
   read_beat_t                   queue_q     [QUEUE_DEPTH];
+  read_beat_t                   head;
   logic       [QUEUE_PTR_W-1:0] write_ptr_q;
   logic       [QUEUE_PTR_W-1:0] read_ptr_q;
   logic                         push;
@@ -203,9 +204,12 @@ module ams_axi_slave_read
     return (ptr == QUEUE_PTR_W'(QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[write_ptr_q] <= push_beat;
+  // Three entries, so the pointers never reach the fourth code
+  for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (push && (write_ptr_q == QUEUE_PTR_W'(entry))) begin
+        queue_q[entry] <= push_beat;
+      end
     end
   end
 
@@ -234,9 +238,19 @@ module ams_axi_slave_read
   end
 
   assign s_axi_rvalid_o = count_q != '0;
-  assign s_axi_rid_o    = queue_q[read_ptr_q].id;
-  assign s_axi_rdata_o  = queue_q[read_ptr_q].data;
-  assign s_axi_rresp_o  = queue_q[read_ptr_q].resp;
-  assign s_axi_rlast_o  = queue_q[read_ptr_q].last;
+
+  always_comb begin
+    head = queue_q[0];
+    for (int unsigned entry = 1; entry < QUEUE_DEPTH; entry++) begin
+      if (read_ptr_q == QUEUE_PTR_W'(entry)) begin
+        head = queue_q[entry];
+      end
+    end
+  end
+
+  assign s_axi_rid_o   = head.id;
+  assign s_axi_rdata_o = head.data;
+  assign s_axi_rresp_o = head.resp;
+  assign s_axi_rlast_o = head.last;
 
 endmodule

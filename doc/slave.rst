@@ -1,0 +1,203 @@
+AXI4 slave port
+===============
+
+``ams_axi_slave`` gives a DMA or boot master access to both TCMs through a
+64-bit AXI4 slave with 32-bit addresses. It decodes every beat on its own,
+reads and writes one 72-bit TCM word per beat, and corrects and encodes the
+SECDED check bits itself, as every TCM requester does. It runs on ``rst_ni``
+alone, so a master can load firmware while the hart is held in reset.
+
+The port has a read channel (``ams_axi_slave_read``), a write channel
+(``ams_axi_slave_write``) and a small beat scheduler between them and the
+two TCM requester ports. Each channel keeps one burst open and asks for one
+TCM word at a time.
+
+Ports
+-----
+
+The AXI signals carry exactly the names of the ``s_axi_*`` ports of
+``ams_top``. ``awlock``, ``arlock``, the cache and protection fields and
+``wlast`` are not used by the logic.
+
+==========================  =====  ===========================================
+port                        dir    meaning
+==========================  =====  ===========================================
+``tcm_ready_i``             in     both TCM initializers have finished
+``itcm_req_o``              out    ITCM request (``tcm_req_t``)
+``itcm_gnt_i``              in     the ITCM arbiter granted it this cycle
+``itcm_even_rdata_i``       in     even bank read data, one cycle after grant
+``itcm_odd_rdata_i``        in     odd bank read data
+``itcm_snoop_i``            in     the ITCM write granted this cycle
+``itcm_ecc_o``              out    corrected or uncorrectable ITCM error
+``slot_i``                  in     this cycle is the slave port's slot
+``itcm_write_pending_o``    out    an ITCM write waits for a slot
+``itcm_write_done_o``       out    an ITCM write is granted this cycle
+``dtcm_req_o``              out    DTCM request
+``dtcm_gnt_i``              in     the DTCM arbiter granted it this cycle
+``dtcm_rdata_i``            in     DTCM read data, one cycle after grant
+``dtcm_snoop_i``            in     the DTCM write granted this cycle
+``dtcm_ecc_o``              out    corrected or uncorrectable DTCM error
+==========================  =====  ===========================================
+
+Address decode
+--------------
+
+Every beat address is decoded by itself:
+
+======================================  =====================================
+beat address                            access
+======================================  =====================================
+0x8000_0000 to 0x8000_FFFF              ITCM word ``addr[15:3]``, bank ``addr[3]``
+0x8010_0000 to 0x8010_7FFF              DTCM word ``addr[14:3]``
+anything else                           none, the beat answers DECERR
+======================================  =====================================
+
+Bursts of type INCR, WRAP and FIXED are taken with 1 to 256 beats and sizes
+of 1 to 8 bytes. The next beat address is computed within the 4 KiB page, as
+AXI requires that no burst crosses one. A narrow read beat returns the whole
+64-bit word, and the master picks its byte lanes. A narrow write beat writes
+the lanes its strobes select. Two cases are outside the protocol and get a
+defined meaning anyway: a size above 8 bytes runs as 8 bytes, and the
+reserved burst type runs as INCR.
+
+Exclusive accesses (``awlock`` or ``arlock`` set) are served as normal
+accesses and answered OKAY, never EXOKAY. The port has no exclusive monitor,
+so a master that relies on exclusive access to the TCMs sees every exclusive
+store succeed.
+
+Read channel
+------------
+
+``arready`` is high when no read burst is open and ``tcm_ready_i`` is high.
+An accepted burst asks for one word per beat. A beat in a TCM is requested
+until it is granted, and a beat outside the TCMs goes on without a request.
+Either way the beat spends one cycle in flight, in which the word returns
+from the TCM, is corrected and is written into a three-entry response queue
+with its ID, response and ``rlast``. A beat is requested only when the queue
+has room for it and for the beat already in flight, so ``rready`` never
+reaches the TCM request. With ``rready`` held high and every request granted,
+one beat a cycle comes out, the first three cycles after the address
+handshake. The burst
+is closed once its last beat has been granted, and the next address can be
+taken while the queue still drains.
+
+Write channel
+-------------
+
+``awready`` is high when no write burst is open and ``tcm_ready_i`` is high.
+A write burst stays open from its address handshake to its response
+handshake. ``wready`` is high while a burst is open, the two-entry beat queue
+has room and the burst has beats left to accept, so no data beat is taken
+before its address. The beat count comes from ``awlen``, not from ``wlast``.
+
+The head beat of the queue runs in one of three steps:
+
+============  ================================================================
+step          work
+============  ================================================================
+issue         A beat outside the TCMs or with no strobe set finishes at once
+              and touches nothing. A beat with all eight strobes set requests
+              one write of the encoded data and finishes when it is granted.
+              A partial beat requests a read of its word.
+read          The cycle after the read grant. The word is corrected, merged
+              with the beat's bytes and kept in the held copy. A double error
+              finishes the beat with SLVERR and nothing is written.
+write         The merged word is encoded and requested as a write until it is
+              granted, which finishes the beat.
+============  ================================================================
+
+A partial beat therefore reads its word exactly once. While it holds the
+word, every write to that word granted to another requester (seen on the
+snoop input of the beat's TCM) is merged into the held copy with the beat's
+own bytes on top, so the word it writes is always the newest data with its
+own bytes in place. The snoop is also checked in the read step itself,
+because a write granted in the return cycle lands after the word was read.
+This is why a partial beat needs at most two slots however often the hart
+writes the word. For example, a partial beat to 0x8010_0010 with strobes
+0x0F reads DTCM word 2. If the hart stores to that word in the next two
+cycles, both stores are merged into the held copy, and the slave writes the
+hart's upper four bytes with its own lower four.
+
+ITCM writes
+-----------
+
+A write to ITCM, direct or the second half of a read-modify-write, is
+requested only in a cycle with ``slot_i`` high, in slot mode and in strict
+mode alike. While such a write waits, ``itcm_write_pending_o`` is high, which
+lets the slot counter open a slot for it in strict mode. The output is
+computed from flops only. ``itcm_write_done_o`` is high in the cycle the
+write is granted, so the hart can flush the BTIC and refetch. ITCM reads and
+all DTCM accesses are requested whenever there is work, and the arbiters
+grant them the cycles the hart leaves free or the slot.
+
+Beat scheduler
+--------------
+
+Requests of the two channels go out together when they target different
+TCMs. When both want the same TCM, they take turns: the channel that lost
+the last granted contest goes first. The one exception is an ITCM write in a
+slot cycle, which always goes first because it can use no other cycle. A
+request that loses, to the other channel or in the arbiter, is repeated in
+the next cycle. An ITCM write that misses its slot waits for the next one.
+
+Responses and their order
+-------------------------
+
+Each channel completes its own bursts in order. Order between the channels
+is free, so a read and a write to the same word may be served either way.
+
+=====================================  =============================================
+beat                                   response
+=====================================  =============================================
+outside the TCMs                       DECERR, and a read beat returns zero data
+read with an uncorrectable error       SLVERR, zero data
+partial write whose read is            SLVERR, nothing written
+uncorrectable
+any other                              OKAY
+=====================================  =============================================
+
+A read beat carries its own response. A write burst gets one B response
+after its last beat has been written or refused, with the worst response of
+its beats, DECERR over SLVERR over OKAY.
+
+Error reports
+-------------
+
+A corrected error in a word that either channel read costs no cycle. It is
+reported on the TCM's ecc output one cycle after the word returned, that is
+two cycles after the read grant, with the word address, the syndrome and the
+corrected data. An uncorrectable error is reported the same way with
+``uncorrectable`` set. Only one slave read per TCM returns in a cycle, so each
+TCM gets at most one report a cycle. The one-cycle delay is within what the
+scrubber allows, because it skips a report whose word was written in the
+report cycle or the one before.
+
+Reset
+-----
+
+``rst_ni`` clears both channels, the queues, the scheduler turn and the
+report registers. Every burst in progress is dropped without a response, and
+a write burst cut by the reset may have written some of its beats. During
+reset, and afterwards until ``tcm_ready_i`` rises, ``awready``, ``wready`` and
+``arready`` are low, and no valid and no TCM request is driven. The port
+drives ``tcm_ready_i`` into the readies only, so a fall of ``tcm_ready_i``
+in a burst stops new transfers but lets the open beats finish.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/slave``, ``make test-slave``) drives random
+bursts of every type, size and length with random valid and ready delays on
+both channels at once, and partial, full and empty strobes. Behavioral TCMs
+with an arbiter stand-in grant at random, model a hart that takes cycles and
+writes words (often the word held for a merge, also in its return cycle),
+and produce slots in the slot-mode pattern, on pending ITCM writes as in
+strict mode, or at random. Single and double errors are injected into
+returned words and checked against the testbench's own SECDED model, built
+from the column rule. Every TCM write is checked against the merge of the
+testbench's memory at its grant, every read beat against the word read, and
+every error report to the cycle. Read bursts and write bursts use different
+halves of each TCM in a run, so that every TCM read can be attributed to its
+channel. Reads and writes of one word by the two channels at once are
+therefore not exercised. Some runs end in a reset at a random point.
+``make coverage-slave`` builds the same testbench with line coverage.
