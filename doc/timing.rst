@@ -174,8 +174,9 @@ cycle ``w``, the handler issues in ``w+7``, with no frozen cycles in between
 (a slot that falls inside the entry is taken in the first cycle after it).
 
 ``wfi`` issues alone and no younger instruction issues while it is in EX,
-MEM or WB. It waits in WB until a source is pending and enabled in
-``mirqen``, then commits. If the interrupt can be taken, it is taken in that
+MEM or WB. It waits in WB until the controller signals a source that is
+pending and enabled in ``mirqen``, whatever its priority. That signal has the
+latency of the request, so it is seen in cycle 2, and ``wfi`` commits then. If the interrupt can be taken, it is taken in that
 cycle as above. Otherwise ``wfi`` is a WB redirect to the next instruction. An ``mret`` that finds a source above both the level
 it returns to and the threshold, while it would return with interrupts
 enabled, chains straight into that handler: the ``mret`` commits in WB cycle
