@@ -40,6 +40,11 @@
 #define MSTATUS_MPP (3u << MSTATUS_MPP_SHIFT)
 #define MSTATUS_MPRV (1u << 17)
 
+#define CSR_MBTICSEL 0x7C0u
+#define CSR_MBTICTAG 0x7C1u
+#define CSR_MTCMARB 0x7C8u
+#define CSR_MSLOTCNT 0xFC0u
+
 #define MISA_VALUE 0x40101104u
 #define MIMPID_VALUE 1u
 #define COUNTER_MASK 0x7Du /* CY, IR, HPM3 to HPM6 */
@@ -52,6 +57,7 @@
 #define LAT_DIV 18
 #define WB_OFFSET 3
 #define DIV_WB_OFFSET 18
+#define K_BTIC_HIT 0
 #define K_BTIC_MISS 2
 #define K_EX_REDIRECT 4
 #define K_WB_REDIRECT 3
@@ -59,6 +65,11 @@
 
 /* Cycles we keep freeze marks for; far more than any look-ahead */
 #define FREEZE_RING 1024
+
+#define BTIC_ENTRIES 16
+#define SLOT_PERIOD 16
+#define SLOT_CYCLE 15
+#define SEGMENT_RING 64
 
 typedef enum {
   CLASS_ALU,
@@ -90,6 +101,18 @@ typedef struct {
 } insn_t;
 
 typedef enum { REDIRECT_NONE, REDIRECT_TAKEN, REDIRECT_EX, REDIRECT_WB } redirect_t;
+
+typedef struct {
+  int valid, lock;
+  uint32_t tag; /* target address, bit 0 clear */
+} btic_entry_t;
+
+/* From hart cycle `hart` on, hart cycles map onto real cycles from `real`,
+   skipping slot cycles when `slot` is set */
+typedef struct {
+  int64_t hart, real;
+  int slot;
+} segment_t;
 
 typedef struct {
   /* Memory and image */
@@ -135,6 +158,22 @@ typedef struct {
   int64_t last_store_issue;
   int64_t div_block_until;
   int64_t freeze_cycle[FREEZE_RING];
+  int deferred_wb;       /* an ITCM store in slot A redirects after its group */
+  int64_t deferred_anchor;
+
+  /* BTIC in program order */
+  btic_entry_t btic[BTIC_ENTRIES];
+  int btic_pointer;
+  uint32_t mbticsel;
+
+  /* Slot mode. The issue timing runs in hart cycles, which stand still in
+     slot cycles; segments map them onto real cycles. */
+  int slot_phase_known;
+  uint32_t slot_count_at_cycle0;
+  segment_t segment[SEGMENT_RING];
+  int segments;
+  int64_t wb_hart;
+  int steps;
 
   /* Run control */
   int inited;
@@ -503,6 +542,73 @@ static void fetch_decode(uint32_t pc, insn_t *in) {
 }
 
 /* ------------------------------------------------------------------------ */
+/* Slot cycles                                                              */
+/* ------------------------------------------------------------------------ */
+
+static uint32_t slot_count(int64_t real) {
+  int64_t count = ((int64_t)m->slot_count_at_cycle0 + real) % SLOT_PERIOD;
+  return (uint32_t)(count < 0 ? count + SLOT_PERIOD : count);
+}
+
+static void segment_start(int64_t hart, int64_t real, int slot) {
+  if (slot && slot_count(real) == SLOT_CYCLE) real++;
+  segment_t *next = &m->segment[m->segments % SEGMENT_RING];
+  next->hart = hart;
+  next->real = real;
+  next->slot = slot;
+  m->segments++;
+}
+
+/* Real cycle of a hart cycle. In slot mode the k-th hart cycle of a segment
+   is the k-th cycle that is not a slot cycle, and 15 of every 16 are not. */
+static int64_t real_cycle(int64_t hart) {
+  const segment_t *found = NULL;
+  for (int i = 1; i <= m->segments && i <= SEGMENT_RING; i++) {
+    const segment_t *s = &m->segment[(m->segments - i) % SEGMENT_RING];
+    if (s->hart <= hart) {
+      found = s;
+      break;
+    }
+  }
+  if (!found) return hart;
+  int64_t k = hart - found->hart;
+  if (!found->slot) return found->real + k;
+  return found->real + k + (k + slot_count(found->real)) / SLOT_CYCLE;
+}
+
+/* ------------------------------------------------------------------------ */
+/* BTIC                                                                     */
+/* ------------------------------------------------------------------------ */
+
+static void btic_flush(void) {
+  for (int i = 0; i < BTIC_ENTRIES; i++) m->btic[i].valid = 0;
+}
+
+/* Look up the target of a committed predicted-taken transfer and fill on a
+   miss; returns 1 for a hit */
+static int btic_access(uint32_t target) {
+  uint32_t tag = target & ~1u;
+  for (int i = 0; i < BTIC_ENTRIES; i++)
+    if (m->btic[i].valid && m->btic[i].tag == tag) return 1;
+
+  int chosen = -1;
+  for (int i = 0; i < BTIC_ENTRIES && chosen < 0; i++)
+    if (m->btic[i].lock && m->btic[i].tag == tag) chosen = i;
+  for (int i = 0; i < BTIC_ENTRIES && chosen < 0; i++) {
+    int entry = (m->btic_pointer + i) % BTIC_ENTRIES;
+    if (!m->btic[entry].lock) {
+      chosen = entry;
+      m->btic_pointer = (entry + 1) % BTIC_ENTRIES;
+    }
+  }
+  if (chosen >= 0) {
+    m->btic[chosen].valid = 1;
+    m->btic[chosen].tag = tag;
+  }
+  return 0;
+}
+
+/* ------------------------------------------------------------------------ */
 /* Counters and CSRs                                                        */
 /* ------------------------------------------------------------------------ */
 
@@ -526,7 +632,7 @@ static int csr_exists(uint32_t csr) {
   switch (csr) {
     case 0x300: case 0x301: case 0x304: case 0x305: case 0x306: case 0x310: case 0x320:
     case 0x340: case 0x341: case 0x342: case 0x343: case 0x344:
-    case 0x7C8: case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3:
+    case 0x7C0: case 0x7C1: case 0x7C8: case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3:
     case 0xB00: case 0xB02: case 0xB80: case 0xB82:
     case 0xC00: case 0xC02: case 0xC80: case 0xC82:
     case 0xF11: case 0xF12: case 0xF13: case 0xF14: case 0xF15: case 0xFC0:
@@ -595,8 +701,19 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
     case 0x342: *taint = 0; return m->mcause;
     case 0x343: *taint = 0; return m->mtval;
     case 0x344: return 0;
-    case 0x7C8: return m->mtcmarb;
-    case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3: case 0xFC0:
+    case CSR_MBTICSEL: return m->mbticsel;
+    case CSR_MBTICTAG: {
+      /* Read layout not fixed yet; this guess is never compared */
+      const btic_entry_t *entry = &m->btic[m->mbticsel];
+      *unknown = 1;
+      return entry->tag | (uint32_t)entry->lock;
+    }
+    case CSR_MTCMARB: return m->mtcmarb;
+    case CSR_MSLOTCNT:
+      if (m->slot_phase_known) return slot_count(cycle);
+      *unknown = 1;
+      return 0;
+    case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3:
       *unknown = 1;
       return 0;
     case 0xF11: case 0xF12: case 0xF15: return 0;
@@ -676,11 +793,24 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
     case 0x341: m->mepc = value & ~1u; break;
     case 0x342: m->mcause = value & 0x8000001Fu; break;
     case 0x343: m->mtval = value; break;
-    case 0x7C8:
-      if ((value & 1u) && !m->mtcmarb)
-        fprintf(stderr, "ams_model: warning: slot mode is not modelled, commit cycles from "
-                        "cycle %lld on are not predicted\n", (long long)cycle + 1);
-      m->mtcmarb = value & 1u;
+    case CSR_MBTICSEL: m->mbticsel = value & (BTIC_ENTRIES - 1); break;
+    case CSR_MBTICTAG: {
+      btic_entry_t *entry = &m->btic[m->mbticsel];
+      entry->tag = value & ~1u;
+      entry->lock = value & 1u;
+      entry->valid = 0;
+      break;
+    }
+    case CSR_MTCMARB:
+      value &= 1u;
+      if (value == m->mtcmarb) break;
+      if (m->slot_phase_known)
+        segment_start(m->wb_hart + 1, cycle + 1, (int)value);
+      else if (value)
+        fprintf(stderr, "ams_model: warning: the slot counter's phase is not known, so "
+                        "commit cycles from cycle %lld on are not predicted\n",
+                (long long)cycle + 1);
+      m->mtcmarb = value;
       break;
     default: break; /* read-only fields, captures and ignored writes */
   }
@@ -761,6 +891,15 @@ static int64_t schedule(const insn_t *in) {
       return cycle;
     }
   }
+
+  /* Not a partner of the ITCM store, so it starts the store's new stream */
+  if (m->deferred_wb) {
+    m->deferred_wb = 0;
+    m->new_stream = 1;
+    m->stream_anchor = m->deferred_anchor;
+    m->stream_k = K_WB_REDIRECT;
+  }
+
   int64_t cycle = m->prev_issue + 1;
   while (is_frozen(cycle) || cycle <= m->div_block_until || !sources_ready(in, cycle) ||
          !store_rule_ok(in, cycle) || !released(cycle))
@@ -787,7 +926,9 @@ typedef struct {
   redirect_t redirect;
   int diverge;
   int counted_minstret;
-  int event_taken_transfer, event_ex_redirect;
+  int event_ex_redirect;
+  int btic_lookup; /* a predicted-taken transfer that was taken */
+  int btic_flush;
 } outcome_t;
 
 static uint32_t mul_high(int64_t a, int64_t b) { return (uint32_t)((uint64_t)(a * b) >> 32); }
@@ -892,7 +1033,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       out->rd_taint = 0;
       out->next_pc = pc + (uint32_t)sign_extend(imm, 21);
       out->redirect = REDIRECT_TAKEN;
-      out->event_taken_transfer = 1;
+      out->btic_lookup = 1;
       return;
     }
     case CLASS_JALR:
@@ -911,8 +1052,8 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       int backward = backward_branch(in);
       if (taken) out->next_pc = pc + (uint32_t)sign_extend(imm, 13);
       if (backward) {
-        out->event_taken_transfer = 1;
         out->redirect = taken ? REDIRECT_TAKEN : REDIRECT_EX;
+        out->btic_lookup = taken;
         out->event_ex_redirect = !taken;
       } else if (taken) {
         out->redirect = REDIRECT_EX;
@@ -970,12 +1111,17 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       out->mem_addr = addr;
       out->mem_strb = ((1 << size) - 1) << (addr & 3);
       out->mem_data = data << (8 * (addr & 3));
+      if (in_itcm(addr)) {
+        out->redirect = REDIRECT_WB;
+        out->btic_flush = 1;
+      }
       return;
     }
     case CLASS_FENCE:
       return;
     case CLASS_FENCE_I:
       out->redirect = REDIRECT_WB;
+      out->btic_flush = 1;
       return;
     case CLASS_SYSTEM:
       if (w == 0x00000073) {
@@ -1068,6 +1214,18 @@ int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   return 0;
 }
 
+void ams_model_set_slot_phase(unsigned count_at_cycle0, int slot_mode_from_reset) {
+  if (!m || !m->inited || m->steps) {
+    model_error("set_slot_phase must come after init and before the first step");
+    return;
+  }
+  m->slot_phase_known = 1;
+  m->slot_count_at_cycle0 = count_at_cycle0 & (SLOT_PERIOD - 1);
+  m->segments = 0;
+  m->mtcmarb = slot_mode_from_reset != 0;
+  segment_start(0, 0, (int)m->mtcmarb);
+}
+
 int ams_model_image_word(unsigned addr, unsigned *word) {
   *word = 0;
   if (!m || (addr & 3)) return 0;
@@ -1120,11 +1278,15 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   fetch_decode(m->pc, &in);
   int64_t issue = schedule(&in);
   int64_t wb = issue + (in.cls == CLASS_DIV ? DIV_WB_OFFSET : WB_OFFSET);
+  int64_t wb_real = real_cycle(wb);
   int counter_inhibit = m->mcountinhibit;
+  int after_itcm_store = m->deferred_wb; /* slot B of an ITCM store */
+  m->steps++;
+  m->wb_hart = wb;
 
   /* Execute in WB order */
   outcome_t out;
-  execute(&in, wb, &out);
+  execute(&in, wb_real, &out);
   if (out.trap) {
     out.rd_we = 0;
     out.mem_we = 0;
@@ -1132,7 +1294,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   }
 
   /* Results */
-  *cycle = (unsigned)wb;
+  *cycle = (unsigned)wb_real;
   *pc = m->pc;
   *instr = in.bits;
   *rd_we = out.rd_we;
@@ -1154,10 +1316,16 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     m->x_taint[in.rd] = (uint8_t)out.rd_taint;
   }
 
+  /* BTIC in program order: a flush at this commit comes before any lookup
+     of a younger partner */
+  int btic_hit = 0;
+  if (out.btic_flush) btic_flush();
+  if (!out.trap && out.btic_lookup) btic_hit = btic_access(out.next_pc);
+
   /* Counters: events of this WB cycle are seen from the next one on */
   if (!out.trap) {
     if (out.counted_minstret && !((counter_inhibit >> 2) & 1)) m->minstret++;
-    if (out.event_taken_transfer && !((counter_inhibit >> 3) & 1)) m->hpm[0]++;
+    if (out.btic_lookup && !btic_hit && !((counter_inhibit >> 3) & 1)) m->hpm[0]++;
     if (out.event_ex_redirect && !((counter_inhibit >> 4) & 1)) m->hpm[1]++;
   }
 
@@ -1180,18 +1348,30 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   /* Pairing state for the next instruction */
   m->prev_valid = 1;
   m->prev_issue = issue;
+  /* A store can only be found to hit ITCM after it issued, so a partner may
+     still join it; the refetch then follows the whole group */
+  int itcm_store = !out.trap && in.cls == CLASS_STORE && out.redirect == REDIRECT_WB;
+  int deferred = itcm_store && !m->slot_b;
   m->prev_pairable = !m->slot_b && !issues_alone(&in) && !ends_group(&in) && !out.trap &&
-                     out.redirect == REDIRECT_NONE;
+                     (out.redirect == REDIRECT_NONE || deferred);
   m->prev_rd = in.writes_rd ? in.rd : 0;
   m->prev_mem = is_mem(&in);
   m->prev_muldiv = is_muldiv(&in);
   m->prev_branch = is_transfer(&in);
 
   /* Release rule for a new stream */
-  m->new_stream = out.redirect != REDIRECT_NONE;
-  if (out.redirect == REDIRECT_TAKEN) {
+  m->new_stream = out.redirect != REDIRECT_NONE && !deferred;
+  if (deferred) {
+    m->deferred_wb = 1;
+    m->deferred_anchor = wb;
+  } else if (after_itcm_store) {
+    m->deferred_wb = 0;
+    m->new_stream = 1;
+    m->stream_anchor = m->deferred_anchor;
+    m->stream_k = K_WB_REDIRECT;
+  } else if (out.redirect == REDIRECT_TAKEN) {
     m->stream_anchor = issue;
-    m->stream_k = K_BTIC_MISS;
+    m->stream_k = btic_hit ? K_BTIC_HIT : K_BTIC_MISS;
   } else if (out.redirect == REDIRECT_EX) {
     m->stream_anchor = issue;
     m->stream_k = K_EX_REDIRECT;

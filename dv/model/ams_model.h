@@ -16,6 +16,11 @@ int ams_model_image_word(unsigned addr, unsigned *word);
 /* Mark the 8-byte TCM word holding addr as uncorrectable, or clear it. */
 void ams_model_set_uncorrectable(unsigned addr, int on);
 
+/* Slot counter value in cycle 0, and whether slot mode is on from cycle 0
+   (mtcmarb then reads 1). Call after init and before the first step. Without
+   it, slot mode is not modelled and mslotcnt reads are unknown. */
+void ams_model_set_slot_phase(unsigned count_at_cycle0, int slot_mode_from_reset);
+
 /* Next instruction in program order that retires or traps. Returns 0
    normally, 1 for the store to tohost, negative on a model error. cycle is
    the predicted WB cycle. For an instruction access fault, instr is 0 when

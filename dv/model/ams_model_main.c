@@ -8,7 +8,7 @@
 static void usage(const char *name) {
   fprintf(stderr,
           "usage: %s PROGRAM.hex [--boot ADDR] [--hart ID] [--max-steps N] "
-          "[--uncorrectable ADDR]... [--quiet]\n",
+          "[--uncorrectable ADDR]... [--slot-phase COUNT] [--slot-mode] [--quiet]\n",
           name);
 }
 
@@ -17,6 +17,7 @@ int main(int argc, char **argv) {
   unsigned boot = 0x80000000u, hart = 0;
   unsigned long max_steps = 2000000;
   int quiet = 0;
+  int slot_phase = -1, slot_mode = 0;
   unsigned bad[64];
   int bad_count = 0;
 
@@ -29,6 +30,10 @@ int main(int argc, char **argv) {
       max_steps = strtoul(argv[++i], NULL, 0);
     } else if (!strcmp(argv[i], "--uncorrectable") && i + 1 < argc && bad_count < 64) {
       bad[bad_count++] = (unsigned)strtoul(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--slot-phase") && i + 1 < argc) {
+      slot_phase = (int)(strtoul(argv[++i], NULL, 0) & 15);
+    } else if (!strcmp(argv[i], "--slot-mode")) {
+      slot_mode = 1;
     } else if (!strcmp(argv[i], "--quiet")) {
       quiet = 1;
     } else if (argv[i][0] != '-' && !hex) {
@@ -44,6 +49,11 @@ int main(int argc, char **argv) {
   }
   if (ams_model_init(hex, boot, hart)) return 2;
   for (int i = 0; i < bad_count; i++) ams_model_set_uncorrectable(bad[i], 1);
+  if (slot_mode && slot_phase < 0) {
+    fprintf(stderr, "%s: --slot-mode needs --slot-phase\n", argv[0]);
+    return 2;
+  }
+  if (slot_phase >= 0) ams_model_set_slot_phase((unsigned)slot_phase, slot_mode);
 
   /* Columns: cycle pc instr rd value store-address strobe store-data cause tval flags */
   for (unsigned long step = 0; step < max_steps; step++) {

@@ -65,9 +65,9 @@ TEST_BEGIN
   sub a1, a1, a0
   CHECK_EQ a1, 1, 10
 
-  # predicted-taken transfers (mhpmcounter3) and EX redirects (mhpmcounter4):
-  # a jal, a jalr, a taken forward branch and a loop of three backward
-  # branches whose last one falls through
+  # BTIC misses (mhpmcounter3) and EX redirects (mhpmcounter4): a jal, a
+  # jalr, a taken forward branch and a loop of three backward branches whose
+  # first one misses, second one hits and last one falls through
   csrw mhpmcounter3, zero
   csrw mhpmcounter4, zero
   j 1f
@@ -84,7 +84,7 @@ TEST_BEGIN
   bnez a0, 4b
   csrr a1, mhpmcounter3
   csrr a2, mhpmcounter4
-  CHECK_EQ a1, 4, 11
+  CHECK_EQ a1, 2, 11
   CHECK_EQ a2, 3, 12
 
   # event counters are written like the others and stop when inhibited

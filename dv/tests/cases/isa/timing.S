@@ -106,13 +106,14 @@ TEST_BEGIN
   addi a4, s4, 3
   TIME_END 4, 14
 
-  # ITCM store freezes c+3 and c+4: read at c+5 instead of c+3
+  # ITCM store at c+1 with its partner freezes c+3 and c+4 and refetches
+  # from WB (c+4): the next two pair at c+8, read at c+9
   TIME_BEGIN
   sw s4, 0(s3)
   addi a2, s4, 1
   addi a3, s4, 2
   addi a4, s4, 3
-  TIME_END 5, 15
+  TIME_END 9, 15
 
   # ITCM store paired with jalr: four unfrozen cycles after c+1 besides
   # c+3 and c+4, so the target issues at c+8
@@ -123,8 +124,9 @@ TEST_BEGIN
 1:
   TIME_END 8, 16
 
-  # the loop of the timing page: 6 cycles an iteration, and the final
-  # not-taken bnez costs 4, so 4 iterations take 6 * 4 + 3
+  # the loop of the timing page: the first bnez misses the BTIC (6 cycles),
+  # the next two hit (4 each) and the final not-taken bnez issues 3 cycles
+  # into its iteration and costs 4, so the read comes at 1 + 6 + 4 + 4 + 3 + 5
   mv a2, s2
   li a3, 4
   li a1, 0
@@ -135,7 +137,7 @@ TEST_BEGIN
   add a1, a1, a0
   addi a3, a3, -1
   bnez a3, 2b
-  TIME_END 27, 17
+  TIME_END 23, 17
 
   # CSR write without refetch, then with refetch (WB c+4, next at c+8)
   TIME_BEGIN
@@ -276,15 +278,15 @@ TEST_BEGIN
 1:
   CHECK_EQ s1, 8, 41
 
-  # ITCM store then ecall: ecall c+2, handler at c+9; the freezes in c+3 and
-  # c+4 lie before the anchor and do not count
+  # ITCM store then ecall: the store refetches from its WB in c+4, so the
+  # ecall issues at c+8 and the handler's first instruction at c+15
   la s6, 1f
   TIME_BEGIN
   sw s4, 0(s3)
   ecall
   TEST_FAIL 42
 1:
-  CHECK_EQ s1, 9, 43
+  CHECK_EQ s1, 15, 43
 
   # illegal instruction after an ITCM load: c+2, handler at c+9
   la s6, 1f
