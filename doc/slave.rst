@@ -196,7 +196,9 @@ strict mode, or at random. Single and double errors are injected into
 returned words and checked against the testbench's own SECDED model, built
 from the column rule. Every TCM write is checked against the merge of the
 testbench's memory at its grant, every read beat against the word read, and
-every error report to the cycle. Read bursts and write bursts use different
+every error report to the cycle. In some runs the hart writes the held word
+in every cycle it owns and the port gets slot cycles only, and there every
+partial beat must write within two slot periods of its read. Read bursts and write bursts use different
 halves of each TCM in a run, so that every TCM read can be attributed to its
 channel. Reads and writes of one word by the two channels at once are
 therefore not exercised. Some runs end in a reset at a random point.

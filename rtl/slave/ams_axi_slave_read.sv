@@ -41,6 +41,7 @@ module ams_axi_slave_read
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_PTR_W = 2;
   localparam int unsigned QUEUE_COUNT_W = 2;
+  localparam int unsigned ROOM_W = QUEUE_COUNT_W + 1;
 
   typedef struct packed {
     logic [ID_W-1:0]       id;
@@ -84,7 +85,7 @@ module ams_axi_slave_read
   logic         [QUEUE_COUNT_W-1:0] count_q;
   read_flight_t                     flight_q;
 
-  assign room    = (count_q + QUEUE_COUNT_W'(flight_q.valid)) < QUEUE_COUNT_W'(QUEUE_DEPTH);
+  assign room    = (ROOM_W'(count_q) + ROOM_W'(flight_q.valid)) < ROOM_W'(QUEUE_DEPTH);
   assign issue   = open_q && room;
   assign advance = issue && ((target == TARGET_NONE) || sched_read_gnt_i);
 

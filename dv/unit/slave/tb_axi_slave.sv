@@ -7,6 +7,7 @@ module tb_axi_slave;
   localparam int unsigned ID_W = 4;
   localparam int unsigned CLOCK_PERIOD = 10;
   localparam int unsigned EPISODE_TIMEOUT = 200000;
+  localparam int unsigned SLOT_PERIOD = 16;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -155,6 +156,7 @@ module tb_axi_slave;
   int unsigned ready_percent;  // the master takes a response in a cycle
   int unsigned slot_kind;  // 0 strict, 1 every 16th cycle, 2 random and strict
   bit hot_window;  // bursts and hart writes crowd a few words
+  bit hammer;  // the hart writes the held word in every cycle it can
   bit itcm_write_half;  // ITCM half that write bursts use
   bit dtcm_write_half;  // DTCM half that write bursts use
 
@@ -175,6 +177,7 @@ module tb_axi_slave;
   int unsigned tally_sizes[4];
   int unsigned tally_long_bursts;
   int unsigned tally_contests;
+  int unsigned tally_hammer_beats;
 
   // ---------------------------------------------------------------------------
   // TCM contents, arbiter stand-in and hart traffic
@@ -291,6 +294,7 @@ module tb_axi_slave;
     logic [7:0]  strb;
     bit          partial;
     bit          read_done;
+    longint      read_cycle;
     int          burst_seq;
   } write_op_t;
 
@@ -372,6 +376,17 @@ module tb_axi_slave;
     if (op.partial && !op.read_done) begin
       fail($sformatf("partial beat to word %0d written before its read", op.word));
     end
+    // With the hart on the word in every other cycle, two slots must do
+    if (hammer && op.partial) begin
+      tally_hammer_beats++;
+      if (longint'(cycle) - op.read_cycle > 2 * SLOT_PERIOD) begin
+        fail($sformatf(
+             "partial beat to word %0d written %0d cycles after its read",
+             op.word,
+             longint'(cycle) - op.read_cycle
+             ));
+      end
+    end
     stored   = mem_read(dtcm, op.word);
     expected = op.partial ? merge(stored[63:0], op.data, op.strb) : op.data;
     if (request.wdata !== secded_encode(expected)) begin
@@ -442,7 +457,8 @@ module tb_axi_slave;
         void'(write_ops.pop_front());
         tally_rmw_double++;
       end else begin
-        write_ops[0].read_done = 1'b1;
+        write_ops[0].read_done  = 1'b1;
+        write_ops[0].read_cycle = longint'(cycle);
       end
     end else begin
       record.dtcm         = dtcm;
@@ -608,7 +624,7 @@ module tb_axi_slave;
     next_slot = 1'b0;
     if (rst_n) begin
       if (slot_kind == 1) begin
-        next_slot = (cycle % 16) == 15;
+        next_slot = (cycle % SLOT_PERIOD) == SLOT_PERIOD - 1;
       end else begin
         if (slot_kind == 2 && rng.chance(5)) begin
           next_slot = 1'b1;
@@ -929,13 +945,14 @@ module tb_axi_slave;
 
       tcm = tcm_of(address);
       if (tcm != TCM_NONE && beat.strb != '0) begin
-        op.dtcm      = tcm == TCM_DTCM;
-        op.word      = word_of(address);
-        op.data      = beat.data;
-        op.strb      = beat.strb;
-        op.partial   = beat.strb != 8'hFF;
-        op.read_done = 1'b0;
-        op.burst_seq = write_seq_next;
+        op.dtcm       = tcm == TCM_DTCM;
+        op.word       = word_of(address);
+        op.data       = beat.data;
+        op.strb       = beat.strb;
+        op.partial    = beat.strb != 8'hFF;
+        op.read_done  = 1'b0;
+        op.read_cycle = 0;
+        op.burst_seq  = write_seq_next;
         write_ops.push_back(op);
         burst.ops_left++;
         if (op.partial) begin
@@ -971,7 +988,8 @@ module tb_axi_slave;
     itcm_write_half    = rng.chance(50);
     dtcm_write_half    = rng.chance(50);
     // The hart hammers the held word and the port gets its slots only
-    if (style == 0) begin
+    hammer             = style == 0;
+    if (hammer) begin
       core_busy_percent  = 100;
       core_write_percent = 100;
       held_hit_percent   = 100;
@@ -1093,15 +1111,16 @@ module tb_axi_slave;
     $display("bursts FIXED %0d INCR %0d WRAP %0d, long %0d, sizes %0d %0d %0d %0d",
              tally_bursts[0], tally_bursts[1], tally_bursts[2], tally_long_bursts, tally_sizes[0],
              tally_sizes[1], tally_sizes[2], tally_sizes[3]);
-    $display(
-        "held word rewritten %0d (in its return cycle %0d), double errors on merge reads %0d, on reads %0d, single errors %0d",
-        tally_held_updates, tally_held_update_return, tally_rmw_double, tally_read_double,
-        tally_single);
+    $display("held word rewritten %0d, in its return cycle %0d, merges under a hammering hart %0d",
+             tally_held_updates, tally_held_update_return, tally_hammer_beats);
+    $display("double errors on merge reads %0d, on reads %0d, single errors %0d", tally_rmw_double,
+             tally_read_double, tally_single);
     $display("ITCM writes %0d, cycles with both TCMs requested %0d, resets %0d", tally_itcm_writes,
              tally_contests, tally_resets);
     if (tally_held_updates == 0 || tally_rmw_double == 0 || tally_read_double == 0
         || tally_single == 0 || tally_itcm_writes == 0 || tally_resets == 0
-        || tally_decerr_bursts == 0 || tally_write_partial == 0 || tally_long_bursts == 0) begin
+        || tally_decerr_bursts == 0 || tally_write_partial == 0 || tally_long_bursts == 0
+        || tally_hammer_beats == 0) begin
       fail("a case the test must reach was not reached");
     end
 
