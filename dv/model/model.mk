@@ -22,8 +22,9 @@ model: $(MODEL_BIN)
 # still run on the model and in the testbench. Programs that branch on
 # counters or on CSRs that QEMU implements differently are compared up to the
 # first such branch where QEMU goes another way.
-QEMU_SKIP = access_fault misaligned ecc_data mhartid_value
-QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS))
+# QEMU has no BTIC, so the programs that set its CSRs are left out as well.
+QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock
+QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS) $(BTIC_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model
 .PHONY: model-isa
@@ -36,8 +37,19 @@ model-isa: $(MODEL_BIN) $(ISA_HEX)
 	  fi; \
 	done; exit $$status
 
+# and so must every BTIC program
+.PHONY: model-btic
+model-btic: $(MODEL_BIN) $(BTIC_HEX)
+	@status=0; for program in $(BTIC_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
 .PHONY: qemu-check
-qemu-check: $(MODEL_BIN) $(ISA_HEX)
+qemu-check: $(MODEL_BIN) $(ISA_HEX) $(BTIC_HEX)
 	@echo "not run on QEMU: $(QEMU_SKIP)"
 	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) \
 	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(QEMU_ISA)))
@@ -82,4 +94,4 @@ qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_PROGRAMS)))
 
 # Part of make test
-TOP_TESTS += model-isa model-random qemu-check qemu-check-random
+TOP_TESTS += model-isa model-btic model-random qemu-check qemu-check-random

@@ -52,3 +52,11 @@ ISA_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(ISA_PROGRAMS)))
 
 .PHONY: sw-isa
 sw-isa: $(ISA_HEX)
+
+# BTIC programs
+BTIC_SOURCES = $(wildcard dv/tests/cases/btic/*.S dv/tests/cases/btic/*.c)
+BTIC_PROGRAMS = $(sort $(basename $(notdir $(BTIC_SOURCES))))
+BTIC_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(BTIC_PROGRAMS)))
+
+.PHONY: sw-btic
+sw-btic: $(BTIC_HEX)
