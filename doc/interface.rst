@@ -10,9 +10,9 @@ the CSRs, fully enough to verify the block from it. The cost of every
 instruction is specified in *Timing*, and the split into modules in
 *Microarchitecture*.
 
-Several units are not built yet: the BTIC, the interrupt controller, the PMP
-checks, debug, and both AXI ports. Where this page describes them it says so,
-and it gives what the block does meanwhile.
+Several units are not built into the top level yet: the BTIC, the interrupt
+controller, the PMP checks, debug, and both AXI ports. Where this page
+describes them it says so, and it gives what the block does meanwhile.
 
 Parameters
 ----------
@@ -291,8 +291,8 @@ TCMs
 A misaligned load or store traps as misaligned wherever it points, because
 that check comes first (see the exception order in *Timing*). A load or store
 to ITCM takes ITCM cycles from fetch and freezes issue as *Timing* describes.
-Instructions written into ITCM by a store become visible to fetch only after
-a ``fence.i``.
+A store into ITCM is a WB redirect (see *Timing*, section *WB redirects*), so
+the instructions after it are fetched again and see what it wrote.
 
 TCM errors
 ----------
@@ -445,9 +445,11 @@ A PMP entry has R in bit 0, W in bit 1, X in bit 2, A in bits 4:3 (OFF, TOR,
 NA4, NAPOT) and L in bit 7. Bits 6:5 read 0. A write of W = 1 with R = 0 is
 stored as W = 0. A locked entry (L = 1) ignores writes to its configuration
 and to its ``pmpaddr``, and a locked TOR entry also locks the ``pmpaddr``
-below it. The PMP checks themselves are not built yet. Today the registers
-hold what is written, but no fetch or data access is checked against them, in
-either privilege mode.
+below it. The PMP checks themselves are not built into the hart yet. Today the
+registers hold what is written, but no fetch or data access is checked
+against them, in either privilege mode. Once wired in, fetch is checked in IF2
+for both words of a packet and data in MEM, so no cycle is added, and a denied
+access faults at commit. The matching rules are given in the PMP page.
 
 Counters
 ~~~~~~~~
@@ -463,8 +465,8 @@ counter                     low, high       counts
 ``minstret``                0xB02, 0xB82    retired instructions, 0 to 2 a cycle. The instruction
                                             that writes ``minstret`` is not counted.
 ``mhpmcounter3``            0xB03, 0xB83    committed predicted-taken transfers that missed the
-                                            BTIC. Until the BTIC is built, every committed
-                                            predicted-taken transfer.
+                                            BTIC, as *Timing* defines hits and misses. Until the
+                                            BTIC is built, the hardware counts every one.
 ``mhpmcounter4``            0xB04, 0xB84    committed mispredicted branches and ``jalr``
                                             (EX redirects)
 ``mhpmcounter5``            0xB05, 0xB85    corrected TCM errors, at most one per TCM a cycle.
@@ -543,26 +545,68 @@ built. A write to ``mtcmarb`` in WB cycle ``w`` changes the mode from cycle
 CSRs of units not built yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These addresses are reserved. Until their unit is built, any access to them is
-an illegal instruction.
+These CSRs belong to units that are not wired into the top level yet. Until
+their unit is, any access to them is an illegal instruction. Their fields are
+given here as far as they are settled, and the unit's own page gives the rest.
 
-=====================================  ===================  =============================
-CSR                                    number               unit
-=====================================  ===================  =============================
-``mbticsel``                           0x7C0                BTIC lock (entry select)
-``mbtictag``                           0x7C1                BTIC lock (target and lock)
-``mbpaddr0`` to ``mbpaddr3``           0x7E0 to 0x7E3       breakpoint comparators
-``mbpctrl``                            0x7E4                breakpoint enables and actions
-``mirqen0``, ``mirqen1``               0xBC0, 0xBC1         interrupt enables
-``mirqpend0``, ``mirqpend1``           0xBC2, 0xBC3         interrupt pending bits
-``mirqtrig0``, ``mirqtrig1``           0xBC4, 0xBC5         level or edge trigger
-``mirqthresh``                         0xBC6                priority threshold
-``mirqlevel``                          0xBC7                current level
-``mirqvec``                            0xBC8                vector table base
-``mirqprio0`` to ``mirqprio7``         0xBD0 to 0xBD7       eight 4-bit priorities each
-``tselect``                            0x7A0                debug (trigger select)
-``dcsr``, ``dpc``, ``dscratch0``       0x7B0 to 0x7B2       debug
-=====================================  ===================  =============================
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - CSR
+     - number
+     - fields and behaviour
+   * - ``mbticsel``
+     - 0x7C0
+     - BTIC entry index in bits 3:0
+   * - ``mbtictag``
+     - 0x7C1
+     - A write sets the selected entry's tag (halfword target address, bits
+       31:1) and lock bit (bit 0) and clears its valid bit. The read layout is
+       given in *Fetch path*.
+   * - ``mirqen0``, ``mirqen1``
+     - 0xBC0, 0xBC1
+     - enables of sources 31 to 0 and 63 to 32
+   * - ``mirqpend0``, ``mirqpend1``
+     - 0xBC2, 0xBC3
+     - pending bits. A write of 1 clears an edge source's bit, and level
+       sources ignore writes.
+   * - ``mirqtrig0``, ``mirqtrig1``
+     - 0xBC4, 0xBC5
+     - trigger, 0 for level and 1 for rising edge
+   * - ``mirqthresh``
+     - 0xBC6
+     - threshold in bits 3:0
+   * - ``mirqlevel``
+     - 0xBC7
+     - current level in bits 3:0, saved level in bits 7:4
+   * - ``mirqvec``
+     - 0xBC8
+     - vector table base in bits 31:2. The entry of source ``n`` is the word
+       at base + 4n in ITCM.
+   * - ``mirqid``
+     - 0xBC9
+     - read only, bits 5:0 the source of the last entry taken
+   * - ``mirqprio0`` to ``mirqprio7``
+     - 0xBD0 to 0xBD7
+     - eight 4-bit priorities each, source 8k+j in bits 4j+3:4j of
+       ``mirqpriok``
+   * - ``mbpaddr0`` to ``mbpaddr3``
+     - 0x7E0 to 0x7E3
+     - breakpoint comparators (debug)
+   * - ``mbpctrl``
+     - 0x7E4
+     - breakpoint enables and actions (debug)
+   * - ``tselect``, ``dcsr``, ``dpc``, ``dscratch0``
+     - 0x7A0, 0x7B0 to 0x7B2
+     - debug
+
+All of these are reset by the hart reset. A source requests an interrupt when
+it is enabled and pending and its priority is above both the threshold and the
+current level, so priority 0 never requests. The winner is the highest
+priority, with ties going to the lowest source number. The interrupt
+controller's own page gives the rest of its rules, and *Timing* gives the
+entry timing.
 
 Traps and privilege
 ~~~~~~~~~~~~~~~~~~~
@@ -579,8 +623,8 @@ It also clears MPRV when the new privilege is U. Execution continues at
 Loads and stores use MPP as their privilege when MPRV is set and the hart is
 in M-mode, and the current privilege otherwise. ``ecall`` raises cause 8 from
 U-mode and 11 from M-mode. ``ebreak`` raises cause 3 with ``mtval`` = pc.
-``wfi`` retires as a no-op, because no interrupt source exists yet, and it is
-illegal in U-mode.
+``wfi`` is illegal in U-mode. Until the interrupt controller is built it
+retires as a no-op, and afterwards it waits as *Timing* describes.
 
 Bus ports as planned
 --------------------
@@ -607,17 +651,16 @@ in ID until that access has left WB.
 Slave port
 ~~~~~~~~~~
 
-The slave port reaches both TCMs at their map addresses and answers DECERR
+The slave port is built as a unit (*AXI4 slave port*) but not yet wired into
+``ams_top``. It reaches both TCMs at their map addresses and answers DECERR
 elsewhere. It takes INCR, WRAP and FIXED bursts of up to 256 beats of up to 8
-bytes, with one read burst and one write burst open at a time, served beat by
-beat in an interleaved order. Order between the read and the write channel is
-free, and each channel completes its bursts in order. A beat with every strobe
-of its 64-bit word set is written directly. A partial beat is a
-read-modify-write that needs at most two slots (see the rules below). A double
-error on a read beat or on the read of a partial write gives SLVERR for that
-beat and nothing is written. A write burst's BRESP is DECERR if any beat fell
-outside the TCMs, otherwise SLVERR if any beat had an uncorrectable error,
-otherwise OKAY. ``prot`` and ``cache`` are ignored.
+bytes, with one read burst and one write burst open at a time. Order between
+the read and the write channel is free, and each channel completes its bursts
+in order. A beat with every strobe set is written directly, and a partial beat
+is a read-modify-write that needs at most two slots. A double error on a read
+beat or on the read of a partial write gives SLVERR and nothing is written.
+Writes into ITCM follow rule 5 below. The unit page gives the exact burst,
+response and reset behaviour.
 
 Debug register access
 ~~~~~~~~~~~~~~~~~~~~~
@@ -683,8 +726,9 @@ outcomes that matter at the ports are:
        flush never falls inside a supply. The flush comes with a refetch, so
        every later lookup in program order sees the cleared BTIC.
    * - interrupt and an exception in one WB cycle (interrupts not built yet)
-     - The exception is taken. Trap entry clears MIE, so the interrupt stays
-       pending until the handler sets MIE again or returns.
+     - The interrupt is taken, and the instruction with the exception does not
+       commit (see *Timing*, section *Interrupts*). It runs again after the
+       handler returns.
    * - interrupt and a mispredict redirect in one cycle (interrupts not built
        yet)
      - The interrupt's redirect wins. The branch is flushed with everything

@@ -100,6 +100,7 @@
 #define CSR_MIRQTHRESH         0xBC6
 #define CSR_MIRQLEVEL          0xBC7
 #define CSR_MIRQVEC            0xBC8
+#define CSR_MIRQID             0xBC9
 #define CSR_MIRQPRIO0          0xBD0
 #define CSR_MIRQPRIO(n)        (0xBD0 + (n))
 #define CSR_MIRQPRIO7          0xBD7
@@ -184,6 +185,19 @@
 
 /* mitcmsyn and mdtcmsyn */
 #define TCMSYN_SYNDROME_MASK   0x000000FFu
+
+/* mbtictag write layout */
+#define MBTICTAG_LOCK          (1u << 0)
+#define MBTICTAG_TAG_MASK      0xFFFFFFFEu
+
+/* mirqlevel and mirqid */
+#define MIRQLEVEL_CURRENT_MASK 0x0000000Fu
+#define MIRQLEVEL_SAVED_SHIFT  4
+#define MIRQLEVEL_SAVED_MASK   (0xFu << MIRQLEVEL_SAVED_SHIFT)
+#define MIRQTHRESH_MASK        0x0000000Fu
+#define MIRQVEC_BASE_MASK      0xFFFFFFFCu
+#define MIRQID_MASK            0x0000003Fu
+#define MIRQPRIO_SHIFT(n)      (4u * ((n) & 7u))   /* within mirqprio(n / 8) */
 
 /* mslotcnt */
 #define MSLOTCNT_COUNT_MASK    0x0000000Fu
