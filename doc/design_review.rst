@@ -114,7 +114,10 @@ First review
      - A requester holding a word for a read-modify-write updates its copy
        with every other write to that word and never reads it again. A slave
        partial beat therefore needs at most two slots.
-     - not built yet, waits for the slave port
+     - ``dv/unit/slave/tb_axi_slave.sv`` (runs in which the hart writes the
+       held word in every cycle it owns, and every partial beat must write
+       within two slot periods). The top-level case waits for the slave port
+       to be wired in.
    * - DR-9
      - An exception is taken inside an M-mode critical section (MIE clear),
        and its ``mret`` tail-chained into a pending interrupt because the
@@ -223,4 +226,6 @@ Second review
        refetch from its next commit point as a WB redirect anchored at that
        slot cycle, so the timing model can count the cost from the slot
        counter.
-     - not built yet, waits for the slave port
+     - ``dv/unit/slave/tb_axi_slave.sv`` (ITCM writes only in slot cycles,
+       with slots opened for pending writes as in strict mode). The flush and
+       refetch wait for the BTIC and for the slave port to be wired in.

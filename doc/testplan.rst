@@ -135,6 +135,20 @@ value, PMP entries locked as OFF, TOR, NA4 and NAPOT with writes to them and
 to the address below, every counter inhibited, written and wrapping into its
 high half, and ``mret`` to each privilege with MPRV set.
 
+AXI4 slave port (``test-slave``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/slave/tb_axi_slave.sv`` drives random bursts on both channels at
+once against behavioral TCMs with an arbiter stand-in, a hart that takes
+cycles and writes words, slots and injected errors, and checks every TCM
+write, read beat and error report against its own model.
+
+Cover points: every burst type, size and length class, partial, full and
+empty strobes, beats outside the TCMs, a partial beat whose held word is
+written by the hart in its return cycle, an ITCM write waiting for a slot in
+each arbiter mode, single and double errors on reads and partial writes, and
+a reset in mid-burst.
+
 Top-level tests
 ---------------
 

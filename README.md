@@ -56,7 +56,7 @@ has one. The hart does not run a program at the top level yet.
 | interrupt controller | not built yet |
 | debug, core side | not built yet |
 | AXI4 master (peripheral bus) | not built yet |
-| AXI4 slave (TCM access for DMA and boot) | not built yet |
+| AXI4 slave (TCM access for DMA and boot) | built as a unit, not yet wired into the top level |
 
 ## Building and testing
 
