@@ -18,16 +18,15 @@ table=dv/mutants/mutants.tsv
 [ -d rtl ] || { echo "draw: run from the repository root" >&2; exit 2; }
 command -v openssl >/dev/null || { echo "draw: openssl is needed for the seeded random source" >&2; exit 2; }
 
-# Units are the folders under rtl/, shared code excluded
+# Units are the folders under rtl/ with committed sources, shared code excluded
 if [ $# -gt 0 ]; then
   units=("$@")
 else
   units=()
-  for dir in rtl/*/; do
-    unit="$(basename "$dir")"
+  while IFS= read -r unit; do
     case "$unit" in pkg | lib | lint) continue ;; esac
     units+=("$unit")
-  done
+  done < <(git ls-files 'rtl/*/*.sv' | cut -d/ -f2 | LC_ALL=C sort -u)
 fi
 
 for unit in "${units[@]}"; do
@@ -249,7 +248,7 @@ for unit in "${units[@]}"; do
   files=()
   while IFS= read -r file; do
     files+=("$file")
-  done < <(find "rtl/$unit" -name '*.sv' ! -name '*_checker.sv' ! -name '*_bind.sv' | LC_ALL=C sort)
+  done < <(git ls-files "rtl/$unit/*.sv" | grep -v -e '_checker\.sv$' -e '_bind\.sv$' | LC_ALL=C sort)
   [ ${#files[@]} -gt 0 ] || continue
   awk -v operator_count="$operator_count" -f "$work/mutate.awk" -f "$work/candidates.awk" "${files[@]}" |
     awk -F'\t' -v taken_file="$work/taken" '
