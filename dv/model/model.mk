@@ -22,8 +22,9 @@ model: $(MODEL_BIN)
 # still run on the model and in the testbench. Programs that branch on
 # counters or on CSRs that QEMU implements differently are compared up to the
 # first such branch where QEMU goes another way.
-# QEMU has no BTIC, so the programs that set its CSRs are left out as well.
-QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock
+# QEMU has neither the BTIC nor slot mode, so the programs that set their
+# CSRs are left out as well.
+QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock slot_mode
 QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS) $(BTIC_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model

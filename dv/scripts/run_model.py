@@ -2,7 +2,9 @@
 """Run one program on the standalone model with the injections its source asks for.
 
 A source line "tb-args: ..." may carry +double=ADDR,... (uncorrectable words,
-@symbol for a symbol's address) and +hart_id=HEX, the same as for the testbench.
+@symbol for a symbol's address) and +hart_id=HEX, the same as for the testbench,
+and +slot_phase=N (the slot counter's value in cycle 0) and +slot_mode (slot
+mode from reset), which the testbench reads from the design instead.
 """
 
 import argparse
@@ -66,6 +68,10 @@ def main():
                 command += ["--uncorrectable", hex(address)]
         elif key == "+hart_id":
             command += ["--hart", hex(int(value, 16))]
+        elif key == "+slot_phase":
+            command += ["--slot-phase", str(int(value, 0))]
+        elif key == "+slot_mode":
+            command += ["--slot-mode"]
     return subprocess.run(command).returncode
 
 
