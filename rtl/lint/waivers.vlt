@@ -6,11 +6,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ams_pkg.sv" -match "*'addr'*"
 // Parameters kept for units that are not built yet (BTIC, interrupt controller)
 lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*BTIC_ENTRIES*"
 lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*NUM_IRQ*"
-// Inputs of units not built yet: interrupt controller, master port, slave port, debug
+// Inputs of units not built yet: interrupt controller, master port, debug
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'irq_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'m_axi_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'s_axi_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'dbg_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*_slave_gnt'*"
 // The commit trace is a simulation-visible point that the testbench reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'commit_trace'*"

@@ -219,6 +219,71 @@ module ams_top #(
     .corrected_o    (dtcm_corrected)
   );
 
+  // TCM slave port
+  logic slave_tcm_ready;
+  logic itcm_slave_write_pending;
+  logic itcm_slave_write_done;
+
+  // The slave port needs only the initializers: it must load firmware while the hart is in reset
+  assign slave_tcm_ready = itcm_init_done && dtcm_init_done;
+
+  ams_axi_slave #(
+    .ID_W(S_AXI_ID_W)
+  ) u_slave (
+    .clk_i               (clk_i),
+    .rst_ni              (sys_rst_n),
+    .tcm_ready_i         (slave_tcm_ready),
+    .s_axi_awvalid_i     (s_axi_awvalid_i),
+    .s_axi_awready_o     (s_axi_awready_o),
+    .s_axi_awid_i        (s_axi_awid_i),
+    .s_axi_awaddr_i      (s_axi_awaddr_i),
+    .s_axi_awlen_i       (s_axi_awlen_i),
+    .s_axi_awsize_i      (s_axi_awsize_i),
+    .s_axi_awburst_i     (s_axi_awburst_i),
+    .s_axi_awlock_i      (s_axi_awlock_i),
+    .s_axi_awcache_i     (s_axi_awcache_i),
+    .s_axi_awprot_i      (s_axi_awprot_i),
+    .s_axi_wvalid_i      (s_axi_wvalid_i),
+    .s_axi_wready_o      (s_axi_wready_o),
+    .s_axi_wdata_i       (s_axi_wdata_i),
+    .s_axi_wstrb_i       (s_axi_wstrb_i),
+    .s_axi_wlast_i       (s_axi_wlast_i),
+    .s_axi_bvalid_o      (s_axi_bvalid_o),
+    .s_axi_bready_i      (s_axi_bready_i),
+    .s_axi_bid_o         (s_axi_bid_o),
+    .s_axi_bresp_o       (s_axi_bresp_o),
+    .s_axi_arvalid_i     (s_axi_arvalid_i),
+    .s_axi_arready_o     (s_axi_arready_o),
+    .s_axi_arid_i        (s_axi_arid_i),
+    .s_axi_araddr_i      (s_axi_araddr_i),
+    .s_axi_arlen_i       (s_axi_arlen_i),
+    .s_axi_arsize_i      (s_axi_arsize_i),
+    .s_axi_arburst_i     (s_axi_arburst_i),
+    .s_axi_arlock_i      (s_axi_arlock_i),
+    .s_axi_arcache_i     (s_axi_arcache_i),
+    .s_axi_arprot_i      (s_axi_arprot_i),
+    .s_axi_rvalid_o      (s_axi_rvalid_o),
+    .s_axi_rready_i      (s_axi_rready_i),
+    .s_axi_rid_o         (s_axi_rid_o),
+    .s_axi_rdata_o       (s_axi_rdata_o),
+    .s_axi_rresp_o       (s_axi_rresp_o),
+    .s_axi_rlast_o       (s_axi_rlast_o),
+    .itcm_req_o          (itcm_slave_req),
+    .itcm_gnt_i          (itcm_slave_gnt),
+    .itcm_even_rdata_i   (itcm_even_rdata),
+    .itcm_odd_rdata_i    (itcm_odd_rdata),
+    .itcm_snoop_i        (itcm_snoop),
+    .itcm_ecc_o          (itcm_slave_ecc),
+    .slot_i              (slot_now),
+    .itcm_write_pending_o(itcm_slave_write_pending),
+    .itcm_write_done_o   (itcm_slave_write_done),
+    .dtcm_req_o          (dtcm_slave_req),
+    .dtcm_gnt_i          (dtcm_slave_gnt),
+    .dtcm_rdata_i        (dtcm_rdata),
+    .dtcm_snoop_i        (dtcm_snoop),
+    .dtcm_ecc_o          (dtcm_slave_ecc)
+  );
+
   // Hart
   logic          tcm_ready;
   logic [1:0]    ecc_corrected_count;
@@ -264,23 +329,6 @@ module ams_top #(
     .ecc_uncorrectable_o  (ecc_uncorrectable_o),
     .commit_trace_o       (commit_trace)
   );
-
-  // Slave port not built yet: it never requests and never accepts
-  assign itcm_slave_req  = '0;
-  assign itcm_slave_ecc  = '0;
-  assign dtcm_slave_req  = '0;
-  assign dtcm_slave_ecc  = '0;
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o  = 1'b0;
-  assign s_axi_bvalid_o  = 1'b0;
-  assign s_axi_bid_o     = '0;
-  assign s_axi_bresp_o   = 2'b00;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rvalid_o  = 1'b0;
-  assign s_axi_rid_o     = '0;
-  assign s_axi_rdata_o   = '0;
-  assign s_axi_rresp_o   = 2'b00;
-  assign s_axi_rlast_o   = 1'b0;
 
   // Master port not built yet: idle, every response accepted
   assign m_axi_awvalid_o = 1'b0;
