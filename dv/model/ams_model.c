@@ -158,8 +158,6 @@ typedef struct {
   int64_t last_store_issue;
   int64_t div_block_until;
   int64_t freeze_cycle[FREEZE_RING];
-  int deferred_wb;       /* an ITCM store in slot A redirects after its group */
-  int64_t deferred_anchor;
 
   /* BTIC in program order */
   btic_entry_t btic[BTIC_ENTRIES];
@@ -892,14 +890,6 @@ static int64_t schedule(const insn_t *in) {
     }
   }
 
-  /* Not a partner of the ITCM store, so it starts the store's new stream */
-  if (m->deferred_wb) {
-    m->deferred_wb = 0;
-    m->new_stream = 1;
-    m->stream_anchor = m->deferred_anchor;
-    m->stream_k = K_WB_REDIRECT;
-  }
-
   int64_t cycle = m->prev_issue + 1;
   while (is_frozen(cycle) || cycle <= m->div_block_until || !sources_ready(in, cycle) ||
          !store_rule_ok(in, cycle) || !released(cycle))
@@ -1280,7 +1270,6 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   int64_t wb = issue + (in.cls == CLASS_DIV ? DIV_WB_OFFSET : WB_OFFSET);
   int64_t wb_real = real_cycle(wb);
   int counter_inhibit = m->mcountinhibit;
-  int after_itcm_store = m->deferred_wb; /* slot B of an ITCM store */
   m->steps++;
   m->wb_hart = wb;
 
@@ -1316,8 +1305,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     m->x_taint[in.rd] = (uint8_t)out.rd_taint;
   }
 
-  /* BTIC in program order: a flush at this commit comes before any lookup
-     of a younger partner */
+  /* BTIC in program order */
   int btic_hit = 0;
   if (out.btic_flush) btic_flush();
   if (!out.trap && out.btic_lookup) btic_hit = btic_access(out.next_pc);
@@ -1348,28 +1336,16 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   /* Pairing state for the next instruction */
   m->prev_valid = 1;
   m->prev_issue = issue;
-  /* A store can only be found to hit ITCM after it issued, so a partner may
-     still join it; the refetch then follows the whole group */
-  int itcm_store = !out.trap && in.cls == CLASS_STORE && out.redirect == REDIRECT_WB;
-  int deferred = itcm_store && !m->slot_b;
   m->prev_pairable = !m->slot_b && !issues_alone(&in) && !ends_group(&in) && !out.trap &&
-                     (out.redirect == REDIRECT_NONE || deferred);
+                     out.redirect == REDIRECT_NONE;
   m->prev_rd = in.writes_rd ? in.rd : 0;
   m->prev_mem = is_mem(&in);
   m->prev_muldiv = is_muldiv(&in);
   m->prev_branch = is_transfer(&in);
 
   /* Release rule for a new stream */
-  m->new_stream = out.redirect != REDIRECT_NONE && !deferred;
-  if (deferred) {
-    m->deferred_wb = 1;
-    m->deferred_anchor = wb;
-  } else if (after_itcm_store) {
-    m->deferred_wb = 0;
-    m->new_stream = 1;
-    m->stream_anchor = m->deferred_anchor;
-    m->stream_k = K_WB_REDIRECT;
-  } else if (out.redirect == REDIRECT_TAKEN) {
+  m->new_stream = out.redirect != REDIRECT_NONE;
+  if (out.redirect == REDIRECT_TAKEN) {
     m->stream_anchor = issue;
     m->stream_k = btic_hit ? K_BTIC_HIT : K_BTIC_MISS;
   } else if (out.redirect == REDIRECT_EX) {

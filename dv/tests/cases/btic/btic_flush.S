@@ -63,16 +63,16 @@ TEST_BEGIN
   TIME_END 12, 16
   MISS_END 2, 17
 
-  # a jump as the partner of an ITCM store: the store flushes at its commit,
-  # so the jump that commits beside it misses. The store and the jump issue
-  # at c0+1, the store's WB in c0+4 refetches from the jump's target, which
-  # issues at c0+8 after the frozen c0+3 and c0+4.
+  # a jump beside an ITCM store: the store and the jump issue at c0+1, the
+  # store's WB in c0+4 flushes the table and refetches the jump, which
+  # issues at c0+8 after the frozen c0+3 and c0+4, misses, and its target
+  # follows at c0+11
   MISS_BEGIN
   TIME_BEGIN
   sw zero, 0(s4)
   j 6f
 6:
-  TIME_END 8, 18
+  TIME_END 11, 18
   MISS_END 1, 19
   CHECKS_DONE
 

@@ -106,23 +106,24 @@ TEST_BEGIN
   addi a4, s4, 3
   TIME_END 4, 14
 
-  # ITCM store at c+1 with its partner freezes c+3 and c+4 and refetches
-  # from WB (c+4): the next two pair at c+8, read at c+9
+  # ITCM store at c+1 freezes c+3 and c+4 and refetches from WB (c+4), so
+  # the addi beside it is dropped: two addi pair at c+8, the third at c+9,
+  # read at c+10
   TIME_BEGIN
   sw s4, 0(s3)
   addi a2, s4, 1
   addi a3, s4, 2
   addi a4, s4, 3
-  TIME_END 9, 15
+  TIME_END 10, 15
 
-  # ITCM store paired with jalr: four unfrozen cycles after c+1 besides
-  # c+3 and c+4, so the target issues at c+8
+  # ITCM store beside a jalr: the store's refetch drops the jalr, which
+  # issues again at c+8, and its target follows at c+13
   la t0, 1f
   TIME_BEGIN
   sw s4, 0(s3)
   jr t0
 1:
-  TIME_END 8, 16
+  TIME_END 13, 16
 
   # the loop of the timing page: the first bnez misses the BTIC (6 cycles),
   # the next two hit (4 each) and the final not-taken bnez issues 3 cycles
