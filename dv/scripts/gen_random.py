@@ -5,7 +5,7 @@ import argparse
 import random
 
 # s0 and s1 hold the DTCM and ITCM data bases, s10 jalr targets, s11 loop
-# counts, ra calls, t5 and t6 the end macros. CSR reads land in the sink
+# counts, t5 outer loop counts, ra calls, t5 and t6 the end macros. CSR reads land in the sink
 # registers, which nothing reads, so counter values never steer the program.
 POOL = [3, 4, 5, 6, 7, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25]
 SINKS = [28, 29]
@@ -35,6 +35,7 @@ class Generator:
         self.lines = []
         self.label = 0
         self.subroutines = []
+        self.in_outer = False
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -169,6 +170,8 @@ class Generator:
 
     def gen_loop(self):
         label = self.new_label()
+        if self.faults and self.rng.random() < 0.3:
+            self.gen_btic_tag(label)
         self.emit(f"li s11, {self.rng.randint(1, 4)}")
         self.lines.append(f"{label}:")
         for _ in range(self.rng.randint(1, 5)):
@@ -178,6 +181,32 @@ class Generator:
             self.emit(f"bnez s11, {label}")
         else:
             self.emit(f"blt zero, s11, {label}")
+
+    # Lock (mostly) or unlock a BTIC entry for a loop head. QEMU has no such
+    # CSRs, so only the fault programs, which it does not run, use them.
+    def gen_btic_tag(self, label):
+        lock = 1 if self.rng.random() < 0.8 else 0
+        self.emit(f"li x28, {self.rng.randrange(16)}")
+        self.emit("csrw 0x7c0, x28")
+        self.emit(f"la x28, {label}")
+        self.emit(f"ori x28, x28, {lock}")
+        self.emit("csrw 0x7c1, x28")
+
+    # A stretch of blocks run two or three times, so that its transfers find
+    # their targets in the BTIC on later passes
+    def gen_outer(self):
+        if self.in_outer:
+            self.simple()
+            return
+        self.in_outer = True
+        label = self.new_label()
+        self.emit(f"li t5, {self.rng.randint(2, 3)}")
+        self.lines.append(f"{label}:")
+        for _ in range(self.rng.randint(2, 6)):
+            self.block()
+        self.emit("addi t5, t5, -1")
+        self.emit(f"bnez t5, {label}")
+        self.in_outer = False
 
     def gen_jump(self):
         label = self.new_label()
@@ -232,14 +261,15 @@ class Generator:
 
     def block(self):
         kind = self.rng.choices(
-            ["simple", "forward", "cbranch", "loop", "jump", "jalr", "call", "user"],
-            [60, 10, 4, 8, 5, 6, 5, 2])[0]
+            ["simple", "forward", "cbranch", "loop", "jump", "jalr", "call", "user", "outer"],
+            [60, 10, 4, 8, 5, 6, 5, 2, 3])[0]
         if kind == "simple":
             self.simple()
         else:
             getattr(self, {"forward": "gen_forward_branch", "cbranch": "gen_compressed_branch",
                            "loop": "gen_loop", "jump": "gen_jump", "jalr": "gen_jalr",
-                           "call": "gen_call", "user": "gen_user"}[kind])()
+                           "call": "gen_call", "user": "gen_user",
+                           "outer": "gen_outer"}[kind])()
 
     def program(self, seed):
         out = [f"# Random program, seed {seed}", '#include "ams_test.h"', "", "TEST_BEGIN",
