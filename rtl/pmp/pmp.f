@@ -1,0 +1,2 @@
+rtl/pkg/ams_pkg.sv
+rtl/pmp/ams_pmp.sv

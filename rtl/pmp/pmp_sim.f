@@ -1,0 +1,3 @@
+-f rtl/pmp/pmp.f
+rtl/pmp/ams_pmp_checker.sv
+rtl/pmp/ams_pmp_bind.sv
