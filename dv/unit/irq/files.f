@@ -1,0 +1,3 @@
+-f rtl/irq/irq.f
+-f rtl/irq/irq_checkers.f
+dv/unit/irq/tb_irq.sv
