@@ -3,8 +3,8 @@
 
 A source line "tb-args: ..." may carry +double=ADDR,... (uncorrectable words,
 @symbol for a symbol's address) and +hart_id=HEX, the same as for the testbench,
-and +slot_phase=N (the slot counter's value in cycle 0) and +slot_mode (slot
-mode from reset), which the testbench reads from the design instead.
+and +slot_phase=N, the slot counter's value in cycle 0. For +slot_phase=random
+the program must pass at every phase, so the model runs it 16 times.
 """
 
 import argparse
@@ -53,6 +53,7 @@ def main():
                 if match:
                     words += match.group(1).split()
     table = None
+    phases = [None]
     for word in words:
         key, _, value = word.partition("=")
         if key == "+double":
@@ -69,10 +70,16 @@ def main():
         elif key == "+hart_id":
             command += ["--hart", hex(int(value, 16))]
         elif key == "+slot_phase":
-            command += ["--slot-phase", str(int(value, 0))]
-        elif key == "+slot_mode":
-            command += ["--slot-mode"]
-    return subprocess.run(command).returncode
+            phases = range(16) if value == "random" else [int(value, 0) % 16]
+    for phase in phases:
+        extra_phase = [] if phase is None else ["--slot-phase", str(phase)]
+        code = subprocess.run(command + extra_phase).returncode
+        if code:
+            if phase is not None:
+                print(f"{name}: failed with the slot counter at {phase} in cycle 0",
+                      file=sys.stderr)
+            return code
+    return 0
 
 
 if __name__ == "__main__":

@@ -2,7 +2,8 @@
 # stands still while mcycle counts on. Any 15 consecutive hart cycles then
 # hold exactly one slot cycle, whatever the counter's phase, so a stretch of
 # 15 issue cycles reads as 16 in mcycle.
-# tb-args: +slot_phase=5
+# tb-args: +slot_phase=random
+# tb-seeds: 1 2 3 4
 #include "ams_test.h"
 
 #define CSR_MTCMARB 0x7C8
