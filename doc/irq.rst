@@ -1,0 +1,278 @@
+Interrupt controller
+====================
+
+``ams_irq`` takes up to 64 asynchronous interrupt lines, keeps a pending bit,
+an enable, a trigger mode and a 4-bit priority for each of them, and offers the
+back end one request at a time: the highest-priority enabled pending source
+that lies above both the threshold and the current level. The back end takes
+the request at WB, and from then on the controller raises the current level to
+the source's priority and remembers the level it interrupted. Everything the
+software sees lives in custom machine CSRs at 0xBC0 to 0xBD7, and every answer
+the controller gives comes a fixed number of cycles after the state it depends
+on, whatever the sources and priorities are.
+
+The number of sources is the parameter ``NUM_IRQ`` (64, and 8 in the formal
+proofs), a multiple of 8. The CSR layout is the same at every size. Bits and
+fields of sources that do not exist read 0 and ignore writes.
+
+Registers
+---------
+
+All registers are reset to the values below by the hart reset.
+
+==============================  ==============  ===================================================  =====
+CSR                             number          fields                                               reset
+==============================  ==============  ===================================================  =====
+``mirqen0``                     0xBC0           bit i enables source i (sources 31 to 0)             0
+``mirqen1``                     0xBC1           bit i enables source 32 + i                          0
+``mirqpend0``                   0xBC2           bit i is the pending bit of source i, see below      0
+``mirqpend1``                   0xBC3           pending bits of sources 63 to 32                     0
+``mirqtrig0``                   0xBC4           bit i: 0 level, 1 rising edge (sources 31 to 0)      0
+``mirqtrig1``                   0xBC5           trigger of sources 63 to 32                          0
+``mirqthresh``                  0xBC6           bits 3:0 threshold, other bits read 0                0
+``mirqlevel``                   0xBC7           bits 3:0 current level, bits 7:4 saved level         0
+``mirqvec``                     0xBC8           bits 31:2 vector table base, bits 1:0 read 0         0
+``mirqid``                      0xBC9           bits 5:0 the source of the last entry, read only     0
+``mirqprio0`` to ``mirqprio7``  0xBD0 to 0xBD7  ``mirqprioK`` bits 4j+3:4j: priority of source 8K+j  0
+==============================  ==============  ===================================================  =====
+
+The other numbers from 0xBC0 to 0xBDF do not belong to the controller, so an
+access to them is an illegal instruction. ``mirqid`` sits in the read/write
+part of the CSR space, so writing it is legal, but the write is ignored.
+
+``mirqpend`` reads the pending bits as the request logic sees them in the same
+cycle. For a level source that is the synchronized line, and writes do not
+change it. For an edge source a write clears the bits that are 1 in the
+written value (write 1 to clear). The controller receives the whole new value
+from the CSR file, so ``csrw`` with a mask of the bits to clear is the form to
+use. A ``csrrs`` would write back every bit that is already set and clear all
+of them.
+
+A write to ``mirqtrig`` changes the mode from the next cycle on. The edge
+pending bit of a source is held at 0 while the source is level-triggered, so a
+source switched to edge mode starts with nothing pending and waits for its next
+rising edge.
+
+Sources and pending
+-------------------
+
+Every line passes the synchronizer wrapper ``ams_sync`` (two flops). We call
+*cycle 0* of a request the first cycle in which the synchronizer's output flop
+(the second flop, ``u_sync.sync_q``) holds the new value. The pending logic
+reads that flop directly, so cycle 0 is also the first cycle in which the
+request is pending.
+
+A level source is pending while its synchronized line is high. An edge source
+becomes pending in the cycle its synchronized line goes from 0 to 1, and stays
+pending until its entry is taken or software clears it. An edge that arrives in
+the cycle the bit is being cleared is a new event and leaves the bit set. Pulses
+shorter than a clock cycle may be missed, and a level source that drops within
+two cycles of cycle 0 may still be taken once.
+
+Requests, priority and ties
+---------------------------
+
+A source requests when it is enabled, pending, and its priority is above both
+the threshold and the current level. Priority 0 therefore never requests, and
+a threshold of 15 blocks everything. Among the requesting sources the highest
+priority wins, and equal priorities go to the lowest source number.
+
+For example, with threshold 2 and current level 4, sources 3 and 9 at priority
+6 and source 1 at priority 5 all pending, the controller offers source 3. A
+source at priority 4 would not request at all, because it is not above the
+level.
+
+The winner is chosen by a two-stage priority tree. In cycle 0 each group of
+eight sources picks its own winner, in cycle 1 the group winners are compared
+and the result is checked against the current level (for ``req_o``) and the
+saved level (for ``chain_o``), and the outputs come from flops in cycle 2.
+
+Latency from the pin
+--------------------
+
+The latency is the same for every source and every mix of other requests.
+
+=============  ============================================================
+cycle          what happens
+=============  ============================================================
+before         the line changes somewhere inside a clock cycle
+edge 1         the first synchronizer flop samples it
+cycle 0        the output flop holds it, the source is pending and can be
+               read in ``mirqpend``
+cycle 1        ``wake_o`` is high (it reflects cycle 0)
+cycle 2        ``req_o``, ``req_id_o``, ``req_prio_o`` and ``req_vector_o``
+               show the source, and the back end may take it at WB
+=============  ============================================================
+
+So a line that rises 3 ns after clock edge 10 is sampled at edge 11, cycle 0
+starts at edge 12, and ``req_o`` is high from edge 14 on. The architecture's
+10-cycle entry counts from cycle 0.
+
+Events that change what requests
+--------------------------------
+
+An entry, an mret and any write to a controller CSR change the level or the
+programming that the request in flight was computed from. Each of them empties
+the tree. ``req_o`` and ``chain_o`` are then low in the two cycles after the
+event, and in the third cycle they show the answer computed from the new state.
+This way the controller never offers a source that the level, the threshold or
+an enable already excludes, and an interrupt that is just being taken is never
+offered twice.
+
+In cycle terms, ``req_o`` in cycle ``n`` is the request rule applied to the
+state of cycle ``n-2``, provided that none of these events happened in cycle
+``n-2`` or ``n-1``.
+
+Entry and the current level
+---------------------------
+
+The back end takes the request shown on ``req_o`` by raising ``take_i`` in the
+same cycle. At the end of that cycle the current level moves to the saved
+field, the current level becomes the source's priority, ``mirqid`` records the
+source, and an edge source's pending bit clears. A level source stays pending
+until its device drops the line, which the handler must arrange before its
+mret.
+
+``mret_i`` copies the saved level back into the current level and leaves the
+saved field as it is. ``level_o`` shows the current level.
+
+Nesting
+-------
+
+There is one saved level, just as there is one ``mepc``. A nested entry
+overwrites it, so a handler that sets MIE again, and so lets a higher
+priority preempt it, saves ``mirqlevel`` on its stack together with
+``mepc`` and ``mstatus`` and writes it back before its mret.
+
+In this example the thread runs at level 0, source A has priority 5 and
+source B has priority 9:
+
+.. code-block:: asm
+
+   handler_a:                      # level 5, saved level 0
+       addi  sp, sp, -16
+       sw    t0, 0(sp)
+       csrr  t0, mepc
+       sw    t0, 4(sp)
+       csrr  t0, mstatus
+       sw    t0, 8(sp)
+       csrr  t0, 0xBC7             # mirqlevel = 0x05
+       sw    t0, 12(sp)
+       csrsi mstatus, 8            # priorities 6 to 15 may preempt from here
+       ...                         # B enters: level 9, saved 5
+                                   # B returns: level 5, saved 5
+       csrci mstatus, 8
+       lw    t0, 12(sp)
+       csrw  0xBC7, t0             # level 5, saved 0 again
+       lw    t0, 8(sp)
+       csrw  mstatus, t0
+       lw    t0, 4(sp)
+       csrw  mepc, t0
+       lw    t0, 0(sp)
+       addi  sp, sp, 16
+       mret                        # level 0
+
+Without the restore, A's mret would leave the level at 5 and the thread would
+block every source up to priority 5.
+
+The controller restores the level on every ``mret_i`` it is given, and it
+cannot tell an interrupt handler's mret from an exception handler's. When an
+exception handler that runs inside an interrupt handler (an ``ecall`` there,
+say) returns, and the back end reports that mret too, the level drops to the
+saved field. Such an exception handler writes ``mirqlevel`` with the current
+level in both fields before its mret, and the interrupt handler restores its
+own copy as above.
+
+Tail chaining
+-------------
+
+When a handler returns while another source waits, the pipeline can go
+straight to the waiting source's handler without returning first. In every
+cycle ``chain_o`` says whether a source requests against the saved level
+instead of the current one, that is, whether it is above both the saved level
+(the level the mret would return to) and the threshold. ``chain_id_o`` is that
+source and ``chain_vector_o`` its vector. The pipeline looks at them in the
+cycle its mret commits, checks MPIE and MPP, and either chains or returns.
+
+To chain, the pipeline raises ``chain_take_i`` together with ``mret_i``. The
+saved level stays, the current level becomes the new source's priority,
+``mirqid`` records it and an edge source's pending bit clears, exactly as for
+an entry. Without ``chain_take_i`` the mret returns normally.
+
+For example, A (priority 3) runs with saved level 1 while B (priority 2) waits.
+B is below the current level, so ``req_o`` stays low, but it is above the saved
+level, so ``chain_o`` is high. A's mret with a chain gives level 2 and saved
+level 1, and B's own mret then returns to level 1.
+
+Vectoring
+---------
+
+The vector table is an array of 32-bit handler addresses at the ``mirqvec``
+base, one word per source, and it must lie in ITCM. The controller gives the
+address of the table entry, ``base + 4 * id``, for the source on ``req_id_o``
+(``req_vector_o``) and on ``chain_id_o`` (``chain_vector_o``). The two outputs
+always carry the same source, because the request and the chain candidate come
+from the same tree, and only ``req_o`` and ``chain_o`` differ. With ``mirqvec``
+= 0x8000_0400, source 13's entry sits at 0x8000_0434.
+
+Rules for the back end
+----------------------
+
+* ``take_i`` is raised only in a cycle in which ``req_o`` is high, and takes
+  the source on ``req_id_o``.
+* ``chain_take_i`` is raised only together with ``mret_i`` and in a cycle in
+  which ``chain_o`` is high.
+* ``take_i`` and ``mret_i`` are never high in the same cycle.
+* Neither is raised in a cycle in which a write to a controller CSR commits.
+  Such a write redirects from WB anyway, and taking a request in the same cycle
+  could enter a source that the write has just disabled or masked.
+* ``wake_o`` is high when any enabled source is pending, whatever its priority,
+  the threshold and the levels, one cycle after the pending bit shows. A
+  ``wfi`` leaves on it, and the entry then follows the ordinary request rule.
+
+The bound checker ``ams_irq_checker`` asserts these rules, and also that every
+request shown agrees with the current level, threshold and enables, that both
+vectors are ``base + 4 * id`` and that an emptied tree shows nothing for two
+cycles.
+
+Ports
+-----
+
+==================  ======  =====  ===============================================
+port                dir     width  meaning
+==================  ======  =====  ===============================================
+``irq_i``           in      N      interrupt lines, asynchronous
+``csr_valid_i``     in      1      a CSR instruction in WB accesses 0xBC0 to 0xBDF
+``csr_addr_i``      in      12     its CSR number
+``csr_write_i``     in      1      it writes
+``csr_wdata_i``     in      32     the whole new value
+``csr_rdata_o``     out     32     read data for ``csr_addr_i``, combinational
+``csr_hit_o``       out     1      ``csr_addr_i`` is a controller CSR
+``req_o``           out     1      a request is offered
+``req_id_o``        out     6      its source
+``req_prio_o``      out     4      its priority
+``req_vector_o``    out     32     address of its vector table entry
+``take_i``          in      1      the back end takes the request at WB
+``mret_i``          in      1      an mret commits
+``chain_o``         out     1      a tail chain is possible
+``chain_id_o``      out     6      its source
+``chain_vector_o``  out     32     address of its vector table entry
+``chain_take_i``    in      1      the mret chains into ``chain_id_o``
+``level_o``         out     4      current level
+``wake_o``          out     1      an enabled source is pending
+==================  ======  =====  ===============================================
+
+Verification
+------------
+
+The unit test (``make test-irq``) runs the controller at 64 and at 8 sources
+against a cycle model in the testbench that follows the rules on this page,
+and compares every output and the CSR read data in every cycle. Directed parts
+measure the latency from the pin in cycles 0, 1 and 2 at several arrival times
+within the cycle, order ties, and step the threshold, the level and the saved
+level around a source's priority. The random part toggles the lines (pulses
+shorter than a cycle included), programs the CSRs, and drives a small pipeline
+stand-in with takes, nested handlers that save and restore ``mirqlevel``,
+exception handlers inside critical sections, mrets and chains, with hart
+resets in mid-traffic. A run fails when it did not reach a minimum number of
+takes, chains, nested entries and ties.
