@@ -1,0 +1,14 @@
+rtl/pkg/ams_pkg.sv
+rtl/tcm/ams_secded_pkg.sv
+rtl/tcm/ams_secded_enc.sv
+rtl/tcm/ams_secded_syndrome.sv
+rtl/tcm/ams_secded_correct.sv
+rtl/tcm/ams_secded_dec.sv
+rtl/tcm/ams_ram72.sv
+rtl/tcm/ams_slot_counter.sv
+rtl/tcm/ams_tcm_init.sv
+rtl/tcm/ams_tcm_arb.sv
+rtl/tcm/ams_tcm_capture.sv
+rtl/tcm/ams_tcm_scrub.sv
+rtl/tcm/ams_itcm.sv
+rtl/tcm/ams_dtcm.sv
