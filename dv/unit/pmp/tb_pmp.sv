@@ -1,7 +1,7 @@
 // PMP unit test
-// Every access is compared with a byte-level model of the PMP rules written
-// here, over directed entry sets and random ones built around a few shared
-// addresses so that regions overlap and accesses land on their edges.
+// Every access is compared with the byte-level model of the PMP rules in
+// tb_pmp_pkg, over directed entry sets and random ones built around a few
+// shared addresses so that regions overlap and accesses land on their edges.
 module tb_pmp;
   import ams_pkg::*;
   import tb_pmp_pkg::*;
@@ -129,9 +129,9 @@ module tb_pmp;
     longint unsigned base;
     longint unsigned top;
     int              entry;
-    case (random_below(
-        10
-    ))
+    int unsigned     choice;
+    choice = random_below(10);
+    case (choice)
       0: return random32();
       1: return chance(50) ? random_below(16) : 32'hFFFF_FFFF - random_below(16);
       default: begin
@@ -170,11 +170,11 @@ module tb_pmp;
     return (base_word & ~((low << 1) | 32'd1)) | low;
   endfunction
 
-  // A size drawn toward inner regions with a tail to the whole space
+  // A size drawn toward small regions with a tail to the whole space
   function automatic int random_napot_ones();
-    case (random_below(
-        4
-    ))
+    int unsigned choice;
+    choice = random_below(4);
+    case (choice)
       0, 1: return random_below(4);
       2: return random_below(12);
       default: return random_below(NapotSizes);
@@ -195,6 +195,7 @@ module tb_pmp;
     logic [31:0] spread;
     logic [1:0] mode;
     int unsigned off_percent;
+    int unsigned choice;
 
     centre      = random32() >> random_below(3);
     spread      = 32'd1 << random_below(12);
@@ -204,9 +205,8 @@ module tb_pmp;
     for (int i = 0; i < ENTRIES; i++) begin
       mode   = chance(off_percent) ? ModeOff : 2'(1 + random_below(3));
       cfg[i] = random_cfg(mode);
-      case (random_below(
-          6
-      ))
+      choice = random_below(6);
+      case (choice)
         0: pmp_addr[i] = random32();
         1: pmp_addr[i] = random32() & 32'h3FFF_FFFF;
         2: pmp_addr[i] = napot_value(pool[random_below(8)], random_napot_ones());
@@ -260,13 +260,13 @@ module tb_pmp;
 
   // TOR chains with empty entries, equal bounds and the extremes
   task automatic directed_tor();
+    int unsigned choice;
     for (int round = 0; round < 64; round++) begin
       all_off();
       for (int i = 0; i < ENTRIES; i++) begin
         cfg[i] = random_cfg(chance(70) ? ModeTor : ModeOff);
-        case (random_below(
-            5
-        ))
+        choice = random_below(5);
+        case (choice)
           0: pmp_addr[i] = (i > 0) ? pmp_addr[i-1] : 32'd0;
           1: pmp_addr[i] = (i > 0) ? pmp_addr[i-1] - random_below(32) : 32'd0;
           2: pmp_addr[i] = chance(50) ? 32'hFFFF_FFFF : 32'h3FFF_FFFF;
