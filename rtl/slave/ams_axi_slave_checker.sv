@@ -91,10 +91,12 @@ module ams_axi_slave_checker
       {s_axi_bid_o, s_axi_bresp_o}
   ));
 
-  // Nothing accepted or offered in reset, nothing accepted before the TCMs are ready
+  // Nothing accepted or offered in reset, nothing accepted before the TCMs are ready.
+  // Checked from the second edge in reset: a flop whose reset input starts low
+  // in simulation sees no falling edge, so it only resets at the first clock.
   quiet_in_reset :
   assert property (@(posedge clk_i)
-    !rst_ni |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o
+    !rst_ni ##1 !rst_ni |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o
       && !s_axi_bvalid_o && !s_axi_rvalid_o && !itcm_req_o.req && !dtcm_req_o.req);
 
   ready_needs_tcm :
