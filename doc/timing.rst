@@ -113,8 +113,9 @@ beyond its own issue slot. A forward branch that is taken, or a backward branch
 that is not taken, is a mispredict. Whether a predicted-taken transfer hits
 the BTIC follows from the program alone (next section).
 
-Note that frozen cycles count for every kind, so an ITCM store paired with a
-jalr costs the jalr's 4 cycles plus the store's 2.
+Note that frozen cycles count for every kind. A jal that issues in cycle
+``c`` after an ITCM load issued in ``c-1`` sees ``c+1`` frozen, so its target
+issues in ``c+4``.
 
 BTIC hits and misses
 --------------------
