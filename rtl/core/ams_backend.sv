@@ -7,37 +7,49 @@
 module ams_backend
   import ams_pkg::*;
   import ams_backend_pkg::*;
-(
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    freeze_i,
-    input  logic                    start_i,
-    input  logic             [31:0] boot_addr_i,
-    input  logic             [31:0] hart_id_i,
-    input  fetch_instr_t     [ 1:0] fetch_instr_i,
-    output logic             [ 1:0] fetch_issue_cnt_o,
-    output fetch_redirect_t         fetch_redirect_o,
-    output tcm_req_t                itcm_req_o,
-    input  logic                    itcm_gnt_i,
-    input  logic             [71:0] itcm_even_rdata_i,
-    input  logic             [71:0] itcm_odd_rdata_i,
-    input  tcm_req_t                itcm_snoop_i,
-    output tcm_ecc_report_t         itcm_ecc_o,
-    output tcm_req_t                dtcm_req_o,
-    input  logic                    dtcm_gnt_i,
-    input  logic             [71:0] dtcm_rdata_i,
-    input  tcm_req_t                dtcm_snoop_i,
-    output tcm_ecc_report_t         dtcm_ecc_o,
-    output logic                    arb_slot_mode_o,
-    input  logic             [ 3:0] slot_count_i,
-    input  tcm_ecc_capture_t        itcm_capture_i,
-    input  tcm_ecc_capture_t        dtcm_capture_i,
-    output logic                    itcm_capture_clear_o,
-    output logic                    dtcm_capture_clear_o,
-    input  logic             [ 1:0] ecc_corrected_i,
-    output logic                    sleep_o,
-    output logic                    ecc_uncorrectable_o,
-    output commit_trace_t           commit_trace_o
+#(
+    parameter  int unsigned BTIC_ENTRIES = ams_pkg::BTIC_ENTRIES_DEFAULT,
+    localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                freeze_i,
+    input  logic                                start_i,
+    input  logic             [            31:0] boot_addr_i,
+    input  logic             [            31:0] hart_id_i,
+    input  fetch_instr_t     [             1:0] fetch_instr_i,
+    output logic             [             1:0] fetch_issue_cnt_o,
+    output fetch_redirect_t                     fetch_redirect_o,
+    output tcm_req_t                            itcm_req_o,
+    input  logic                                itcm_gnt_i,
+    input  logic             [            71:0] itcm_even_rdata_i,
+    input  logic             [            71:0] itcm_odd_rdata_i,
+    input  tcm_req_t                            itcm_snoop_i,
+    output tcm_ecc_report_t                     itcm_ecc_o,
+    output tcm_req_t                            dtcm_req_o,
+    input  logic                                dtcm_gnt_i,
+    input  logic             [            71:0] dtcm_rdata_i,
+    input  tcm_req_t                            dtcm_snoop_i,
+    output tcm_ecc_report_t                     dtcm_ecc_o,
+    output logic                                arb_slot_mode_o,
+    input  logic             [             3:0] slot_count_i,
+    input  tcm_ecc_capture_t                    itcm_capture_i,
+    input  tcm_ecc_capture_t                    dtcm_capture_i,
+    output logic                                itcm_capture_clear_o,
+    output logic                                dtcm_capture_clear_o,
+    input  logic             [             1:0] ecc_corrected_i,
+    output logic                                sleep_o,
+    output logic                                ecc_uncorrectable_o,
+    output commit_trace_t                       commit_trace_o,
+    // BTIC notices, CSRs and the slave write hook
+    output logic                                btic_commit_o,
+    output logic                                btic_discard_o,
+    output logic                                btic_flush_o,
+    output logic             [BTIC_INDEX_W-1:0] btic_csr_index_o,
+    output logic                                btic_csr_we_o,
+    output logic             [            31:0] btic_csr_wdata_o,
+    input  logic             [            31:0] btic_csr_rdata_i,
+    input  logic                                slave_write_i
 );
 
   localparam int unsigned NUM_PIPES = 2;
@@ -57,6 +69,8 @@ module ams_backend
   logic            [31:0] ex_redirect_target;
   logic                   wb_redirect;
   logic            [31:0] wb_redirect_target;
+  logic                   slave_pending_q;
+  logic                   slave_refetch;
 
   assign stage_en = !freeze_i;
 
@@ -87,6 +101,20 @@ module ams_backend
       end
     end
   end
+
+  // A slave write into ITCM, usually in a slot cycle, is acted on in the
+  // first unfrozen cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slave_pending_q <= 1'b0;
+    end else if (slave_write_i && running_q) begin
+      slave_pending_q <= 1'b1;
+    end else if (stage_en) begin
+      slave_pending_q <= 1'b0;
+    end
+  end
+
+  assign slave_refetch = slave_pending_q && stage_en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,22 +202,23 @@ module ams_backend
   end
 
   ams_issue u_issue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .hold_i          (freeze_i),
-      .run_i           (running_q),
-      .fetch_instr_i   (fetch_instr_i),
-      .decoded_i       (id_decoded),
-      .redirect_valid_i(redirect_q.valid),
-      .div_busy_i      (div_busy),
-      .ex_itcm_load_i  (ex_itcm_load),
-      .ex_itcm_store_i (ex_itcm_store),
-      .ex_redirect_i   (ex_redirect),
-      .wb_redirect_i   (wb_redirect),
-      .issue_o         (id_issue),
-      .slot_a_pipe1_o  (slot_a_pipe1),
-      .frozen_o        (issue_frozen),
-      .released_o      (issue_released)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .hold_i           (freeze_i),
+      .run_i            (running_q),
+      .fetch_instr_i    (fetch_instr_i),
+      .decoded_i        (id_decoded),
+      .redirect_valid_i (redirect_q.valid),
+      .div_busy_i       (div_busy),
+      .ex_itcm_load_i   (ex_itcm_load),
+      .ex_itcm_store_i  (ex_itcm_store),
+      .ex_redirect_i    (ex_redirect),
+      .wb_redirect_i    (wb_redirect),
+      .wb_anchor_early_i(slave_refetch),
+      .issue_o          (id_issue),
+      .slot_a_pipe1_o   (slot_a_pipe1),
+      .frozen_o         (issue_frozen),
+      .released_o       (issue_released)
   );
 
   assign fetch_issue_cnt_o = 2'(id_issue[0]) + 2'(id_issue[1]);
@@ -232,6 +261,20 @@ module ams_backend
       ex_q <= '0;
     end else if (stage_en) begin
       ex_q <= ex_d;
+    end
+  end
+
+  // BTIC hit bit of each transfer, beside the stage registers
+  logic [NUM_PIPES-1:0] ex_btic_hit_q;
+  logic [NUM_PIPES-1:0] mem_btic_hit_q;
+  logic [NUM_PIPES-1:0] wb_btic_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_btic_hit_q <= '0;
+    end else if (stage_en) begin
+      ex_btic_hit_q[0] <= fetch_instr_i[slot_a_pipe1].btic_hit;
+      ex_btic_hit_q[1] <= fetch_instr_i[!slot_a_pipe1].btic_hit;
     end
   end
 
@@ -426,6 +469,43 @@ module ams_backend
       .result_o(div_result)
   );
 
+  // Next pc in program flow, kept for a slave refetch
+  logic [NUM_PIPES-1:0][31:0] ex_next_pc;
+  logic [NUM_PIPES-1:0][31:0] mem_next_pc_q;
+  logic [NUM_PIPES-1:0][31:0] wb_next_pc_q;
+  logic                       mem_itcm_store_q;
+  logic                       wb_itcm_store_q;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      ex_next_pc[pipe] = ex_q[pipe].pc + instr_length(ex_q[pipe].dec.compressed);
+    end
+    if (ex_q[0].dec.cls == CLASS_JALR) begin
+      ex_next_pc[0] = {ex_target_sum[31:1], 1'b0};
+    end else if ((ex_q[0].dec.cls == CLASS_JAL)
+                 || ((ex_q[0].dec.cls == CLASS_BRANCH) && ex_branch_taken)) begin
+      ex_next_pc[0] = ex_target_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_btic_hit_q   <= '0;
+      wb_btic_hit_q    <= '0;
+      mem_next_pc_q    <= '0;
+      wb_next_pc_q     <= '0;
+      mem_itcm_store_q <= 1'b0;
+      wb_itcm_store_q  <= 1'b0;
+    end else if (stage_en) begin
+      mem_btic_hit_q   <= ex_btic_hit_q;
+      wb_btic_hit_q    <= mem_btic_hit_q;
+      mem_next_pc_q    <= ex_next_pc;
+      wb_next_pc_q     <= mem_next_pc_q;
+      mem_itcm_store_q <= ex_itcm_store;
+      wb_itcm_store_q  <= mem_itcm_store_q;
+    end
+  end
+
   // EX to MEM
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : gen_ex_mem
     always_comb begin
@@ -536,10 +616,19 @@ module ams_backend
   logic         [15:0][31:0] csr_pmp_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic         [31:0]       commit_pc_q;
+  logic                      commit_pc_we;
+  logic         [31:0]       commit_pc;
+
   ams_wb_commit u_wb_commit (
       .hold_i             (freeze_i),
       .cycle_i            (cycle_q),
       .wb_i               (wb_q),
+      .wb_btic_hit_i      (wb_btic_hit_q),
+      .wb_next_pc_i       (wb_next_pc_q),
+      .wb_itcm_store_i    (wb_itcm_store_q),
+      .slave_refetch_i    (slave_refetch),
+      .commit_pc_i        (commit_pc_q),
       .mul_result_i       (mul_result_wb),
       .div_entry_i        (div_entry_q),
       .div_done_i         (div_done),
@@ -568,13 +657,35 @@ module ams_backend
       .wdata_o            (regfile_wdata),
       .redirect_o         (wb_redirect),
       .redirect_target_o  (wb_redirect_target),
+      .commit_pc_we_o     (commit_pc_we),
+      .commit_pc_o        (commit_pc),
+      .btic_commit_o      (btic_commit_o),
+      .btic_flush_o       (btic_flush_o),
       .div_wait_o         (div_wait),
       .div_flush_o        (div_flush),
       .ecc_uncorrectable_o(ecc_uncorrectable_o),
       .commit_trace_o     (commit_trace_o)
   );
 
-  ams_csr u_csr (
+  // pc after the last commit; the boot address before the first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pc_q <= '0;
+    end else if (start_i && !running_q) begin
+      commit_pc_q <= boot_addr_i;
+    end else if (commit_pc_we) begin
+      commit_pc_q <= commit_pc;
+    end
+  end
+
+  // Fills of transfers that have not committed are dropped by every redirect.
+  // A transfer that missed reaches WB before its target can issue, so none
+  // is older than an EX redirect and still in flight.
+  assign btic_discard_o = stage_en && (wb_redirect || ex_redirect);
+
+  ams_csr #(
+      .BticEntries(BTIC_ENTRIES)
+  ) u_csr (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .en_i                (stage_en),
@@ -608,7 +719,11 @@ module ams_backend
       .itcm_capture_i      (itcm_capture_i),
       .dtcm_capture_i      (dtcm_capture_i),
       .itcm_capture_clear_o(itcm_capture_clear_o),
-      .dtcm_capture_clear_o(dtcm_capture_clear_o)
+      .dtcm_capture_clear_o(dtcm_capture_clear_o),
+      .btic_index_o        (btic_csr_index_o),
+      .btic_tag_we_o       (btic_csr_we_o),
+      .btic_tag_wdata_o    (btic_csr_wdata_o),
+      .btic_tag_rdata_i    (btic_csr_rdata_i)
   );
 
   // Last cycle's write-back for the EX bypass
@@ -631,7 +746,9 @@ module ams_backend
     if (!rst_ni) begin
       div_entry_q <= '0;
     end else if (stage_en) begin
-      if (div_wait) begin
+      if (slave_refetch) begin
+        div_entry_q.valid <= 1'b0;
+      end else if (div_wait) begin
         div_entry_q <= (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_DIV)) ? wb_q[1] : wb_q[0];
       end else if (div_done) begin
         div_entry_q.valid <= 1'b0;
@@ -642,7 +759,7 @@ module ams_backend
   // A WB redirect drops a divide still in MEM, or one in WB behind the trap
   assign mem_div = (mem_q[0].valid && (mem_q[0].dec.cls == CLASS_DIV)) ||
       (mem_q[1].valid && (mem_q[1].dec.cls == CLASS_DIV));
-  assign div_abort = stage_en && ((wb_redirect && mem_div) || div_flush);
+  assign div_abort = stage_en && ((wb_redirect && mem_div) || div_flush || slave_refetch);
 
   assign div_busy = (ex_q[0].valid && (ex_q[0].dec.cls == CLASS_DIV)) ||
       (ex_q[1].valid && (ex_q[1].dec.cls == CLASS_DIV)) ||

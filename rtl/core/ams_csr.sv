@@ -6,7 +6,9 @@
 module ams_csr
   import ams_pkg::*;
 #(
-    parameter int unsigned PmpEntries = 16
+    parameter  int unsigned PmpEntries  = 16,
+    parameter  int unsigned BticEntries = ams_pkg::BTIC_ENTRIES_DEFAULT,
+    localparam int unsigned BticIndexW  = $clog2(BticEntries)
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -52,7 +54,13 @@ module ams_csr
     input  tcm_ecc_capture_t       itcm_capture_i,
     input  tcm_ecc_capture_t       dtcm_capture_i,
     output logic                   itcm_capture_clear_o,
-    output logic                   dtcm_capture_clear_o
+    output logic                   dtcm_capture_clear_o,
+
+    // BTIC entry select and tag, the entries themselves live in fetch
+    output logic [BticIndexW-1:0] btic_index_o,
+    output logic                  btic_tag_we_o,
+    output logic [          31:0] btic_tag_wdata_o,
+    input  logic [          31:0] btic_tag_rdata_i = '0
 );
 
   localparam int unsigned PmpCfgCsrs = PmpEntries / 4;
@@ -91,6 +99,7 @@ module ams_csr
   logic  [  McauseCodeW-1:0]       mcause_code_q;
   logic  [             31:0]       mtval_q;
   logic                            tcm_arb_slot_q;
+  logic  [   BticIndexW-1:0]       mbticsel_q;
   logic                            run_q;
   logic  [             31:0]       mhartid_q;
 
@@ -163,6 +172,8 @@ module ams_csr
       CSR_MHARTID:       read_value = mhartid_q;
       CSR_MCONFIGPTR:    read_value = '0;
       CSR_MTCMARB:       read_value[0] = tcm_arb_slot_q;
+      CSR_MBTICSEL:      read_value = 32'(mbticsel_q);
+      CSR_MBTICTAG:      read_value = btic_tag_rdata_i;
       CSR_MITCMERR: begin
         read_value[CaptureValidBit]         = itcm_capture_i.valid;
         read_value[CaptureUncorrectableBit] = itcm_capture_i.uncorrectable;
@@ -286,6 +297,9 @@ module ams_csr
   assign we_mcause            = csr_we && (csr_addr_i == CSR_MCAUSE);
   assign we_mtval             = csr_we && (csr_addr_i == CSR_MTVAL);
   assign we_mtcmarb           = csr_we && (csr_addr_i == CSR_MTCMARB);
+  assign btic_tag_we_o        = csr_we && (csr_addr_i == CSR_MBTICTAG);
+  assign btic_tag_wdata_o     = wdata;
+  assign btic_index_o         = mbticsel_q;
 
   assign itcm_capture_clear_o = csr_we && (csr_addr_i == CSR_MITCMERR);
   assign dtcm_capture_clear_o = csr_we && (csr_addr_i == CSR_MDTCMERR);
@@ -454,6 +468,15 @@ module ams_csr
       tcm_arb_slot_q <= 1'b0;
     end else if (we_mtcmarb) begin
       tcm_arb_slot_q <= wdata[0];
+    end
+  end
+
+  // Entry index, WARL on the bits that name an entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mbticsel_q <= '0;
+    end else if (csr_we && (csr_addr_i == CSR_MBTICSEL)) begin
+      mbticsel_q <= wdata[BticIndexW-1:0];
     end
   end
 

@@ -3,6 +3,8 @@
 // rule allows it, and slot B joins it when the pairing rules allow. The
 // release rule counts the unfrozen cycles after each redirect's anchor and
 // holds the first instruction of the new stream until K of them have passed.
+// A slave write into ITCM is anchored at its slot cycle but redirects in the
+// first cycle after it, which already counts.
 module ams_issue
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -19,6 +21,8 @@ module ams_issue
     input  logic               ex_itcm_store_i,
     input  logic               ex_redirect_i,
     input  logic               wb_redirect_i,
+    // Anchored at the last frozen cycle before this one
+    input  logic               wb_anchor_early_i = 1'b0,
     output logic         [1:0] issue_o,
     output logic               slot_a_pipe1_o,
     output logic               frozen_o,
@@ -146,7 +150,7 @@ module ams_issue
   // so that cycle counts at once when it is unfrozen.
   always_comb begin
     if (wb_redirect_i) begin
-      release_wait_d = K_WB;
+      release_wait_d = wb_anchor_early_i ? K_WB - 1'b1 : K_WB;
     end else if (ex_redirect_i) begin
       release_wait_d = frozen_o ? K_EX : K_EX - 1'b1;
     end else if ((issue_a && transfer_taken[0]) || (issue_b && transfer_taken[1])) begin

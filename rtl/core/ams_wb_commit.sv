@@ -1,53 +1,63 @@
 // Commit and trap logic of WB. The older instruction of the stage commits
 // unless it carries an exception, the younger one commits when the older did
 // and it has none of its own, and the first exception in program order is
-// taken as a trap. Traps, mret, fence.i and refetching CSR writes give a WB
-// redirect, and a divide that finishes commits alone through pipe 0's port.
+// taken as a trap. Traps, mret, fence.i, stores into ITCM, refetching CSR
+// writes and slave writes into ITCM give a WB redirect, and a divide that
+// finishes commits alone through pipe 0's port.
 module ams_wb_commit
   import ams_pkg::*;
   import ams_backend_pkg::*;
 (
-    input  logic                       hold_i,
-    input  logic          [31:0]       cycle_i,
-    input  pipe_entry_t   [ 1:0]       wb_i,
-    input  logic          [31:0]       mul_result_i,
+    input logic hold_i,
+    input logic [31:0] cycle_i,
+    input pipe_entry_t [1:0] wb_i,
+    input logic [1:0] wb_btic_hit_i,  // the transfer hit the BTIC
+    input logic [1:0][31:0] wb_next_pc_i,  // pc after the instruction in program flow
+    input logic wb_itcm_store_i,  // pipe 1 holds a store into ITCM
+    input logic slave_refetch_i,  // a slave write into ITCM was seen
+    input logic [31:0] commit_pc_i,  // pc after the last commit
+    input logic [31:0] mul_result_i,
     // Only the commit fields of the waiting divide are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pipe_entry_t                div_entry_i,
+    input pipe_entry_t div_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       div_done_i,
-    input  logic          [31:0]       div_result_i,
-    input  logic          [ 1:0]       ecc_corrected_i,
+    input logic div_done_i,
+    input logic [31:0] div_result_i,
+    input logic [1:0] ecc_corrected_i,
     // CSR file
-    output logic                       csr_valid_o,
-    output csr_op_e                    csr_op_o,
-    output logic          [11:0]       csr_addr_o,
-    output logic          [31:0]       csr_operand_o,
-    output logic                       csr_write_o,
-    input  logic          [31:0]       csr_rdata_i,
-    input  logic                       csr_illegal_i,
-    input  logic                       csr_refetch_i,
-    output logic                       trap_o,
-    output logic          [ 4:0]       trap_cause_o,
-    output logic          [31:0]       trap_epc_o,
-    output logic          [31:0]       trap_tval_o,
-    output logic                       mret_o,
-    input  logic          [31:0]       mtvec_i,
-    input  logic          [31:0]       mepc_i,
-    input  priv_e                      priv_i,
-    output logic          [ 1:0]       retire_cnt_o,
-    output perf_events_t               events_o,
+    output logic csr_valid_o,
+    output csr_op_e csr_op_o,
+    output logic [11:0] csr_addr_o,
+    output logic [31:0] csr_operand_o,
+    output logic csr_write_o,
+    input logic [31:0] csr_rdata_i,
+    input logic csr_illegal_i,
+    input logic csr_refetch_i,
+    output logic trap_o,
+    output logic [4:0] trap_cause_o,
+    output logic [31:0] trap_epc_o,
+    output logic [31:0] trap_tval_o,
+    output logic mret_o,
+    input logic [31:0] mtvec_i,
+    input logic [31:0] mepc_i,
+    input priv_e priv_i,
+    output logic [1:0] retire_cnt_o,
+    output perf_events_t events_o,
     // Register file
-    output logic          [ 1:0]       we_o,
-    output logic          [ 1:0][ 4:0] waddr_o,
-    output logic          [ 1:0][31:0] wdata_o,
+    output logic [1:0] we_o,
+    output logic [1:0][4:0] waddr_o,
+    output logic [1:0][31:0] wdata_o,
     // Redirect and flush
-    output logic                       redirect_o,
-    output logic          [31:0]       redirect_target_o,
-    output logic                       div_wait_o,
-    output logic                       div_flush_o,
-    output logic                       ecc_uncorrectable_o,
-    output commit_trace_t              commit_trace_o
+    output logic redirect_o,
+    output logic [31:0] redirect_target_o,
+    output logic commit_pc_we_o,
+    output logic [31:0] commit_pc_o,
+    output logic btic_commit_o,  // a transfer that missed the BTIC commits
+    output logic btic_flush_o,
+    output logic div_wait_o,
+    output logic div_flush_o,
+    output logic ecc_uncorrectable_o,
+    output commit_trace_t commit_trace_o
 );
 
   logic         [ 1:0]       exc_valid;
@@ -69,9 +79,16 @@ module ams_wb_commit
   logic         [31:0]       lane0_next_pc;
   logic         [ 1:0]       retire_count;
   logic         [ 1:0]       ex_redirect_count;
+  logic                      hold;
+  logic                      store_refetch;
+  logic                      store_older;
+  logic         [ 1:0]       taken_miss;
+
+  // A slave write makes WB refetch everything that has not committed
+  assign hold = hold_i || slave_refetch_i;
 
   // CSR access, pipe 0 only because CSR instructions issue alone
-  assign csr_valid_o = !hold_i && wb_i[0].valid && (wb_i[0].dec.cls == CLASS_CSR) &&
+  assign csr_valid_o = !hold && wb_i[0].valid && (wb_i[0].dec.cls == CLASS_CSR) &&
       !wb_i[0].exc.valid;
   assign csr_op_o = wb_i[0].dec.csr_op;
   assign csr_addr_o = wb_i[0].dec.csr_addr;
@@ -122,10 +139,15 @@ module ams_wb_commit
   assign younger_pipe = !older_pipe;
   assign lane1_present = wb_i[younger_pipe].valid && wb_i[younger_pipe].slot_b;
 
+  // A store into ITCM is found only after it issued, so a partner may have
+  // joined it. The store redirects to the instruction after it, so that
+  // partner is dropped here and fetched again.
+  assign store_older = older_pipe && lane1_present;
+
   always_comb begin
     pipe_trap   = '0;
     pipe_retire = '0;
-    if (!hold_i && wb_i[older_pipe].valid) begin
+    if (!hold && wb_i[older_pipe].valid) begin
       if (exc_valid[older_pipe]) begin
         pipe_trap[older_pipe] = 1'b1;
       end else begin
@@ -139,15 +161,23 @@ module ams_wb_commit
         end
       end
     end
+    if (pipe_retire[1] && wb_itcm_store_i && store_older) begin
+      pipe_retire[0] = 1'b0;
+      pipe_trap[0]   = 1'b0;
+    end
   end
+
+  assign store_refetch = pipe_retire[1] && wb_itcm_store_i;
 
   // A divide in WB waits for the divider unless an older trap flushes it
   always_comb begin
     div_wait_o  = 1'b0;
     div_flush_o = 1'b0;
     for (int unsigned pipe = 0; pipe < 2; pipe++) begin
-      if (!hold_i && wb_i[pipe].valid && is_div[pipe]) begin
-        if ((pipe_trap != '0) && !pipe_trap[pipe]) begin
+      if (!hold && wb_i[pipe].valid && is_div[pipe]) begin
+        if (store_older && pipe_retire[1] && wb_itcm_store_i && pipe == 0) begin
+          div_flush_o = 1'b1;
+        end else if ((pipe_trap != '0) && !pipe_trap[pipe]) begin
           div_flush_o = (pipe == 32'(younger_pipe));
           div_wait_o  = (pipe == 32'(older_pipe));
         end else begin
@@ -157,7 +187,7 @@ module ams_wb_commit
     end
   end
 
-  assign div_commit = !hold_i && div_done_i && div_entry_i.valid;
+  assign div_commit = !hold && div_done_i && div_entry_i.valid;
 
   // Trap
   always_comb begin
@@ -177,15 +207,47 @@ module ams_wb_commit
   assign mret_o = lane0_mret;
 
   always_comb begin
-    redirect_o = trap_o || lane0_mret || lane0_refetch;
+    redirect_o = trap_o || lane0_mret || lane0_refetch || store_refetch
+               || (slave_refetch_i && !hold_i);
     if (trap_o) begin
       redirect_target_o = mtvec_i;
     end else if (lane0_mret) begin
       redirect_target_o = mepc_i;
-    end else begin
+    end else if (store_refetch) begin
+      redirect_target_o = wb_i[1].pc + instr_length(wb_i[1].dec.compressed);
+    end else if (lane0_refetch) begin
       redirect_target_o = lane0_next_pc;
+    end else begin
+      redirect_target_o = commit_pc_i;
     end
   end
+
+  // Next pc after this cycle's commits, for a later slave refetch. A divide
+  // that waits has not committed, and the pc before it already points at it.
+  always_comb begin
+    commit_pc_we_o = !hold && (trap_o || div_commit || pipe_retire != '0);
+    commit_pc_o    = commit_pc_i;
+    if (div_commit) begin
+      commit_pc_o = div_entry_i.pc + 32'd4;
+    end else if (trap_o) begin
+      commit_pc_o = mtvec_i;
+    end else if (lane0_mret) begin
+      commit_pc_o = mepc_i;
+    end else if (pipe_retire[younger_pipe] && lane1_present) begin
+      commit_pc_o = wb_next_pc_i[younger_pipe];
+    end else if (pipe_retire[older_pipe]) begin
+      commit_pc_o = wb_next_pc_i[older_pipe];
+    end
+  end
+
+  // BTIC: fills follow committed predicted-taken transfers that were taken
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_taken_miss
+    assign taken_miss[pipe] = pipe_retire[pipe] && wb_i[pipe].pred_taken
+                            && !wb_i[pipe].ex_redirect && !wb_btic_hit_i[pipe];
+  end
+
+  assign btic_commit_o = |taken_miss;
+  assign btic_flush_o  = store_refetch || (pipe_retire[0] && (wb_i[0].dec.cls == CLASS_FENCE_I));
 
   // Register write, the divider through pipe 0's port
   for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_write
@@ -219,10 +281,9 @@ module ams_wb_commit
   assign retire_cnt_o = retire_count;
 
   always_comb begin
-    events_o = '0;
-    events_o.btic_miss     = (pipe_retire[0] && wb_i[0].pred_taken) ||
-        (pipe_retire[1] && wb_i[1].pred_taken);
-    events_o.ex_redirect = ex_redirect_count;
+    events_o               = '0;
+    events_o.btic_miss     = |taken_miss;
+    events_o.ex_redirect   = ex_redirect_count;
     events_o.ecc_corrected = hold_i ? 2'd0 : ecc_corrected_i;
   end
 

@@ -1,30 +1,46 @@
-// Front end: IF1 to IF3, the fetch queue and the aligner. IF1 reads the
-// packet at a redirect target and the next one, then one packet a cycle, as
-// long as the queue, IF2 and IF3 together have room for what it reads. IF2
-// takes the raw words and their syndromes, and IF3 corrects them, predecodes
-// them and registers the redirect of the first predicted-taken transfer.
+// Front end: IF1 to IF3, the BTIC, the fetch queue and the aligner. IF1
+// reads the packet at a redirect target and the next one, then one packet a
+// cycle, as long as the queue, IF2 and IF3 together have room for what it
+// reads. IF2 takes the raw words and their syndromes, and IF3 corrects them,
+// predecodes them and registers the redirect of the first predicted-taken
+// transfer, whose target IF1 looks up in the BTIC before it reads.
 module ams_fetch
   import ams_pkg::*;
   import ams_fetch_pkg::*;
 #(
-    parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT
+    parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
+    parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic                                               freeze_i,
-    input  ams_pkg::fetch_redirect_t                           redirect_i,
-    output ams_pkg::itcm_fetch_req_t                           itcm_req_o,
-    input  logic                                               itcm_gnt_i,
-    input  logic                     [ams_pkg::TCM_WORD_W-1:0] itcm_even_rdata_i,
-    input  logic                     [ams_pkg::TCM_WORD_W-1:0] itcm_odd_rdata_i,
-    output ams_pkg::tcm_ecc_report_t                           ecc_even_o,
-    output ams_pkg::tcm_ecc_report_t                           ecc_odd_o,
-    output ams_pkg::fetch_instr_t    [                    1:0] id_instr_o,
-    input  logic                     [                    1:0] id_issue_cnt_i
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                freeze_i,
+    input  ams_pkg::fetch_redirect_t                            redirect_i,
+    output ams_pkg::itcm_fetch_req_t                            itcm_req_o,
+    input  logic                                                itcm_gnt_i,
+    input  logic                     [ ams_pkg::TCM_WORD_W-1:0] itcm_even_rdata_i,
+    input  logic                     [ ams_pkg::TCM_WORD_W-1:0] itcm_odd_rdata_i,
+    output ams_pkg::tcm_ecc_report_t                            ecc_even_o,
+    output ams_pkg::tcm_ecc_report_t                            ecc_odd_o,
+    output ams_pkg::fetch_instr_t    [                     1:0] id_instr_o,
+    input  logic                     [                     1:0] id_issue_cnt_i,
+    // BTIC notices and CSRs
+    input  btic_notice_t                                        btic_notice_i,
+    input  logic                                                slave_flush_i,
+    input  logic                     [$clog2(BTIC_ENTRIES)-1:0] btic_csr_index_i,
+    input  logic                                                btic_csr_we_i,
+    input  logic                     [                    31:0] btic_csr_wdata_i,
+    output logic                     [                    31:0] btic_csr_rdata_o,
+    // Execute check of the packets a hit supplied, answered a cycle later
+    output logic                     [        BTIC_PACKETS-1:0] btic_check_valid_o,
+    output packet_addr_t             [        BTIC_PACKETS-1:0] btic_check_addr_o,
+    input  logic                     [        BTIC_PACKETS-1:0] btic_check_fault_i
 );
 
-  localparam int unsigned COUNT_W = $clog2(FETCH_QUEUE_DEPTH + 1);
-  localparam int unsigned CREDIT_W = $clog2(FETCH_QUEUE_DEPTH + 8);
+  // The queue holds one packet more than the depth, so that a hit's three
+  // packets fit behind the two head packets in the cycle its transfer issues
+  localparam int unsigned QUEUE_SLOTS = FETCH_QUEUE_DEPTH + 1;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_SLOTS + 1);
+  localparam int unsigned CREDIT_W = $clog2(QUEUE_SLOTS + 8);
 
   // Cross-stage signals
   logic                      lookahead_valid;
@@ -45,35 +61,87 @@ module ams_fetch
   // IF1
   // ---------------------------------------------------------------------------
 
-  logic               if1_active_q;
-  logic               if1_first_q;
-  logic               if1_lookahead_q;  // stream started by a lookahead redirect
-  logic         [1:0] if1_start_q;
-  packet_addr_t       if1_addr_q;
+  logic                          if1_active_q;
+  logic                          if1_first_q;
+  logic                          if1_lookup_q;  // target waits for its BTIC lookup
+  logic                          if1_lead_q;  // first read goes on from a hit
+  logic         [HALFWORD_W-1:0] if1_lead_hw_q;
+  logic                          if1_merge_q;
+  logic                          if1_collect_q;  // stream feeds the open fill
+  logic         [           1:0] if1_start_q;
+  packet_addr_t                  if1_addr_q;
 
-  logic               if1_valid;
-  logic               if1_first;
-  logic         [1:0] if1_start;
-  packet_addr_t       if1_addr;
-  fetch_lane_t  [1:0] if1_lane;
-  logic         [1:0] if1_read;
-  logic               if1_room;
-  logic               if1_go;
-  logic               if1_done;
-  packet_addr_t       if1_addr_after;
+  logic                          if1_valid;
+  logic                          if1_first;
+  logic         [           1:0] if1_start;
+  packet_addr_t                  if1_addr;
+  logic                          if1_lead;
+  logic         [HALFWORD_W-1:0] if1_lead_hw;
+  logic                          if1_merge;
+  logic                          if1_collect;
+  fetch_lane_t  [           1:0] if1_lane;
+  logic         [           1:0] if1_read;
+  logic                          if1_room;
+  logic                          if1_go;
+  logic                          if1_done;
+  packet_addr_t                  if1_addr_after;
 
-  // Back end redirect first, then the stored address
+  // BTIC lookup. It waits until the transfer's packet has left IF3, so the
+  // transfer is the last packet in the queue while the lookup is open.
+  logic                          if3_busy;
+  logic                          btic_lookup_valid;
+  logic         [          31:1] btic_lookup_target;
+  logic                          btic_hit;
+  logic                          btic_fill_free;
+  btic_supply_t                  btic_supply;
+  logic                          btic_supply_room;
+  logic                          btic_hit_take;
+  logic                          btic_miss_take;
+  logic                          btic_supply_now;
+
+  assign if3_busy = if3_lane_q[0].live || if3_lane_q[1].live;
+  assign btic_lookup_valid = if1_lookup_q && !redirect_i.valid && !if3_busy;
+  assign btic_lookup_target = {if1_addr_q, if1_start_q};
+  assign btic_supply_room   = CREDIT_W'(queue_count) + CREDIT_W'(btic_supply.packet_cnt)
+                            <= CREDIT_W'(QUEUE_SLOTS);
+  assign btic_hit_take = btic_lookup_valid && btic_hit && btic_supply_room;
+  assign btic_miss_take = btic_lookup_valid && !btic_hit && btic_fill_free;
+  assign btic_supply_now = btic_hit_take && advance;
+
+  // Back end redirect first, then the stored address or the lookup's read
   always_comb begin
+    if1_valid   = if1_active_q && !if1_lookup_q;
+    if1_first   = if1_first_q;
+    if1_start   = if1_start_q;
+    if1_addr    = if1_addr_q;
+    if1_lead    = if1_lead_q;
+    if1_lead_hw = if1_lead_hw_q;
+    if1_merge   = if1_merge_q;
+    if1_collect = if1_collect_q;
     if (redirect_i.valid) begin
-      if1_valid = 1'b1;
-      if1_first = 1'b1;
-      if1_start = redirect_i.target[2:1];
-      if1_addr  = redirect_i.target[31:TCM_BYTE_OFFSET_W];
-    end else begin
-      if1_valid = if1_active_q;
-      if1_first = if1_first_q;
-      if1_start = if1_start_q;
-      if1_addr  = if1_addr_q;
+      if1_valid   = 1'b1;
+      if1_first   = 1'b1;
+      if1_start   = redirect_i.target[2:1];
+      if1_addr    = redirect_i.target[31:TCM_BYTE_OFFSET_W];
+      if1_lead    = 1'b0;
+      if1_merge   = 1'b0;
+      if1_collect = 1'b0;
+    end else if (btic_hit_take && !btic_supply.transfer) begin
+      // Read on from the first halfword the hit did not supply
+      if1_valid   = 1'b1;
+      if1_first   = 1'b1;
+      if1_start   = btic_supply.next[2:1];
+      if1_addr    = btic_supply.next[31:TCM_BYTE_OFFSET_W];
+      if1_lead    = btic_supply.lead;
+      if1_lead_hw = btic_supply.lead_hw;
+      if1_merge   = btic_supply.merge;
+      if1_collect = 1'b0;
+    end else if (btic_miss_take) begin
+      if1_valid   = 1'b1;
+      if1_first   = 1'b1;
+      if1_lead    = 1'b0;
+      if1_merge   = 1'b0;
+      if1_collect = 1'b1;
     end
   end
 
@@ -81,22 +149,29 @@ module ams_fetch
     if1_lane[0].addr = if1_addr;
     if1_lane[1].addr = if1_addr + 1'b1;
     for (int unsigned l = 0; l < 2; l++) begin
-      if1_lane[l].fault = if1_lane[l].addr[PACKET_AW-1:ITCM_WORD_AW] != ITCM_BASE[31:16];
-      if1_lane[l].live  = (l == 0) || if1_first;
-      if1_read[l]       = if1_lane[l].live && !if1_lane[l].fault;
-      if1_lane[l].read  = if1_read[l];
+      if1_lane[l].fault   = if1_lane[l].addr[PACKET_AW-1:ITCM_WORD_AW] != ITCM_BASE[31:16];
+      if1_lane[l].live    = (l == 0) || if1_first;
+      if1_lane[l].merge   = (l == 0) && if1_first && if1_merge;
+      if1_lane[l].collect = if1_collect;
+      if1_read[l]         = if1_lane[l].live && !if1_lane[l].fault;
+      if1_lane[l].read    = if1_read[l];
     end
   end
 
   // Room for what is in flight. IF3 may hold one packet beyond the queue, so
-  // the budget is one more than the queue depth.
+  // the budget is one more than the queue's slots. A lane that completes the
+  // held packet needs no slot, and a hit's packets count from this cycle on.
   logic [CREDIT_W-1:0] if1_in_flight;
 
   always_comb begin
-    if1_in_flight = CREDIT_W'(queue_count) + CREDIT_W'(if2_lane_q[0].live)
-                  + CREDIT_W'(if2_lane_q[1].live) + CREDIT_W'(if3_lane_q[0].live)
-                  + CREDIT_W'(if3_lane_q[1].live) + (if1_first ? CREDIT_W'(2) : CREDIT_W'(1));
-    if1_room = redirect_i.valid || if1_in_flight <= CREDIT_W'(FETCH_QUEUE_DEPTH + 1);
+    if1_in_flight = CREDIT_W'(queue_count)
+                  + CREDIT_W'(if2_lane_q[0].live && !if2_lane_q[0].merge)
+                  + CREDIT_W'(if2_lane_q[1].live)
+                  + CREDIT_W'(if3_lane_q[0].live && !if3_lane_q[0].merge)
+                  + CREDIT_W'(if3_lane_q[1].live)
+                  + (if1_first ? CREDIT_W'(2) : CREDIT_W'(1)) - CREDIT_W'(if1_lane[0].merge)
+                  + (btic_hit_take ? CREDIT_W'(btic_supply.packet_cnt) : CREDIT_W'(0));
+    if1_room = redirect_i.valid || if1_in_flight <= CREDIT_W'(QUEUE_SLOTS + 1);
   end
 
   assign if1_go         = if1_valid && if1_room && advance;
@@ -117,54 +192,56 @@ module ams_fetch
                                                : if1_lane[1].addr[ITCM_BANK_AW:1];
   end
 
-  // Next read. The back end wins over the lookahead redirect.
+  // Next read. The back end wins over the lookahead redirect, which never
+  // comes in a lookup cycle because IF3 is empty then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if1_active_q    <= 1'b0;
-      if1_first_q     <= 1'b0;
-      if1_lookahead_q <= 1'b0;
-      if1_start_q     <= '0;
-      if1_addr_q      <= '0;
+      if1_active_q  <= 1'b0;
+      if1_first_q   <= 1'b0;
+      if1_lookup_q  <= 1'b0;
+      if1_lead_q    <= 1'b0;
+      if1_lead_hw_q <= '0;
+      if1_merge_q   <= 1'b0;
+      if1_collect_q <= 1'b0;
+      if1_start_q   <= '0;
+      if1_addr_q    <= '0;
     end else if (advance) begin
-      if (redirect_i.valid) begin
-        if1_active_q    <= 1'b1;
-        if1_first_q     <= !if1_done;
-        if1_lookahead_q <= 1'b0;
-        if1_start_q     <= if1_start;
-        if1_addr_q      <= if1_done ? if1_addr_after : if1_addr;
-      end else if (lookahead_valid) begin
-        if1_first_q     <= 1'b1;
-        if1_lookahead_q <= 1'b1;
-        if1_start_q     <= lookahead_target[2:1];
-        if1_addr_q      <= lookahead_target[31:TCM_BYTE_OFFSET_W];
-      end else if (if1_done) begin
-        if1_first_q     <= 1'b0;
-        if1_lookahead_q <= 1'b0;
-        if1_addr_q      <= if1_addr_after;
+      if (redirect_i.valid || if1_valid) begin
+        if1_active_q  <= 1'b1;
+        if1_first_q   <= if1_first && !if1_done;
+        if1_lookup_q  <= 1'b0;
+        if1_lead_q    <= if1_lead;
+        if1_lead_hw_q <= if1_lead_hw;
+        if1_merge_q   <= if1_merge;
+        if1_collect_q <= if1_collect;
+        if1_start_q   <= if1_start;
+        if1_addr_q    <= if1_done ? if1_addr_after : if1_addr;
+      end
+      if (!redirect_i.valid && lookahead_valid) begin
+        if1_first_q   <= 1'b1;
+        if1_lookup_q  <= 1'b1;
+        if1_collect_q <= 1'b0;
+        if1_start_q   <= lookahead_target[2:1];
+        if1_addr_q    <= lookahead_target[31:TCM_BYTE_OFFSET_W];
+      end
+      if (!redirect_i.valid && btic_hit_take && btic_supply.transfer) begin
+        if1_first_q  <= 1'b1;
+        if1_lookup_q <= 1'b1;
+        if1_start_q  <= btic_supply.transfer_target[2:1];
+        if1_addr_q   <= btic_supply.transfer_target[31:TCM_BYTE_OFFSET_W];
       end
     end
   end
-
-  // BTIC lookup point. A stream started by a lookahead redirect looks up its
-  // target until its first read goes out. There is no BTIC yet, so every
-  // lookup misses and IF1 reads the target itself.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        btic_lookup_valid;
-  logic [31:1] btic_lookup_target;
-  logic        btic_hit;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign btic_lookup_valid  = if1_lookahead_q && !redirect_i.valid;
-  assign btic_lookup_target = {if1_addr_q, if1_start_q};
-  assign btic_hit           = 1'b0;
 
   // ---------------------------------------------------------------------------
   // IF2
   // ---------------------------------------------------------------------------
 
-  logic       if2_first_q;
-  logic [1:0] if2_start_q;
-  logic       if2_kill;
+  logic                  if2_first_q;
+  logic [           1:0] if2_start_q;
+  logic                  if2_lead_q;
+  logic [HALFWORD_W-1:0] if2_lead_hw_q;
+  logic                  if2_kill;
 
   // A back end redirect or a lookahead redirect drops the packets now in IF1
   // and IF2. Their reads still go on to IF3 for the ECC check.
@@ -172,19 +249,22 @@ module ams_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if2_lane_q  <= '0;
-      if2_first_q <= 1'b0;
-      if2_start_q <= '0;
+      if2_lane_q    <= '0;
+      if2_first_q   <= 1'b0;
+      if2_start_q   <= '0;
+      if2_lead_q    <= 1'b0;
+      if2_lead_hw_q <= '0;
     end else if (advance) begin
       for (int unsigned l = 0; l < 2; l++) begin
-        if2_lane_q[l].addr <= if1_lane[l].addr;
-        if2_lane_q[l].fault <= if1_lane[l].fault;
+        if2_lane_q[l] <= if1_lane[l];
         if2_lane_q[l].read <= if1_done && if1_read[l];
         if2_lane_q[l].live  <= if1_done && if1_lane[l].live
                                && (redirect_i.valid || !lookahead_valid);
       end
-      if2_first_q <= if1_first;
-      if2_start_q <= if1_start;
+      if2_first_q   <= if1_first;
+      if2_start_q   <= if1_start;
+      if2_lead_q    <= if1_lead;
+      if2_lead_hw_q <= if1_lead_hw;
     end
   end
 
@@ -244,25 +324,31 @@ module ams_fetch
   logic [           1:0][TCM_CHECK_W-1:0] if3_syndrome_q;
   logic                                   if3_first_q;
   logic [           1:0]                  if3_start_q;
+  logic                                   if3_lead_q;
+  logic [HALFWORD_W-1:0]                  if3_lead_hw_q;
   logic                                   if3_fresh_q;
   logic                                   if3_carry_valid_q;
   logic [HALFWORD_W-1:0]                  if3_carry_hw_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if3_lane_q  <= '0;
-      if3_first_q <= 1'b0;
-      if3_start_q <= '0;
-      if3_fresh_q <= 1'b0;
+      if3_lane_q    <= '0;
+      if3_first_q   <= 1'b0;
+      if3_start_q   <= '0;
+      if3_lead_q    <= 1'b0;
+      if3_lead_hw_q <= '0;
+      if3_fresh_q   <= 1'b0;
     end else if (advance) begin
       if (!if3_hold) begin
         for (int unsigned l = 0; l < 2; l++) begin
           if3_lane_q[l]      <= if2_lane_q[l];
           if3_lane_q[l].live <= if2_lane_q[l].live && !if2_kill;
         end
-        if3_first_q <= if2_first_q;
-        if3_start_q <= if2_start_q;
-        if3_fresh_q <= 1'b1;
+        if3_first_q   <= if2_first_q;
+        if3_start_q   <= if2_start_q;
+        if3_lead_q    <= if2_lead_q;
+        if3_lead_hw_q <= if2_lead_hw_q;
+        if3_fresh_q   <= 1'b1;
       end else begin
         if3_fresh_q <= 1'b0;
       end
@@ -340,7 +426,8 @@ module ams_fetch
       .first_i      (if3_first_q),
       .start_hw_i   (if3_start_q),
       .carry_valid_i(if3_carry_valid_q),
-      .carry_hw_i   (if3_carry_hw_q),
+      .lead_i       (if3_lead_q),
+      .carry_hw_i   ((if3_first_q && if3_lead_q) ? if3_lead_hw_q : if3_carry_hw_q),
       .hw_valid_o   (if3_hw_valid),
       .hw_is32_o    (if3_hw_is32),
       .hw_taken_o   (if3_hw_taken),
@@ -358,40 +445,101 @@ module ams_fetch
   fetch_packet_t [1:0] if3_packet;
   logic          [1:0] if3_push;
   logic          [1:0] if3_push_cnt;
+  logic                if3_merge;
   logic                if3_room;
 
   always_comb begin
     for (int unsigned l = 0; l < 2; l++) begin
-      if3_packet[l].addr      = if3_lane_q[l].addr;
-      if3_packet[l].data      = if3_data[l];
-      if3_packet[l].hw_valid  = if3_hw_valid[l];
-      if3_packet[l].hw_is32   = if3_hw_is32[l];
-      if3_packet[l].hw_taken  = if3_hw_taken[l];
-      if3_packet[l].fault     = if3_fault[l];
-      if3_packet[l].fault_ecc = if3_ecc_fault[l] && !if3_lane_q[l].fault;
-      if3_push[l]             = if3_lane_q[l].live && if3_hw_valid[l] != '0;
+      if3_packet[l].addr         = if3_lane_q[l].addr;
+      if3_packet[l].data         = if3_data[l];
+      if3_packet[l].hw_valid     = if3_hw_valid[l];
+      if3_packet[l].hw_is32      = if3_hw_is32[l];
+      if3_packet[l].hw_taken     = if3_hw_taken[l];
+      if3_packet[l].hw_fault     = {PACKET_SLOTS{if3_fault[l]}};
+      if3_packet[l].hw_fault_ecc = {PACKET_SLOTS{if3_ecc_fault[l] && !if3_lane_q[l].fault}};
+      if3_packet[l].btic_hit     = 1'b0;
+      if3_packet[l].hold         = 1'b0;
+      if3_push[l]                = if3_lane_q[l].live && if3_hw_valid[l] != '0;
     end
     if3_push_cnt = 2'(if3_push[0]) + 2'(if3_push[1]);
-    if3_room = (CREDIT_W'(queue_count) - CREDIT_W'(queue_pop_cnt) + CREDIT_W'(if3_push_cnt))
-             <= CREDIT_W'(FETCH_QUEUE_DEPTH);
+    if3_merge = if3_push[0] && if3_lane_q[0].merge;
+    if3_room = (CREDIT_W'(queue_count) - CREDIT_W'(queue_pop_cnt) + CREDIT_W'(if3_push_cnt)
+                - CREDIT_W'(if3_merge)) <= CREDIT_W'(QUEUE_SLOTS);
   end
 
   // Both packets go in together or IF3 holds them
   assign if3_hold = if3_push_cnt != 2'd0 && !if3_room && !redirect_i.valid;
 
-  // Queue input. The two-packet port is also where a BTIC hit will supply
-  // the 16 bytes at its target; today IF3 is the only source.
-  fetch_packet_t [1:0] queue_push_packet;
+  // Queue input: a BTIC hit's packets or what IF3 holds, never both, because
+  // a lookup waits for IF3 to be empty
+  fetch_packet_t [BTIC_PACKETS-1:0] queue_push_packet;
+  logic                             queue_push_merge;
+  logic                             queue_push_supply;
+  logic          [             1:0] if3_push_done;
+  logic          [             1:0] btic_collect_valid;
 
-  assign queue_push_cnt    = (if3_hold || redirect_i.valid) ? 2'd0 : if3_push_cnt;
-  assign queue_push_packet = if3_packet;
+  always_comb begin
+    queue_push_supply = btic_supply_now && !redirect_i.valid;
+    if (queue_push_supply) begin
+      queue_push_cnt    = btic_supply.packet_cnt;
+      queue_push_packet = btic_supply.packet;
+      queue_push_merge  = 1'b0;
+    end else begin
+      queue_push_cnt    = (if3_hold || redirect_i.valid) ? 2'd0 : if3_push_cnt;
+      queue_push_packet = {fetch_packet_t'('0), if3_packet[1], if3_packet[0]};
+      queue_push_merge  = if3_merge && queue_push_cnt != 2'd0;
+    end
+    for (int unsigned l = 0; l < 2; l++) begin
+      if3_push_done[l]      = !queue_push_supply && queue_push_cnt != 2'd0 && if3_push[l];
+      btic_collect_valid[l] = if3_push_done[l] && if3_lane_q[l].collect;
+    end
+  end
+
+  // BTIC
+  ams_btic #(
+      .ENTRIES(BTIC_ENTRIES)
+  ) u_btic (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .en_i            (advance),
+      .lookup_valid_i  (btic_lookup_valid),
+      .lookup_target_i (btic_lookup_target),
+      .lookup_take_i   (btic_hit_take || btic_miss_take),
+      .lookup_hit_o    (btic_hit),
+      .fill_free_o     (btic_fill_free),
+      .supply_o        (btic_supply),
+      .collect_valid_i (btic_collect_valid),
+      .collect_packet_i(if3_packet),
+      .collect_target_i(if3_target),
+      .stream_end_i    (redirect_i.valid),
+      .notice_i        (btic_notice_i),
+      .slave_flush_i   (slave_flush_i),
+      .csr_index_i     (btic_csr_index_i),
+      .csr_we_i        (btic_csr_we_i),
+      .csr_wdata_i     (btic_csr_wdata_i),
+      .csr_rdata_o     (btic_csr_rdata_o)
+  );
+
+  // Packets of the last hit for the execute check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      btic_check_valid_o <= '0;
+      btic_check_addr_o  <= '0;
+    end else if (advance) begin
+      for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
+        btic_check_valid_o[p] <= btic_supply_now && !redirect_i.valid
+                                 && 32'(p) < 32'(btic_supply.packet_cnt);
+        btic_check_addr_o[p] <= btic_supply.packet[p].addr;
+      end
+    end
+  end
 
   // Boundary for the next packet of the stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       if3_carry_valid_q <= 1'b0;
       if3_carry_hw_q    <= '0;
-    end else if (advance && queue_push_cnt != 2'd0) begin
+    end else if (advance && |if3_push_done) begin
       if3_carry_valid_q <= if3_carry_valid;
       if3_carry_hw_q    <= if3_carry_hw;
     end
@@ -409,7 +557,7 @@ module ams_fetch
   assign queue_pop_cnt = redirect_i.valid ? 2'd0 : aligner_pop_cnt;
 
   ams_fetch_queue #(
-      .DEPTH(FETCH_QUEUE_DEPTH)
+      .DEPTH(QUEUE_SLOTS)
   ) u_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -417,8 +565,13 @@ module ams_fetch
       .flush_i        (queue_flush),
       .push_cnt_i     (queue_push_cnt),
       .push_packet_i  (queue_push_packet),
+      .push_merge_i   (queue_push_merge),
+      .push_supply_i  (queue_push_supply),
       .pop_cnt_i      (queue_pop_cnt),
       .head_hw_valid_i(aligner_hw_valid),
+      .tail_hit_i     (btic_lookup_valid && btic_hit),
+      .tail_hit_we_i  (btic_supply_now && !redirect_i.valid),
+      .supply_fault_i (btic_check_fault_i & btic_check_valid_o),
       .head_o         (queue_head),
       .head_valid_o   (queue_head_valid),
       .count_o        (queue_count)

@@ -1,7 +1,8 @@
 // Aligner. It offers the two oldest instructions from the two head packets
 // of the queue, joining a 32-bit instruction whose halves lie in both. The
 // issue count of the back end then clears the halfwords taken and names the
-// head packets that run empty.
+// head packets that run empty. Faults are kept per halfword, because a BTIC
+// hit and a later read may fill one packet.
 module ams_fetch_aligner
   import ams_pkg::*;
   import ams_fetch_pkg::*;
@@ -22,6 +23,8 @@ module ams_fetch_aligner
   logic [ALIGN_HW-1:0]                 align_valid;
   logic [ALIGN_HW-1:0]                 align_is32;
   logic [ALIGN_HW-1:0]                 align_taken;
+  logic [ALIGN_HW-1:0]                 align_fault;
+  logic [ALIGN_HW-1:0]                 align_fault_ecc;
 
   always_comb begin
     for (int unsigned k = 0; k < ALIGN_HW; k++) begin
@@ -29,6 +32,8 @@ module ams_fetch_aligner
       align_valid[k] = head_valid_i[k/PACKET_SLOTS] && head_i[k/PACKET_SLOTS].hw_valid[k%PACKET_SLOTS];
       align_is32[k] = head_i[k/PACKET_SLOTS].hw_is32[k%PACKET_SLOTS];
       align_taken[k] = head_i[k/PACKET_SLOTS].hw_taken[k%PACKET_SLOTS];
+      align_fault[k] = head_i[k/PACKET_SLOTS].hw_fault[k%PACKET_SLOTS];
+      align_fault_ecc[k] = head_i[k/PACKET_SLOTS].hw_fault_ecc[k%PACKET_SLOTS];
     end
   end
 
@@ -60,10 +65,10 @@ module ams_fetch_aligner
       logic start_fault_ecc;
       logic end_fault;
       logic end_fault_ecc;
-      start_fault      = head_i[pos_start[s][POS_W-1]].fault;
-      start_fault_ecc  = head_i[pos_start[s][POS_W-1]].fault_ecc;
-      end_fault        = head_i[pos_end[s][POS_W-1]].fault;
-      end_fault_ecc    = head_i[pos_end[s][POS_W-1]].fault_ecc;
+      start_fault      = align_fault[pos_start[s]];
+      start_fault_ecc  = align_fault_ecc[pos_start[s]];
+      end_fault        = align_fault[pos_end[s]];
+      end_fault_ecc    = align_fault_ecc[pos_end[s]];
 
       instr_o[s].valid = slot_valid[s];
       instr_o[s].pc    = {head_i[pos_start[s][POS_W-1]].addr, pos_start[s][POS_W-2:0], 1'b0};
@@ -74,7 +79,7 @@ module ams_fetch_aligner
       end
       instr_o[s].compressed  = !align_is32[pos_start[s]];
       instr_o[s].pred_taken  = align_taken[pos_end[s]];
-      instr_o[s].btic_hit    = 1'b0;
+      instr_o[s].btic_hit    = align_taken[pos_end[s]] && head_i[pos_end[s][POS_W-1]].btic_hit;
       instr_o[s].fault       = start_fault || end_fault;
       instr_o[s].fault_upper = !start_fault && end_fault;
       instr_o[s].fault_ecc   = start_fault ? start_fault_ecc : end_fault_ecc;
@@ -91,9 +96,10 @@ module ams_fetch_aligner
     end
     head_hw_valid_o[0] = head_i[0].hw_valid & ~taken_hw[PACKET_SLOTS-1:0];
     head_hw_valid_o[1] = head_i[1].hw_valid & ~taken_hw[ALIGN_HW-1:PACKET_SLOTS];
+    // A held packet stays until the rest of its halfwords are merged in
     pop_cnt_o = 2'd0;
-    if (head_valid_i[0] && head_hw_valid_o[0] == '0) begin
-      pop_cnt_o = (head_valid_i[1] && head_hw_valid_o[1] == '0) ? 2'd2 : 2'd1;
+    if (head_valid_i[0] && head_hw_valid_o[0] == '0 && !head_i[0].hold) begin
+      pop_cnt_o = (head_valid_i[1] && head_hw_valid_o[1] == '0 && !head_i[1].hold) ? 2'd2 : 2'd1;
     end
   end
 

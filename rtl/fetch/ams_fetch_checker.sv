@@ -7,7 +7,8 @@ module ams_fetch_checker
   import ams_fetch_pkg::*;
 #(
     parameter int unsigned FETCH_QUEUE_DEPTH = FETCH_QUEUE_DEPTH_DEFAULT,
-    localparam int unsigned COUNT_W = $clog2(FETCH_QUEUE_DEPTH + 1)
+    localparam int unsigned QUEUE_SLOTS = FETCH_QUEUE_DEPTH + 1,
+    localparam int unsigned COUNT_W = $clog2(QUEUE_SLOTS + 1)
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -24,31 +25,40 @@ module ams_fetch_checker
     input fetch_lane_t     [        1:0] if2_lane_q,
     input fetch_lane_t     [        1:0] if3_lane_q,
     input logic                          btic_lookup_valid,
-    input logic                          btic_hit
+    input logic                          btic_hit,
+    input logic                          btic_hit_take,
+    input logic                          btic_miss_take,
+    input logic                          btic_fill_free,
+    input logic                          if1_lookup_q,
+    input logic                          if3_merge,
+    input logic                          queue_push_supply,
+    input logic            [        1:0] if3_push_done
 );
 
   logic [3:0] slots_valid;
   logic [3:0] in_flight;
 
   assign slots_valid = 4'(id_instr_o[0].valid) + 4'(id_instr_o[1].valid);
-  assign in_flight   = 4'(queue_count) + 4'(if2_lane_q[0].live) + 4'(if2_lane_q[1].live)
-                     + 4'(if3_lane_q[0].live) + 4'(if3_lane_q[1].live);
+  assign in_flight   = 4'(queue_count) + 4'(if2_lane_q[0].live && !if2_lane_q[0].merge)
+                     + 4'(if2_lane_q[1].live) + 4'(if3_lane_q[0].live && !if3_lane_q[0].merge)
+                     + 4'(if3_lane_q[1].live);
 
   // Queue
   queue_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     freeze_i || redirect_i.valid
-    || 4'(queue_count) - 4'(queue_pop_cnt) + 4'(queue_push_cnt) <= 4'(FETCH_QUEUE_DEPTH));
+    || 4'(queue_count) - 4'(queue_pop_cnt) + 4'(queue_push_cnt)
+       - 4'(if3_merge && !queue_push_supply && queue_push_cnt != 2'd0) <= 4'(QUEUE_SLOTS));
 
   queue_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(queue_pop_cnt) <= 4'(queue_count));
 
   queue_count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(queue_count) <= 4'(FETCH_QUEUE_DEPTH));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(queue_count) <= 4'(QUEUE_SLOTS));
 
   // In-flight budget: the queue plus one packet held in IF3
   in_flight_budget :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight <= 4'(FETCH_QUEUE_DEPTH + 1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight <= 4'(QUEUE_SLOTS + 1));
 
   hold_only_with_empty_if2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -67,12 +77,31 @@ module ams_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (redirect_i.valid || freeze_i) |-> id_issue_cnt_i == 2'd0);
 
-  btic_hit_needs_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) btic_hit |-> btic_lookup_valid);
+  // BTIC lookup: one a cycle, only with an empty IF3, never beside an IF3
+  // push, and a miss with every fill in use waits in IF1
+  one_lookup_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(btic_hit_take && btic_miss_take));
 
-  no_btic_hit :
+  lookup_needs_empty_if3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !id_instr_o[0].btic_hit && !id_instr_o[1].btic_hit);
+    btic_lookup_valid |-> !if3_lane_q[0].live && !if3_lane_q[1].live);
+
+  supply_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_push_supply |-> if3_push_done == 2'b00);
+
+  full_fills_stall_if1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    btic_lookup_valid && !btic_hit && !btic_fill_free |-> !itcm_req_o.req && !btic_miss_take);
+
+  lookup_makes_no_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    if1_lookup_q && !redirect_i.valid && !btic_hit_take && !btic_miss_take |-> !itcm_req_o.req);
+
+  hit_only_on_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!id_instr_o[0].btic_hit || id_instr_o[0].pred_taken)
+    && (!id_instr_o[1].btic_hit || id_instr_o[1].pred_taken));
 
   // ITCM request
   no_request_frozen :

@@ -13,24 +13,65 @@ package ams_fetch_pkg;
   typedef logic [PACKET_AW-1:0] packet_addr_t;
   typedef logic [PACKET_SLOTS-1:0] hw_mask_t;
 
+  // BTIC line: the halfwords of the stream from a target on
+  localparam int unsigned BTIC_HW = 8;
+  localparam int unsigned BTIC_COUNT_W = 4;
+  localparam int unsigned BTIC_PACKETS = 3;
+  localparam int unsigned BTIC_FILLS = 4;
+
   // One packet in the fetch queue
   typedef struct packed {
     packet_addr_t          addr;
     logic [TCM_DATA_W-1:0] data;
-    hw_mask_t              hw_valid;   // halfword belongs to the stream and is not taken yet
-    hw_mask_t              hw_is32;    // a 32-bit instruction starts here
-    hw_mask_t              hw_taken;   // last halfword of the predicted-taken transfer
-    logic                  fault;
-    logic                  fault_ecc;
+    hw_mask_t              hw_valid;      // halfword belongs to the stream and is not taken yet
+    hw_mask_t              hw_is32;       // a 32-bit instruction starts here
+    hw_mask_t              hw_taken;      // last halfword of the predicted-taken transfer
+    hw_mask_t              hw_fault;      // instruction access fault
+    hw_mask_t              hw_fault_ecc;  // the fault is an uncorrectable error
+    logic                  btic_hit;      // the transfer in this packet hit the BTIC
+    logic                  hold;          // BTIC packet waiting for the rest of its halfwords
   } fetch_packet_t;
 
-  // One packet lane of IF2 and IF3
+  // One packet lane of IF1 to IF3
   typedef struct packed {
-    logic         live;   // belongs to the current stream
-    logic         read;   // read from ITCM, so it gets an ECC check
-    logic         fault;  // outside ITCM, not read
+    logic         live;     // belongs to the current stream
+    logic         read;     // read from ITCM, so it gets an ECC check
+    logic         fault;    // outside ITCM, not read
+    logic         merge;    // completes the held packet at the queue tail
+    logic         collect;  // its halfwords go to the open BTIC fill
     packet_addr_t addr;
   } fetch_lane_t;
+
+  // Stream halfwords held by a BTIC entry or a pending fill, from the target on
+  typedef struct packed {
+    logic [BTIC_HW-1:0][HALFWORD_W-1:0] hw;
+    logic [BTIC_HW-1:0]                 is32;
+    logic [BTIC_HW-1:0]                 taken;
+    logic [BTIC_HW-1:0]                 fault;
+    logic [BTIC_HW-1:0]                 fault_ecc;
+    logic [BTIC_COUNT_W-1:0]            count;            // halfwords held
+    logic                               transfer;         // holds a predicted-taken transfer
+    logic [31:1]                        transfer_target;
+  } btic_line_t;
+
+  // What a hit hands to IF1 and the queue
+  typedef struct packed {
+    fetch_packet_t [BTIC_PACKETS-1:0] packet;
+    logic [1:0] packet_cnt;
+    logic transfer;  // register a redirect to transfer_target
+    logic [31:1] transfer_target;
+    logic [31:1] next;  // first halfword not supplied
+    logic merge;  // the last packet waits for the rest
+    logic lead;  // the last halfword begins a 32-bit instruction
+    logic [HALFWORD_W-1:0] lead_hw;
+  } btic_supply_t;
+
+  // Notices from the back end
+  typedef struct packed {
+    logic commit;   // a predicted-taken transfer that missed commits
+    logic discard;  // back end redirect: drop the fills that have not committed
+    logic flush;    // fence.i or a store into ITCM commits
+  } btic_notice_t;
 
   // Static prediction of one instruction
   typedef struct packed {

@@ -14,7 +14,8 @@ module ams_fetch_predecode
     input logic first_i,  // older packet starts a stream
     input logic [1:0] start_hw_i,  // target halfword of a new stream
     input logic carry_valid_i,  // older halfword 0 ends a 32-bit instruction
-    input logic [HALFWORD_W-1:0] carry_hw_i,
+    input logic lead_i,  // a new stream's first halfword ends a 32-bit instruction
+    input logic [HALFWORD_W-1:0] carry_hw_i,  // lower half for either
     output hw_mask_t [1:0] hw_valid_o,
     output hw_mask_t [1:0] hw_is32_o,
     output hw_mask_t [1:0] hw_taken_o,
@@ -31,6 +32,7 @@ module ams_fetch_predecode
   // 5 to 8 the younger one.
   logic         [WINDOW_HW-1:0][HALFWORD_W-1:0] window_hw;
   logic         [WINDOW_HW-1:0]                 window_present;
+  logic         [WINDOW_HW-1:0]                 window_seen;
   logic         [WINDOW_HW-1:0]                 window_fault;
   logic         [WINDOW_HW-1:0]                 window_is32;
   logic         [WINDOW_HW-1:0]                 window_start;
@@ -63,6 +65,16 @@ module ams_fetch_predecode
     end
   end
 
+  // A stream that goes on from a BTIC hit may begin with the upper half of
+  // an instruction whose lower half the hit supplied. That halfword is seen
+  // by the decoder but does not belong to the stream here.
+  always_comb begin
+    window_seen = window_present;
+    if (first_i && lead_i && present_i[0]) begin
+      window_seen[4'(start_hw_i)] = 1'b1;
+    end
+  end
+
   // Boundaries. A faulted packet is cut into 16-bit pieces.
   always_comb begin
     for (int unsigned i = 0; i < WINDOW_HW; i++) begin
@@ -74,7 +86,7 @@ module ams_fetch_predecode
     logic upper;
     upper = 1'b0;
     for (int unsigned i = 0; i < WINDOW_HW; i++) begin
-      window_start[i] = window_present[i] && !upper;
+      window_start[i] = window_seen[i] && !upper;
       upper           = window_start[i] && window_is32[i];
     end
   end
@@ -88,7 +100,7 @@ module ams_fetch_predecode
     for (int unsigned i = 0; i < WINDOW_HW; i++) begin
       if (i + 1 < WINDOW_HW) begin
         instr    = {window_hw[i+1], window_hw[i]};
-        complete = !window_is32[i] || window_present[i+1];
+        complete = !window_is32[i] || window_seen[i+1];
         clean    = !window_fault[i] && !(window_is32[i] && window_fault[i+1]);
       end else begin
         instr    = {16'h0000, window_hw[i]};

@@ -1,7 +1,8 @@
-// Fetch queue. It holds DEPTH packets in flops, takes up to two packets a
+// Fetch queue. It holds DEPTH packets in flops, takes up to three packets a
 // cycle at the tail and releases up to two at the head. The aligner rewrites
 // the halfword masks of the two head packets as instructions leave, and a
-// packet whose mask runs empty is released in the same cycle.
+// packet whose mask runs empty is released in the same cycle unless it is a
+// BTIC packet held for the rest of its halfwords, which a later push merges in.
 module ams_fetch_queue
   import ams_pkg::*;
   import ams_fetch_pkg::*;
@@ -9,25 +10,34 @@ module ams_fetch_queue
     parameter  int unsigned DEPTH   = FETCH_QUEUE_DEPTH_DEFAULT,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        en_i,
-    input  logic                        flush_i,
-    input  logic          [        1:0] push_cnt_i,
-    input  fetch_packet_t [        1:0] push_packet_i,
-    input  logic          [        1:0] pop_cnt_i,
-    input  hw_mask_t      [        1:0] head_hw_valid_i,  // masks after this cycle's issue
-    output fetch_packet_t [        1:0] head_o,
-    output logic          [        1:0] head_valid_o,
-    output logic          [COUNT_W-1:0] count_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             en_i,
+    input  logic                             flush_i,
+    input  logic          [             1:0] push_cnt_i,
+    input  fetch_packet_t [BTIC_PACKETS-1:0] push_packet_i,
+    input  logic                             push_merge_i,     // packet 0 completes the tail packet
+    input  logic                             push_supply_i,    // the push is a BTIC hit
+    input  logic          [             1:0] pop_cnt_i,
+    input  hw_mask_t      [             1:0] head_hw_valid_i,  // masks after this cycle's issue
+    input  logic                             tail_hit_i,       // the transfer at the tail hits now
+    input  logic                             tail_hit_we_i,
+    input  logic          [BTIC_PACKETS-1:0] supply_fault_i,   // last hit's packets, a cycle late
+    output fetch_packet_t [             1:0] head_o,
+    output logic          [             1:0] head_valid_o,
+    output logic          [     COUNT_W-1:0] count_o
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  fetch_packet_t [  DEPTH-1:0] entry_q;
-  logic          [  PTR_W-1:0] head_ptr_q;
-  logic          [  PTR_W-1:0] tail_ptr_q;
-  logic          [COUNT_W-1:0] count_q;
+  fetch_packet_t [DEPTH-1:0] entry_q;
+  logic [PTR_W-1:0] head_ptr_q;
+  logic [PTR_W-1:0] tail_ptr_q;
+  logic [COUNT_W-1:0] count_q;
+
+  // Packets of the last hit, for the late fault
+  logic [BTIC_PACKETS-1:0] supply_live_q;
+  logic [BTIC_PACKETS-1:0][PTR_W-1:0] supply_ptr_q;
 
   function automatic logic [PTR_W-1:0] ptr_add(logic [PTR_W-1:0] ptr, logic [1:0] step);
     logic [PTR_W+1:0] sum;
@@ -39,13 +49,46 @@ module ams_fetch_queue
   endfunction
 
   logic [PTR_W-1:0] head_next_ptr;
-  logic [PTR_W-1:0] tail_next_ptr;
+  logic [PTR_W-1:0] last_ptr;
+  logic [      1:0] alloc_cnt;
 
-  assign head_next_ptr   = ptr_add(head_ptr_q, 2'd1);
-  assign tail_next_ptr   = ptr_add(tail_ptr_q, 2'd1);
+  assign head_next_ptr = ptr_add(head_ptr_q, 2'd1);
+  assign last_ptr      = (tail_ptr_q == '0) ? PTR_W'(DEPTH - 1) : tail_ptr_q - 1'b1;
+  assign alloc_cnt     = push_cnt_i - 2'(push_merge_i);
 
-  assign head_o[0]       = entry_q[head_ptr_q];
-  assign head_o[1]       = entry_q[head_next_ptr];
+  // Packets that take a new slot
+  fetch_packet_t [BTIC_PACKETS-1:0] alloc_packet;
+
+  always_comb begin
+    for (int unsigned a = 0; a < BTIC_PACKETS; a++) begin
+      alloc_packet[a] = push_packet_i[a];
+      if (push_merge_i) begin
+        alloc_packet[a] = (a + 1 < BTIC_PACKETS) ? push_packet_i[(a+1)%BTIC_PACKETS] : '0;
+      end
+    end
+  end
+
+  // Head view with the late fault and the live hit applied
+  always_comb begin
+    logic [1:0][PTR_W-1:0] head_ptr;
+    head_ptr[0] = head_ptr_q;
+    head_ptr[1] = head_next_ptr;
+    for (int unsigned h = 0; h < 2; h++) begin
+      head_o[h] = '0;
+      for (int unsigned e = 0; e < DEPTH; e++) begin
+        if (head_ptr[h] == PTR_W'(e)) head_o[h] = entry_q[e];
+      end
+      for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
+        if (supply_live_q[p] && supply_ptr_q[p] == head_ptr[h] && supply_fault_i[p]) begin
+          head_o[h].hw_fault = '1;
+        end
+      end
+      if (tail_hit_i && head_ptr[h] == last_ptr && 32'(count_q) > h) begin
+        head_o[h].btic_hit = 1'b1;
+      end
+    end
+  end
+
   assign head_valid_o[0] = count_q != '0;
   assign head_valid_o[1] = count_q > COUNT_W'(1);
   assign count_o         = count_q;
@@ -63,14 +106,45 @@ module ams_fetch_queue
         count_q    <= '0;
       end else begin
         head_ptr_q <= ptr_add(head_ptr_q, pop_cnt_i);
-        tail_ptr_q <= ptr_add(tail_ptr_q, push_cnt_i);
-        count_q    <= count_q - COUNT_W'(pop_cnt_i) + COUNT_W'(push_cnt_i);
+        tail_ptr_q <= ptr_add(tail_ptr_q, alloc_cnt);
+        count_q    <= count_q - COUNT_W'(pop_cnt_i) + COUNT_W'(alloc_cnt);
       end
     end
   end
 
-  // Entries. A push may land in a slot released in the same cycle, so it
-  // comes after the mask updates.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      supply_live_q <= '0;
+      supply_ptr_q  <= '0;
+    end else if (en_i) begin
+      supply_live_q <= '0;
+      if (!flush_i && push_supply_i) begin
+        for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
+          supply_live_q[p] <= 32'(p) < 32'(push_cnt_i);
+          supply_ptr_q[p]  <= ptr_add(tail_ptr_q, 2'(p));
+        end
+      end
+    end
+  end
+
+  // Tail packet, and its mask after this cycle's issue. Only its masks are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  fetch_packet_t last_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hw_mask_t      last_hw_valid;
+
+  always_comb begin
+    last_entry = '0;
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      if (last_ptr == PTR_W'(e)) last_entry = entry_q[e];
+    end
+    last_hw_valid = last_entry.hw_valid;
+    if (count_q == COUNT_W'(1)) last_hw_valid = head_hw_valid_i[0];
+    if (count_q == COUNT_W'(2)) last_hw_valid = head_hw_valid_i[1];
+  end
+
+  // Entries. Later writes win: mask updates, late faults, the hit bit, the
+  // merge, then new packets, which may land in a slot released this cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
@@ -78,17 +152,35 @@ module ams_fetch_queue
       if (pop_cnt_i == 2'd0 && head_valid_o[0]) begin
         entry_q[head_ptr_q].hw_valid <= head_hw_valid_i[0];
       end
-      if (pop_cnt_i == 2'd0 && head_valid_o[1]) begin
+      if (pop_cnt_i != 2'd2 && head_valid_o[1]) begin
         entry_q[head_next_ptr].hw_valid <= head_hw_valid_i[1];
       end
-      if (pop_cnt_i == 2'd1 && head_valid_o[1]) begin
-        entry_q[head_next_ptr].hw_valid <= head_hw_valid_i[1];
+      for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
+        if (supply_live_q[p] && supply_fault_i[p]) begin
+          entry_q[supply_ptr_q[p]].hw_fault <= '1;
+        end
       end
-      if (push_cnt_i != 2'd0) begin
-        entry_q[tail_ptr_q] <= push_packet_i[0];
+      if (tail_hit_we_i && count_q != '0) begin
+        entry_q[last_ptr].btic_hit <= 1'b1;
       end
-      if (push_cnt_i == 2'd2) begin
-        entry_q[tail_next_ptr] <= push_packet_i[1];
+      if (push_merge_i) begin
+        for (int unsigned k = 0; k < PACKET_SLOTS; k++) begin
+          if (push_packet_i[0].hw_valid[k]) begin
+            entry_q[last_ptr].data[HALFWORD_W*k+:HALFWORD_W] <=
+                push_packet_i[0].data[HALFWORD_W*k+:HALFWORD_W];
+          end
+        end
+        entry_q[last_ptr].hw_valid <= last_hw_valid | push_packet_i[0].hw_valid;
+        entry_q[last_ptr].hw_is32 <= last_entry.hw_is32 | push_packet_i[0].hw_is32;
+        entry_q[last_ptr].hw_taken <= last_entry.hw_taken | push_packet_i[0].hw_taken;
+        entry_q[last_ptr].hw_fault <= last_entry.hw_fault | push_packet_i[0].hw_fault;
+        entry_q[last_ptr].hw_fault_ecc <= last_entry.hw_fault_ecc | push_packet_i[0].hw_fault_ecc;
+        entry_q[last_ptr].hold <= 1'b0;
+      end
+      for (int unsigned a = 0; a < BTIC_PACKETS; a++) begin
+        if (32'(a) < 32'(alloc_cnt)) begin
+          entry_q[ptr_add(tail_ptr_q, 2'(a))] <= alloc_packet[a];
+        end
       end
     end
   end

@@ -41,6 +41,9 @@ module ams_core #(
   output logic                           dtcm_capture_clear_o,
   input  logic [1:0]                     ecc_corrected_i,
 
+  // Slave write into ITCM, until the slave port drives it
+  input  logic                           itcm_slave_write_i = 1'b0,
+
   // Status and trace
   output logic                           sleep_o,
   output logic                           ecc_uncorrectable_o,
@@ -48,13 +51,31 @@ module ams_core #(
 );
 
   import ams_pkg::*;
+  import ams_fetch_pkg::*;
 
-  fetch_instr_t [1:0] fetch_id_instr;
-  logic [1:0]         id_fetch_issue_cnt;
-  fetch_redirect_t    backend_fetch_redirect;
+  localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES);
+
+  fetch_instr_t [1:0]              fetch_id_instr;
+  logic [1:0]                      id_fetch_issue_cnt;
+  fetch_redirect_t                 backend_fetch_redirect;
+  btic_notice_t                    backend_fetch_btic_notice;
+  logic [BTIC_INDEX_W-1:0]         backend_fetch_btic_index;
+  logic                            backend_fetch_btic_we;
+  logic [31:0]                     backend_fetch_btic_wdata;
+  logic [31:0]                     fetch_backend_btic_rdata;
+
+  // Execute check of BTIC hits, until the PMP is wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BTIC_PACKETS-1:0]         fetch_pmp_btic_valid;
+  packet_addr_t [BTIC_PACKETS-1:0] fetch_pmp_btic_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BTIC_PACKETS-1:0]         pmp_fetch_btic_fault;
+
+  assign pmp_fetch_btic_fault = '0;
 
   ams_fetch #(
-    .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH)
+    .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
+    .BTIC_ENTRIES     (BTIC_ENTRIES)
   ) u_fetch (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -67,10 +88,21 @@ module ams_core #(
     .ecc_even_o       (itcm_fetch_even_ecc_o),
     .ecc_odd_o        (itcm_fetch_odd_ecc_o),
     .id_instr_o       (fetch_id_instr),
-    .id_issue_cnt_i   (id_fetch_issue_cnt)
+    .id_issue_cnt_i   (id_fetch_issue_cnt),
+    .btic_notice_i    (backend_fetch_btic_notice),
+    .slave_flush_i    (itcm_slave_write_i),
+    .btic_csr_index_i (backend_fetch_btic_index),
+    .btic_csr_we_i    (backend_fetch_btic_we),
+    .btic_csr_wdata_i (backend_fetch_btic_wdata),
+    .btic_csr_rdata_o (fetch_backend_btic_rdata),
+    .btic_check_valid_o(fetch_pmp_btic_valid),
+    .btic_check_addr_o(fetch_pmp_btic_addr),
+    .btic_check_fault_i(pmp_fetch_btic_fault)
   );
 
-  ams_backend u_backend (
+  ams_backend #(
+    .BTIC_ENTRIES(BTIC_ENTRIES)
+  ) u_backend (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .freeze_i            (freeze_i),
@@ -100,7 +132,15 @@ module ams_core #(
     .ecc_corrected_i     (ecc_corrected_i),
     .sleep_o             (sleep_o),
     .ecc_uncorrectable_o (ecc_uncorrectable_o),
-    .commit_trace_o      (commit_trace_o)
+    .commit_trace_o      (commit_trace_o),
+    .btic_commit_o       (backend_fetch_btic_notice.commit),
+    .btic_discard_o      (backend_fetch_btic_notice.discard),
+    .btic_flush_o        (backend_fetch_btic_notice.flush),
+    .btic_csr_index_o    (backend_fetch_btic_index),
+    .btic_csr_we_o       (backend_fetch_btic_we),
+    .btic_csr_wdata_o    (backend_fetch_btic_wdata),
+    .btic_csr_rdata_i    (fetch_backend_btic_rdata),
+    .slave_write_i       (itcm_slave_write_i)
   );
 
 endmodule

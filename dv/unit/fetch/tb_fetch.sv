@@ -1,10 +1,14 @@
 // Unit testbench of the fetch path
 module tb_fetch #(
-    parameter int unsigned QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT
+    parameter int unsigned QUEUE_DEPTH  = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
+    parameter int unsigned BTIC_ENTRIES = ams_pkg::BTIC_ENTRIES_DEFAULT
 );
 
   import ams_pkg::*;
+  import ams_fetch_pkg::*;
   import tb_fetch_pkg::*;
+
+  localparam int unsigned INDEX_W = $clog2(BTIC_ENTRIES);
 
   localparam int unsigned WORDS = ITCM_WORDS;
   localparam int unsigned CLOCK_PERIOD = 10;
@@ -16,34 +20,52 @@ module tb_fetch #(
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic                             clk;
-  logic                             rst_n;
-  logic                             freeze;
-  fetch_redirect_t                  redirect;
-  itcm_fetch_req_t                  itcm_req;
-  logic                             itcm_gnt;
-  logic            [TCM_WORD_W-1:0] itcm_even_rdata;
-  logic            [TCM_WORD_W-1:0] itcm_odd_rdata;
-  tcm_ecc_report_t                  ecc_even;
-  tcm_ecc_report_t                  ecc_odd;
-  fetch_instr_t    [           1:0] id_instr;
-  logic            [           1:0] id_issue_cnt;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               freeze;
+  fetch_redirect_t                    redirect;
+  itcm_fetch_req_t                    itcm_req;
+  logic                               itcm_gnt;
+  logic            [  TCM_WORD_W-1:0] itcm_even_rdata;
+  logic            [  TCM_WORD_W-1:0] itcm_odd_rdata;
+  tcm_ecc_report_t                    ecc_even;
+  tcm_ecc_report_t                    ecc_odd;
+  fetch_instr_t    [             1:0] id_instr;
+  logic            [             1:0] id_issue_cnt;
+  btic_notice_t                       notice;
+  logic                               slave_flush;
+  logic            [     INDEX_W-1:0] csr_index;
+  logic                               csr_we;
+  logic            [            31:0] csr_wdata;
+  logic            [            31:0] csr_rdata;
+  logic            [BTIC_PACKETS-1:0] check_valid;
+  packet_addr_t    [BTIC_PACKETS-1:0] check_addr;
 
   ams_fetch #(
-      .FETCH_QUEUE_DEPTH(QUEUE_DEPTH)
+      .FETCH_QUEUE_DEPTH(QUEUE_DEPTH),
+      .BTIC_ENTRIES     (BTIC_ENTRIES)
   ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .freeze_i         (freeze),
-      .redirect_i       (redirect),
-      .itcm_req_o       (itcm_req),
-      .itcm_gnt_i       (itcm_gnt),
-      .itcm_even_rdata_i(itcm_even_rdata),
-      .itcm_odd_rdata_i (itcm_odd_rdata),
-      .ecc_even_o       (ecc_even),
-      .ecc_odd_o        (ecc_odd),
-      .id_instr_o       (id_instr),
-      .id_issue_cnt_i   (id_issue_cnt)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .freeze_i          (freeze),
+      .redirect_i        (redirect),
+      .itcm_req_o        (itcm_req),
+      .itcm_gnt_i        (itcm_gnt),
+      .itcm_even_rdata_i (itcm_even_rdata),
+      .itcm_odd_rdata_i  (itcm_odd_rdata),
+      .ecc_even_o        (ecc_even),
+      .ecc_odd_o         (ecc_odd),
+      .id_instr_o        (id_instr),
+      .id_issue_cnt_i    (id_issue_cnt),
+      .btic_notice_i     (notice),
+      .slave_flush_i     (slave_flush),
+      .btic_csr_index_i  (csr_index),
+      .btic_csr_we_i     (csr_we),
+      .btic_csr_wdata_i  (csr_wdata),
+      .btic_csr_rdata_o  (csr_rdata),
+      .btic_check_valid_o(check_valid),
+      .btic_check_addr_o (check_addr),
+      .btic_check_fault_i('0)
   );
 
   initial begin
@@ -180,6 +202,19 @@ module tb_fetch #(
     COV_FREEZE_IF3,
     COV_FREEZE_QUEUE,
     COV_FREEZE_REDIRECT,
+    COV_BTIC_HIT,
+    COV_BTIC_MISS,
+    COV_BTIC_HIT_TRANSFER,
+    COV_BTIC_MERGE,
+    COV_BTIC_LOCKED_VICTIM,
+    COV_BTIC_NO_VICTIM,
+    COV_BTIC_FILLS_FULL,
+    COV_BTIC_DISCARD,
+    COV_BTIC_FLUSH,
+    COV_BTIC_SLAVE_FLUSH,
+    COV_BTIC_CSR_WRITE,
+    COV_BTIC_CSR_READ,
+    COV_BTIC_HIT_AFTER_FLUSH,
     COV_COUNT
   } cover_e;
 
@@ -199,6 +234,11 @@ module tb_fetch #(
     int            redirect_per_mille;
     int            stall_per_mille;
     bit            strict;              // no lost ITCM cycle, so no bubble at all
+    int            flush_percent;       // redirects that also flush the BTIC and change code
+    int            csr_percent;         // redirects that write mbtictag
+    int            slave_per_mille;     // slot cycles with a slave write into ITCM
+    int            lock_percent;        // mbtictag writes that lock their entry
+    int            chain_percent;       // redirects to the chain of short jumps
   } phase_t;
 
   int            errors;
@@ -223,7 +263,7 @@ module tb_fetch #(
   bit            stream_open;  // release not reached yet
   int            release_left;
   longint        stream_anchor;
-  int            stream_kind;  // 0 back end redirect, 1 lookahead transfer
+  int            stream_kind;  // 0 back end redirect, 1 transfer that missed, 2 hit
   logic   [31:0] stream_target;
   bit            stream_offered;
   int            stream_steals;
@@ -231,32 +271,69 @@ module tb_fetch #(
   bit            stream_span;
   bit            stream_after_full;
   longint        last_full;
-  int            strict_count                                               [2] [5];
-  int            strict_max                                                 [2] [5];
+  int            strict_count                                                       [3][5];
+  int            strict_max                                                         [3][5];
   int            strict_after_full;
   int            if3_holds;
   int            freeze_captures;
-  int            latency_count                                              [2] [5];
-  int            latency_max                                                [2] [5];
+  int            latency_count                                                      [3][5];
+  int            latency_max                                                        [3][5];
   int            bubbles_total;
   int            steals_total;
   int            taken_total;
   int            transfers_taken;
   int            redirects_total;
 
+  // BTIC: the program-order table of the timing page, and the predicted-taken
+  // transfers from issue until they commit three unfrozen cycles later
+  typedef struct {
+    bit          valid;
+    bit          lock;
+    logic [31:1] tag;
+  } table_entry_t;
+
+  typedef struct {
+    longint      due;
+    bit          hit;     // as offered by fetch
+    logic [31:0] target;
+  } flight_t;
+
+  // The last hot target starts a chain of jumps, one a packet, so that a
+  // stalled back end lets fetch open every fill
+  localparam int unsigned CHAIN = 7;
+  localparam int unsigned CHAIN_LENGTH = 7;
+
+  table_entry_t table_entries[BTIC_ENTRIES];
+  int table_pointer;
+  flight_t flights[$];
+  logic [31:0] hot_targets[8];
+  logic [31:0] recent_targets[8];
+  int recent_next;
+  bit slave_redirect_pending;
+  longint last_flush_ucycle;
+  int btic_hits;
+  bit hit_short[$];  // per resolved hit, in order: less than 16 bytes, no transfer
+  bit hit_used_now;
+  bit stream_short;
+  int short_hits;
+  int btic_misses;
+  int btic_flushes;
+  int code_changes;
+  int csr_writes;
+
   // ECC reports due, by bank and unfrozen cycle modulo 4
-  bit            ecc_due                                                    [2] [4];
-  logic   [12:0] ecc_due_addr                                               [2] [4];
-  logic   [ 7:0] ecc_due_syn                                                [2] [4];
-  bit            ecc_due_unc                                                [2] [4];
-  logic   [63:0] ecc_due_data                                               [2] [4];
-  int            ecc_reports                                                [3];
+  bit ecc_due[2][4];
+  logic [12:0] ecc_due_addr[2][4];
+  logic [7:0] ecc_due_syn[2][4];
+  bit ecc_due_unc[2][4];
+  logic [63:0] ecc_due_data[2][4];
+  int ecc_reports[3];
 
   // Read data after the next edge
-  bit            next_even_set;
-  bit            next_odd_set;
-  logic   [71:0] next_even;
-  logic   [71:0] next_odd;
+  bit next_even_set;
+  bit next_odd_set;
+  logic [71:0] next_even;
+  logic [71:0] next_odd;
 
   function automatic void fail(string message);
     errors++;
@@ -266,6 +343,9 @@ module tb_fetch #(
 
   function automatic logic [31:0] random_target();
     int unsigned pick = rng.below(100);
+    // Targets that recur, so that their transfers come back and hit
+    if (rng.chance(phase.chain_percent)) return hot_targets[CHAIN];
+    if (pick < 45) return hot_targets[rng.below(8)];
     if (pick < 88) return ITCM_BASE + (rng.below(ITCM_BYTES) & ~32'h1);
     if (pick < 94) return ITCM_BASE + ITCM_BYTES - 16 + (rng.below(16) & ~32'h1);
     return {rng.next()} & ~32'h1;
@@ -282,12 +362,89 @@ module tb_fetch #(
     stream_offered = 1;
     last_full      = -100;
     foreach (ecc_due[b, i]) ecc_due[b][i] = 0;
+    foreach (table_entries[e]) table_entries[e] = '{valid: 0, lock: 0, tag: '0};
+    hit_short              = {};
+    hit_used_now           = 0;
+    table_pointer          = 0;
+    flights                = {};
+    slave_redirect_pending = 0;
+    last_flush_ucycle      = 0;
+  endfunction
+
+  // A committed predicted-taken transfer looks up its target: a hit, or a
+  // miss that fills a locked entry with the tag or the next unlocked one
+  function automatic bit table_access(logic [31:1] tag);
+    int chosen = -1;
+    foreach (table_entries[e]) begin
+      if (table_entries[e].valid && table_entries[e].tag == tag) return 1;
+    end
+    foreach (table_entries[e]) begin
+      if (chosen < 0 && table_entries[e].lock && table_entries[e].tag == tag) chosen = e;
+    end
+    if (chosen >= 0) begin
+      cover_hits[COV_BTIC_LOCKED_VICTIM]++;
+    end else begin
+      for (int i = 0; i < BTIC_ENTRIES && chosen < 0; i++) begin
+        int entry = (table_pointer + i) % BTIC_ENTRIES;
+        if (!table_entries[entry].lock) begin
+          chosen        = entry;
+          table_pointer = (entry + 1) % BTIC_ENTRIES;
+        end
+      end
+    end
+    if (chosen >= 0) begin
+      table_entries[chosen].valid = 1;
+      table_entries[chosen].tag   = tag;
+    end else begin
+      cover_hits[COV_BTIC_NO_VICTIM]++;
+    end
+    return 0;
+  endfunction
+
+  function automatic void table_flush();
+    foreach (table_entries[e]) table_entries[e].valid = 0;
+  endfunction
+
+  // A store into ITCM: new code at the start of a hot target, so that a
+  // stale BTIC line would show as a wrong instruction
+  function automatic void change_code();
+    logic [31:0] target = hot_targets[rng.below(CHAIN)];
+    int          first = int'(target[15:3]);
+    for (int w = first; w < first + 3 && w < int'(WORDS); w++) begin
+      logic [31:0] instr;
+      int          size;
+      logic [15:0] halfwords  [4];
+      int          filled = 0;
+      // Whole instructions only inside the word, so boundaries stay known
+      while (filled < 4) begin
+        size = random_instr(rng, instr);
+        if (filled == 3 && size == 2) continue;
+        halfwords[filled] = instr[15:0];
+        if (size == 2) halfwords[filled+1] = instr[31:16];
+        filled += size;
+      end
+      image[w]      = {halfwords[3], halfwords[2], halfwords[1], halfwords[0]};
+      stored[w]     = secded_encode(image[w]);
+      error_kind[w] = 0;
+    end
+    code_changes++;
+  endfunction
+
+  function automatic bit current_hit_short();
+    return u_dut.u_btic.hit_line.count < 4'd8 && !u_dut.u_btic.hit_line.transfer;
+  endfunction
+
+  // Hits resolve in program order, possibly in the cycle their transfer issues
+  function automatic bit next_hit_short();
+    if (hit_short.size() > 0) return hit_short.pop_front();
+    hit_used_now = 1;
+    return current_hit_short();
   endfunction
 
   function automatic void open_stream(int kind, logic [31:0] target);
     expect_t first;
     stream_open       = 1;
-    release_left      = 2;
+    release_left      = (kind == 2) ? 0 : 2;
     stream_anchor     = ucycle;
     stream_kind       = kind;
     stream_target     = target;
@@ -312,7 +469,6 @@ module tb_fetch #(
       fail($sformatf("%s: offered pc %08h", where, offered.pc));
       return;
     end
-    if (offered.btic_hit !== 1'b0) fail($sformatf("%s: btic_hit set", where));
     if (offered.fault !== expected.fault || offered.fault_upper !== expected.fault_upper
         || offered.fault_ecc !== expected.fault_ecc) begin
       fail($sformatf(
@@ -349,7 +505,103 @@ module tb_fetch #(
       fail($sformatf("%s: pred_taken %0b, expected %0b", where, offered.pred_taken, expected.taken
            ));
     end
+    if (offered.btic_hit === 1'b1 && !expected.taken) begin
+      fail($sformatf("%s: btic_hit set on an instruction that is not a transfer", where));
+    end
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Back end side of the BTIC: commits, discards, flushes, mbtictag writes and
+  // reads, and slave writes in slot cycles
+  // ---------------------------------------------------------------------------
+
+  bit          read_check;
+  logic [31:0] read_expected;
+
+  task automatic btic_back_end(bit frozen, bit redirect_now);
+    notice      = '0;
+    slave_flush = 1'b0;
+    csr_we      = 1'b0;
+    csr_wdata   = '0;
+    csr_index   = INDEX_W'(rng.below(BTIC_ENTRIES));
+    read_check  = 0;
+    if (frozen) begin
+      if (exp_active && rng.chance_per_mille(phase.slave_per_mille)) begin
+        slave_flush = 1'b1;
+        table_flush();
+        flights                = {};
+        slave_redirect_pending = 1;
+        last_flush_ucycle      = ucycle;
+        btic_flushes++;
+        cover_hits[COV_BTIC_SLAVE_FLUSH]++;
+      end
+      return;
+    end
+
+    // Read of the entry before this cycle's changes, once no fill waits
+    if (u_dut.u_btic.fill_count_q == '0) begin
+      read_check = 1;
+      read_expected = {
+        table_entries[csr_index].tag[31:2],
+        table_entries[csr_index].valid,
+        table_entries[csr_index].lock
+      };
+    end
+
+    // The oldest transfer commits three unfrozen cycles after it issued
+    if (flights.size() > 0 && flights[0].due <= ucycle) begin
+      flight_t flight;
+      bit      expected_hit;
+      flight       = flights.pop_front();
+      expected_hit = table_access(flight.target[31:1]);
+      if (flight.hit) btic_hits++;
+      else btic_misses++;
+      if (expected_hit != flight.hit) begin
+        fail($sformatf(
+             "transfer to %08h offered btic_hit %0b, the program-order table says %0b",
+             flight.target,
+             flight.hit,
+             expected_hit
+             ));
+      end
+      notice.commit = !flight.hit;
+    end
+
+    // A redirect drops every transfer that has not committed. A transfer
+    // that missed commits before its target issues, so no instruction after
+    // it can redirect while it is in flight.
+    if (redirect_now) begin
+      bit flush;
+      bit csr;
+      flush = rng.chance(phase.flush_percent);
+      csr = !flush && rng.chance(phase.csr_percent);
+      notice.discard = 1'b1;
+      if (32'(u_dut.u_btic.fill_count_q) > 32'(notice.commit)) begin
+        cover_hits[COV_BTIC_DISCARD]++;
+      end
+      flights = {};
+      if (flush) begin
+        notice.flush = 1'b1;
+        table_flush();
+        change_code();
+        last_flush_ucycle = ucycle;
+        btic_flushes++;
+        cover_hits[COV_BTIC_FLUSH]++;
+      end
+      if (csr) begin
+        logic [31:0] tag;
+        bit          lock;
+        tag  = rng.chance(70) ? recent_targets[rng.below(8)] : random_target();
+        lock = rng.chance(phase.lock_percent);
+        csr_we    = 1'b1;
+        csr_wdata = {tag[31:1], lock};
+        table_entries[csr_index] = '{valid: 0, lock: lock, tag: tag[31:1]};
+        csr_writes++;
+        cover_hits[COV_BTIC_CSR_WRITE]++;
+      end
+      slave_redirect_pending = 0;
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // One cycle
@@ -396,11 +648,25 @@ module tb_fetch #(
         redirect_target = random_target();
       end
     end
+    if (slave_redirect_pending && !frozen && !redirect_now) begin
+      redirect_now    = 1;
+      redirect_target = random_target();
+    end
     redirect_held   = redirect_now && frozen;
     freeze          = frozen;
     redirect.valid  = redirect_now;
     redirect.target = redirect_target;
+    btic_back_end(frozen, redirect_now);
     #1;
+    if (read_check) begin
+      checks++;
+      cover_hits[COV_BTIC_CSR_READ]++;
+      if (csr_rdata !== read_expected) begin
+        fail($sformatf(
+             "mbtictag of entry %0d reads %08h, expected %08h", csr_index, csr_rdata, read_expected
+             ));
+      end
+    end
 
     // Grant
     if (frozen && itcm_req.req) fail("request in a frozen cycle");
@@ -463,6 +729,13 @@ module tb_fetch #(
                stream_steals
                ));
         end
+        if (TIMING_CHECKS && stream_kind == 2 && !stream_short && latency > 1) begin
+          fail($sformatf(
+               "BTIC hit target %08h offered %0d cycles after the transfer issued",
+               stream_target,
+               latency
+               ));
+        end
       end
 
       // Offered slots against the expected stream
@@ -480,7 +753,8 @@ module tb_fetch #(
 
       // Bubbles: from the release on, the back end never waits for bytes
       if (TIMING_CHECKS && phase.mode == CONSUME_MAX && exp_active && !halted && !redirect_now
-          && !issue_frozen && stall_left == 0 && released) begin
+          && !issue_frozen && stall_left == 0 && released && !(stream_kind == 2 && stream_short))
+      begin
         bubble = !id_instr[0].valid
                || (!id_instr[0].pred_taken && !id_instr[0].fault && !id_instr[1].valid);
         if (bubble) begin
@@ -517,8 +791,20 @@ module tb_fetch #(
         end
         exp_pc = expected.next_pc;
         if (expected.taken) begin
+          bit hit = id_instr[s].btic_hit;
           transfers_taken++;
-          open_stream(1, exp_pc);
+          flights.push_back('{due: ucycle + 3, hit: hit, target: exp_pc});
+          recent_targets[recent_next] = exp_pc;
+          recent_next = (recent_next + 1) % 8;
+          if (hit && btic_flushes != 0 && ucycle - last_flush_ucycle < 100) begin
+            cover_hits[COV_BTIC_HIT_AFTER_FLUSH]++;
+          end
+          open_stream(hit ? 2 : 1, exp_pc);
+          // A fill that a redirect cut short still makes a hit, with fewer
+          // bytes. The target then comes by the miss bound instead.
+          stream_short = 0;
+          if (hit) stream_short = next_hit_short();
+          if (stream_short) short_hits++;
           break;
         end
       end
@@ -530,6 +816,7 @@ module tb_fetch #(
 
       // New stream from the back end
       if (redirect_now) begin
+        hit_short = {};
         redirects_total++;
         exp_active = 1;
         exp_pc     = redirect_target;
@@ -560,7 +847,18 @@ module tb_fetch #(
       if (itcm_req.req && !itcm_gnt) begin
         cover_hits[u_dut.if1_first?COV_LOST_FIRST_READ : COV_LOST_SEQUENTIAL_READ]++;
       end
-      if (u_dut.queue_count == QUEUE_DEPTH) last_full = ucycle;
+      if (u_dut.queue_count >= QUEUE_DEPTH) last_full = ucycle;
+      if (u_dut.btic_hit_take) begin
+        cover_hits[COV_BTIC_HIT]++;
+        if (!hit_used_now) hit_short.push_back(current_hit_short());
+      end
+      hit_used_now = 0;
+      if (u_dut.btic_miss_take) cover_hits[COV_BTIC_MISS]++;
+      if (u_dut.btic_hit_take && u_dut.btic_supply.transfer) cover_hits[COV_BTIC_HIT_TRANSFER]++;
+      if (u_dut.queue_push_merge) cover_hits[COV_BTIC_MERGE]++;
+      if (u_dut.btic_lookup_valid && !u_dut.btic_hit && !u_dut.btic_fill_free) begin
+        cover_hits[COV_BTIC_FILLS_FULL]++;
+      end
       if (u_dut.if3_hold) if3_holds++;
       ucycle++;
     end else begin
@@ -653,6 +951,9 @@ module tb_fetch #(
     freeze       = 1'b0;
     id_issue_cnt = '0;
     itcm_gnt     = 1'b0;
+    notice       = '0;
+    slave_flush  = 1'b0;
+    csr_we       = 1'b0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -669,7 +970,12 @@ module tb_fetch #(
         slots: 0,
         redirect_per_mille: 0,
         stall_per_mille: 0,
-        strict: 1
+        strict: 1,
+        flush_percent: 0,
+        csr_percent: 0,
+        slave_per_mille: 0,
+        lock_percent: 0,
+        chain_percent: 0
     };
     phase = idle;
     repeat (cycles) begin
@@ -694,6 +1000,18 @@ module tb_fetch #(
     $display("fetch testbench: seed %0d, queue depth %0d", seed, QUEUE_DEPTH);
 
     build_image();
+    foreach (hot_targets[i]) hot_targets[i] = ITCM_BASE + (rng.below(ITCM_BYTES / 2) & ~32'h1);
+    hot_targets[CHAIN] = hot_targets[CHAIN] & ~32'h7;
+    for (int j = 0; j < CHAIN_LENGTH; j++) begin
+      int          w = int'(hot_targets[CHAIN][15:3]) + j;
+      logic [31:0] jump;
+      jump          = scatter({16'h0, 3'd5, 11'h0, 2'b01}, map_cj(), 8);
+      image[w]      = {plain16(rng), plain16(rng), plain16(rng), jump[15:0]};
+      stored[w]     = secded_encode(image[w]);
+      error_kind[w] = 0;
+    end
+    foreach (recent_targets[i]) recent_targets[i] = hot_targets[i];
+    recent_next = 0;
     $display("planted: %0d single and %0d double errors in %0d words", errors_planted[1],
              errors_planted[2], WORDS);
 
@@ -704,34 +1022,61 @@ module tb_fetch #(
     id_issue_cnt    = '0;
     itcm_even_rdata = '0;
     itcm_odd_rdata  = '0;
+    notice          = '0;
+    slave_flush     = 1'b0;
+    csr_index       = '0;
+    csr_we          = 1'b0;
+    csr_wdata       = '0;
     clear_models();
     apply_reset(3);
     check_idle(20);
 
     phases.push_back('{name: "strict", cycles: cycles, mode: CONSUME_MAX, steal_percent: 0,
-                     slots: 0, redirect_per_mille: 20, stall_per_mille: 20, strict: 1});
+                     slots: 0, redirect_per_mille: 20, stall_per_mille: 20, strict: 1,
+                     flush_percent: 5, csr_percent: 5, slave_per_mille: 0, lock_percent: 70,
+                     chain_percent: 5});
     phases.push_back('{name: "lost-reads", cycles: cycles, mode: CONSUME_MAX, steal_percent: 10,
-                     slots: 1, redirect_per_mille: 20, stall_per_mille: 20, strict: 0});
+                     slots: 1, redirect_per_mille: 20, stall_per_mille: 20, strict: 0,
+                     flush_percent: 5, csr_percent: 5, slave_per_mille: 100, lock_percent: 70,
+                     chain_percent: 5});
     phases.push_back('{name: "random", cycles: cycles, mode: CONSUME_RANDOM, steal_percent: 15,
-                     slots: 1, redirect_per_mille: 30, stall_per_mille: 10, strict: 0});
+                     slots: 1, redirect_per_mille: 30, stall_per_mille: 10, strict: 0,
+                     flush_percent: 5, csr_percent: 10, slave_per_mille: 100, lock_percent: 70,
+                     chain_percent: 5});
     phases.push_back('{name: "redirect-all", cycles: cycles / 20, mode: CONSUME_RANDOM,
                      steal_percent: 10, slots: 1, redirect_per_mille: 1000, stall_per_mille: 0,
-                     strict: 0});
+                     strict: 0, flush_percent: 50, csr_percent: 10, slave_per_mille: 300,
+                     lock_percent: 70, chain_percent: 5});
     phases.push_back('{name: "redirect-half", cycles: cycles / 3, mode: CONSUME_RANDOM,
                      steal_percent: 10, slots: 1, redirect_per_mille: 300, stall_per_mille: 0,
-                     strict: 0});
+                     strict: 0, flush_percent: 20, csr_percent: 10, slave_per_mille: 100,
+                     lock_percent: 70, chain_percent: 5});
+    phases.push_back('{name: "locks", cycles: cycles / 3, mode: CONSUME_MAX, steal_percent: 5,
+                     slots: 1, redirect_per_mille: 100, stall_per_mille: 20, strict: 0,
+                     flush_percent: 2, csr_percent: 60, slave_per_mille: 20, lock_percent: 97,
+                     chain_percent: 5});
+    phases.push_back('{name: "fills", cycles: cycles / 3, mode: CONSUME_MAX, steal_percent: 0,
+                     slots: 0, redirect_per_mille: 30, stall_per_mille: 150, strict: 1,
+                     flush_percent: 2, csr_percent: 5, slave_per_mille: 0, lock_percent: 10,
+                     chain_percent: 60});
     foreach (phases[p]) run_phase(phases[p]);
 
     // Reset in mid-traffic, then idle and a strict run again
     apply_reset(2);
     check_idle(10);
     run_phase('{name: "after-reset", cycles: cycles / 2, mode: CONSUME_MAX, steal_percent: 0,
-              slots: 0, redirect_per_mille: 20, stall_per_mille: 30, strict: 1});
+              slots: 0, redirect_per_mille: 20, stall_per_mille: 30, strict: 1,
+              flush_percent: 5, csr_percent: 5, slave_per_mille: 0, lock_percent: 70,
+              chain_percent: 5});
 
     // Summary
     $display("taken %0d instructions, %0d lookahead transfers, %0d redirects, %0d reads lost",
              taken_total, transfers_taken, redirects_total, steals_total);
     $display("ECC reports: %0d corrected, %0d uncorrectable", ecc_reports[1], ecc_reports[2]);
+    $display(
+        "BTIC: %0d committed hits, %0d committed misses, %0d flushes, %0d code changes, %0d mbtictag writes",
+        btic_hits, btic_misses, btic_flushes, code_changes, csr_writes);
+    $display("BTIC hits on a fill that a redirect cut short: %0d", short_hits);
     begin
       int used_kind[3][2];
       foreach (used_kind[k, u]) used_kind[k][u] = 0;
@@ -750,9 +1095,10 @@ module tb_fetch #(
     // transfer was taken: all phases, then the phases without lost reads
     missing = 0;
     $display("target offered         all phases          no lost reads");
-    for (int kind = 0; kind < 2; kind++) begin
+    for (int kind = 0; kind < 3; kind++) begin
       for (int bin = 0; bin < 5; bin++) begin
-        $display("%-9s %-12s %6d, longest %0d   %6d, longest %0d", kind ? "lookahead" : "redirect",
+        $display("%-9s %-12s %6d, longest %0d   %6d, longest %0d",
+                 kind == 2 ? "BTIC hit" : (kind == 1 ? "miss" : "redirect"),
                  bin == 4 ? "32-bit at 6" : $sformatf("offset %0d", 2 * bin),
                  latency_count[kind][bin], latency_max[kind][bin], strict_count[kind][bin],
                  strict_max[kind][bin]);
@@ -770,7 +1116,10 @@ module tb_fetch #(
       cover_e point;
       point = cover_e'(c);
       $display("cover %-26s %0d", point.name(), cover_hits[c]);
-      if (cover_hits[c] == 0) fail($sformatf("cover point %s never hit", point.name()));
+      // Four fills in flight need more run-ahead than the small queue allows
+      if (cover_hits[c] == 0 && (TIMING_CHECKS || point != COV_BTIC_FILLS_FULL)) begin
+        fail($sformatf("cover point %s never hit", point.name()));
+      end
     end
     if (taken_total == 0 || checks == 0) fail("nothing was checked");
 
@@ -785,7 +1134,10 @@ module tb_fetch #(
 
 endmodule
 
-// The queue depth that the formal proofs use
+// The queue depth and BTIC size that the formal proofs use
 module tb_fetch_small;
-  tb_fetch #(.QUEUE_DEPTH(2)) u_tb ();
+  tb_fetch #(
+      .QUEUE_DEPTH (2),
+      .BTIC_ENTRIES(4)
+  ) u_tb ();
 endmodule

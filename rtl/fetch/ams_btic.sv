@@ -1,0 +1,464 @@
+// Branch target instruction cache. Each entry holds the stream halfwords at
+// one target, looked up in IF1 by halfword address, and a miss opens one of
+// BTIC_FILLS pending fills that picks its victim at once and collects the
+// halfwords as they leave IF3. A fill writes its entry when its transfer
+// commits and is dropped, victim and round-robin pointer restored, when the
+// back end flushes the transfer, so hits follow the committed program alone.
+module ams_btic
+  import ams_pkg::*;
+  import ams_fetch_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = BTIC_ENTRIES_DEFAULT,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic en_i,
+    // Lookup in IF1
+    input logic lookup_valid_i,
+    input logic [31:1] lookup_target_i,
+    input logic lookup_take_i,  // the hit is supplied or the miss opens its fill
+    output logic lookup_hit_o,
+    output logic fill_free_o,
+    output btic_supply_t supply_o,
+    // Halfwords leaving IF3 for the queue
+    input logic [1:0] collect_valid_i,
+    input fetch_packet_t [1:0] collect_packet_i,
+    input logic [31:1] collect_target_i,
+    // Back end and slave port
+    input logic stream_end_i,  // back end redirect
+    input btic_notice_t notice_i,
+    input logic slave_flush_i,  // acts in frozen cycles too
+    // mbticsel and mbtictag
+    input logic [INDEX_W-1:0] csr_index_i,
+    input logic csr_we_i,
+    input logic [31:0] csr_wdata_i,
+    output logic [31:0] csr_rdata_o
+);
+
+  localparam int unsigned FILL_W = $clog2(BTIC_FILLS);
+  localparam int unsigned FILL_COUNT_W = $clog2(BTIC_FILLS + 1);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  logic       [     ENTRIES-1:0]              entry_valid_q;
+  logic       [     ENTRIES-1:0]              entry_lock_q;
+  logic       [     ENTRIES-1:0][       31:1] entry_tag_q;
+  btic_line_t [     ENTRIES-1:0]              entry_line_q;
+  logic       [     INDEX_W-1:0]              pointer_q;
+
+  // Fills sit in a ring in program order, oldest at fill_head_q
+  logic       [  BTIC_FILLS-1:0]              fill_live_q;
+  logic       [  BTIC_FILLS-1:0]              fill_committed_q;
+  logic       [  BTIC_FILLS-1:0]              fill_open_q;
+  logic       [  BTIC_FILLS-1:0]              fill_has_victim_q;
+  logic       [  BTIC_FILLS-1:0][INDEX_W-1:0] fill_victim_q;
+  logic       [  BTIC_FILLS-1:0][INDEX_W-1:0] fill_pointer_q;  // pointer before its choice
+  logic       [  BTIC_FILLS-1:0][       31:1] fill_target_q;
+  btic_line_t [  BTIC_FILLS-1:0]              fill_line_q;
+  logic       [      FILL_W-1:0]              fill_head_q;
+  logic       [FILL_COUNT_W-1:0]              fill_count_q;
+
+  logic                                       flush;
+  logic                                       flush_any;
+
+  assign flush     = en_i && notice_i.flush;
+  assign flush_any = flush || slave_flush_i;
+
+  function automatic logic [FILL_W-1:0] fill_slot(logic [FILL_W-1:0] base, int unsigned step);
+    return FILL_W'(32'(base) + step);
+  endfunction
+
+  // Age of each slot from the head, and the youngest live fill
+  logic [BTIC_FILLS-1:0][FILL_W-1:0] fill_age;
+  logic [    FILL_W-1:0]             fill_youngest;
+
+  always_comb begin
+    for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
+      fill_age[f] = FILL_W'(f) - fill_head_q;
+    end
+    fill_youngest = fill_slot(fill_head_q, 32'(fill_count_q) + BTIC_FILLS - 1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+
+  // An entry chosen as victim by a live fill no longer hits. A fill hits
+  // unless a younger fill took the same victim.
+  logic [ENTRIES-1:0]    entry_masked;
+  logic [ENTRIES-1:0]    entry_hit;
+  logic [BTIC_FILLS-1:0] fill_hit;
+  logic [BTIC_FILLS-1:0] fill_superseded;
+
+  always_comb begin
+    entry_masked = '0;
+    for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
+      if (fill_live_q[f] && fill_has_victim_q[f]) begin
+        entry_masked[fill_victim_q[f]] = 1'b1;
+      end
+    end
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      entry_hit[e] = entry_valid_q[e] && !entry_masked[e] && entry_tag_q[e] == lookup_target_i;
+    end
+    for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
+      fill_superseded[f] = 1'b0;
+      for (int unsigned g = 0; g < BTIC_FILLS; g++) begin
+        if (fill_live_q[g] && fill_has_victim_q[g] && fill_victim_q[g] == fill_victim_q[f]
+            && fill_age[g] > fill_age[f]) begin
+          fill_superseded[f] = 1'b1;
+        end
+      end
+      fill_hit[f] = fill_live_q[f] && fill_has_victim_q[f] && !fill_superseded[f]
+                  && fill_target_q[f] == lookup_target_i;
+    end
+  end
+
+  assign lookup_hit_o = |entry_hit || |fill_hit;
+  assign fill_free_o  = 32'(fill_count_q) < BTIC_FILLS;
+
+  btic_line_t hit_line;
+
+  always_comb begin
+    hit_line = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (entry_hit[e]) hit_line = hit_line | entry_line_q[e];
+    end
+    for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
+      if (fill_hit[f]) hit_line = hit_line | fill_line_q[f];
+    end
+  end
+
+  // Victim of a miss: a locked entry with the target's tag, else the first
+  // unlocked entry from the round-robin pointer on
+  logic [ENTRIES-1:0] locked_match;
+  logic               victim_locked;
+  logic [INDEX_W-1:0] victim_locked_index;
+  logic               victim_round;
+  logic [INDEX_W-1:0] victim_round_index;
+  logic               miss_has_victim;
+  logic [INDEX_W-1:0] miss_victim;
+  logic [INDEX_W-1:0] miss_pointer;
+
+  always_comb begin
+    victim_locked       = 1'b0;
+    victim_locked_index = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      locked_match[e] = entry_lock_q[e] && entry_tag_q[e] == lookup_target_i;
+      if (locked_match[e]) begin
+        victim_locked       = 1'b1;
+        victim_locked_index = INDEX_W'(e);
+      end
+    end
+  end
+
+  // Rotated priority pick over the unlocked entries
+  always_comb begin
+    logic [2*ENTRIES-1:0] unlocked_twice;
+    unlocked_twice     = {~entry_lock_q, ~entry_lock_q};
+    victim_round       = 1'b0;
+    victim_round_index = '0;
+    for (int k = 2 * ENTRIES - 1; k >= 0; k--) begin
+      if (unlocked_twice[k] && k >= int'(pointer_q) && k < int'(pointer_q) + int'(ENTRIES)) begin
+        victim_round       = 1'b1;
+        victim_round_index = INDEX_W'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    miss_has_victim = victim_locked || victim_round;
+    miss_victim     = victim_locked ? victim_locked_index : victim_round_index;
+    miss_pointer    = pointer_q;
+    if (!victim_locked && victim_round) begin
+      miss_pointer = victim_round_index + 1'b1;
+      if (32'(victim_round_index) == ENTRIES - 1) miss_pointer = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Supply: the hit's halfwords laid out as packets from the target's packet
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    logic [1:0] offset;
+    logic [4:0] span;
+    offset   = lookup_target_i[2:1];
+    span     = 5'(offset) + 5'(hit_line.count);
+    supply_o = '0;
+    for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
+      supply_o.packet[p].addr = lookup_target_i[31:TCM_BYTE_OFFSET_W] + PACKET_AW'(p);
+      for (int unsigned k = 0; k < PACKET_SLOTS; k++) begin
+        int         index;
+        logic [2:0] slot;
+        index = int'(PACKET_SLOTS * p + k) - int'(offset);
+        slot  = 3'(index);
+        if (index >= 0 && index < int'(BTIC_HW)) begin
+          if (index < int'(hit_line.count)) begin
+            supply_o.packet[p].hw_valid[k]     = 1'b1;
+            supply_o.packet[p].hw_is32[k]      = hit_line.is32[slot];
+            supply_o.packet[p].hw_taken[k]     = hit_line.taken[slot];
+            supply_o.packet[p].hw_fault[k]     = hit_line.fault[slot];
+            supply_o.packet[p].hw_fault_ecc[k] = hit_line.fault_ecc[slot];
+          end
+          supply_o.packet[p].data[HALFWORD_W*k+:HALFWORD_W] = hit_line.hw[slot];
+        end
+      end
+    end
+    supply_o.packet_cnt = 2'((span + 5'd3) >> 2);
+    if (hit_line.count == '0) supply_o.packet_cnt = 2'd0;
+    supply_o.transfer        = hit_line.transfer;
+    supply_o.transfer_target = hit_line.transfer_target;
+    supply_o.next            = lookup_target_i + 31'(hit_line.count);
+    supply_o.merge           = !hit_line.transfer && hit_line.count != '0 && span[1:0] != 2'd0;
+    supply_o.lead            = 1'b0;
+    supply_o.lead_hw         = '0;
+    if (hit_line.count != '0) begin
+      supply_o.lead    = hit_line.is32[3'(hit_line.count-1'b1)];
+      supply_o.lead_hw = hit_line.hw[3'(hit_line.count-1'b1)];
+    end
+    for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
+      supply_o.packet[p].hold = supply_o.merge && 2'(p + 1) == supply_o.packet_cnt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Collection into the youngest fill
+  // ---------------------------------------------------------------------------
+
+  btic_line_t collect_line;
+  logic       collect_close;
+
+  always_comb begin
+    int unsigned position;
+    collect_line  = fill_line_q[fill_youngest];
+    collect_close = 1'b0;
+    position      = 32'(collect_line.count);
+    for (int unsigned l = 0; l < 2; l++) begin
+      if (collect_valid_i[l]) begin
+        for (int unsigned k = 0; k < PACKET_SLOTS; k++) begin
+          if (collect_packet_i[l].hw_valid[k] && position < BTIC_HW && !collect_line.transfer) begin
+            collect_line.hw[position] = collect_packet_i[l].data[HALFWORD_W*k+:HALFWORD_W];
+            collect_line.is32[position] = collect_packet_i[l].hw_is32[k];
+            collect_line.taken[position] = collect_packet_i[l].hw_taken[k];
+            collect_line.fault[position] = collect_packet_i[l].hw_fault[k];
+            collect_line.fault_ecc[position] = collect_packet_i[l].hw_fault_ecc[k];
+            if (collect_packet_i[l].hw_taken[k]) begin
+              collect_line.transfer        = 1'b1;
+              collect_line.transfer_target = collect_target_i;
+            end
+            position++;
+          end
+        end
+      end
+    end
+    collect_line.count = BTIC_COUNT_W'(position);
+    collect_close = position >= BTIC_HW || collect_line.transfer;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fill bookkeeping
+  // ---------------------------------------------------------------------------
+
+  logic                    collect_now;
+  logic                    commit_now;
+  logic [      FILL_W-1:0] commit_slot;
+  logic                    discard_now;
+  logic [FILL_COUNT_W-1:0] kept;  // fills left after a discard
+  logic                    open_now;
+  logic                    retire_now;
+  logic [  BTIC_FILLS-1:0] open_after;
+  logic [  BTIC_FILLS-1:0] committed_after;
+  logic [FILL_COUNT_W-1:0] committed_count;
+
+  always_comb begin
+    committed_count = '0;
+    for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
+      committed_count += FILL_COUNT_W'(fill_live_q[f] && fill_committed_q[f]);
+    end
+  end
+
+  assign collect_now = en_i && (|collect_valid_i) && fill_count_q != '0
+                     && fill_open_q[fill_youngest];
+  assign commit_now = en_i && notice_i.commit && committed_count < fill_count_q;
+  assign commit_slot = fill_slot(fill_head_q, 32'(committed_count));
+  assign discard_now = en_i && notice_i.discard;
+
+  // Every transfer that has not committed is at or behind a back end
+  // redirect. A transfer that missed is still in MEM or older only while its
+  // target cannot have issued, so no younger instruction can redirect then.
+  always_comb begin
+    kept = fill_count_q;
+    if (discard_now) begin
+      kept = committed_count + FILL_COUNT_W'(commit_now);
+      if (kept > fill_count_q) kept = fill_count_q;
+    end
+  end
+
+  always_comb begin
+    open_after      = fill_open_q;
+    committed_after = fill_committed_q;
+    if (collect_now && collect_close) open_after[fill_youngest] = 1'b0;
+    // A redirect ends the stream. Closing at the discard lets a committed
+    // fill write its entry ahead of an mbtictag write in the same cycle.
+    if (en_i && (stream_end_i || notice_i.discard)) open_after = '0;
+    if (commit_now) committed_after[commit_slot] = 1'b1;
+  end
+
+  // The oldest fill writes its entry once committed and closed
+  assign retire_now = fill_count_q != '0 && committed_after[fill_head_q]
+                    && (!open_after[fill_head_q] || flush_any) && (en_i || slave_flush_i);
+
+  assign open_now = en_i && lookup_valid_i && lookup_take_i && !lookup_hit_o && fill_free_o
+                  && !discard_now && !flush_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_live_q      <= '0;
+      fill_committed_q <= '0;
+      fill_open_q      <= '0;
+      fill_head_q      <= '0;
+      fill_count_q     <= '0;
+    end else if (en_i || slave_flush_i) begin
+      logic [      FILL_W-1:0] head;
+      logic [FILL_COUNT_W-1:0] count;
+      logic [  BTIC_FILLS-1:0] live;
+      head  = fill_head_q;
+      count = kept;
+      live  = fill_live_q;
+      for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
+        if (32'(fill_age[f]) >= 32'(kept)) live[f] = 1'b0;
+      end
+      if (retire_now) begin
+        live[head] = 1'b0;
+        head       = head + 1'b1;
+        count      = count - 1'b1;
+      end
+      if (flush_any) begin
+        live  = '0;
+        count = '0;
+      end
+      if (open_now) begin
+        live[fill_slot(head, 32'(count))] = 1'b1;
+      end
+      fill_live_q      <= live;
+      fill_head_q      <= head;
+      fill_count_q     <= count + FILL_COUNT_W'(open_now);
+      fill_committed_q <= committed_after & live;
+      fill_open_q      <= open_after & live;
+      if (open_now) begin
+        fill_committed_q[fill_slot(head, 32'(count))] <= 1'b0;
+        fill_open_q[fill_slot(head, 32'(count))]      <= 1'b1;
+      end
+    end
+  end
+
+  // Fill contents
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_has_victim_q <= '0;
+      fill_victim_q     <= '0;
+      fill_pointer_q    <= '0;
+      fill_target_q     <= '0;
+      fill_line_q       <= '0;
+    end else if (en_i) begin
+      if (collect_now) begin
+        fill_line_q[fill_youngest] <= collect_line;
+      end
+      if (open_now) begin
+        logic [FILL_W-1:0] slot;
+        slot = fill_slot(fill_head_q, 32'(fill_count_q));
+        fill_has_victim_q[slot] <= miss_has_victim;
+        fill_victim_q[slot]     <= miss_victim;
+        fill_pointer_q[slot]    <= pointer_q;
+        fill_target_q[slot]     <= lookup_target_i;
+        fill_line_q[slot]       <= '0;
+      end
+    end
+  end
+
+  // Round-robin pointer: moved by a miss, put back by a discard
+  logic              pointer_restore;
+  logic [FILL_W-1:0] pointer_restore_slot;
+
+  always_comb begin
+    pointer_restore      = 1'b0;
+    pointer_restore_slot = fill_slot(fill_head_q, 32'(kept));
+    if ((discard_now || flush_any) && fill_count_q != '0) begin
+      // Committed fills have moved the pointer for good
+      if (flush_any) begin
+        pointer_restore_slot = fill_slot(fill_head_q, 32'(committed_count) + 32'(commit_now));
+        pointer_restore = 32'(committed_count) + 32'(commit_now) < 32'(fill_count_q);
+      end else begin
+        pointer_restore = kept < fill_count_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= '0;
+    end else if (en_i || slave_flush_i) begin
+      if (pointer_restore) begin
+        pointer_q <= fill_pointer_q[pointer_restore_slot];
+      end else if (open_now) begin
+        pointer_q <= miss_pointer;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  logic [INDEX_W-1:0] retire_victim;
+  logic               retire_write;
+  logic               csr_write;
+
+  assign retire_victim = fill_victim_q[fill_head_q];
+  assign retire_write  = retire_now && fill_has_victim_q[fill_head_q];
+  assign csr_write     = en_i && csr_we_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      entry_lock_q  <= '0;
+      entry_tag_q   <= '0;
+    end else if (en_i || slave_flush_i) begin
+      if (retire_write) begin
+        entry_valid_q[retire_victim] <= 1'b1;
+        entry_tag_q[retire_victim]   <= fill_target_q[fill_head_q];
+      end
+      // A flush keeps tags and locks
+      if (flush_any) begin
+        entry_valid_q <= '0;
+      end
+      // The CSR write is younger than any fill that retires with it
+      if (csr_write) begin
+        entry_valid_q[csr_index_i] <= 1'b0;
+        entry_lock_q[csr_index_i]  <= csr_wdata_i[0];
+        entry_tag_q[csr_index_i]   <= csr_wdata_i[31:1];
+      end
+    end
+  end
+
+  // A fill that closes in the cycle it retires writes what it collects then
+  btic_line_t retire_line;
+
+  assign retire_line = (collect_now && fill_youngest == fill_head_q) ? collect_line
+                                                                     : fill_line_q[fill_head_q];
+
+  always_ff @(posedge clk_i) begin
+    if (retire_write && !flush_any) begin
+      entry_line_q[retire_victim] <= retire_line;
+    end
+  end
+
+  // Read layout: tag bits 31:2, valid in bit 1, lock in bit 0
+  assign csr_rdata_o = {
+    entry_tag_q[csr_index_i][31:2], entry_valid_q[csr_index_i], entry_lock_q[csr_index_i]
+  };
+
+endmodule
