@@ -249,7 +249,8 @@ writes a word that another requester wrote after the scrub was loaded.
 Verification
 ------------
 
-``make test-tcm`` runs ``dv/unit/tcm/tb_tcm.sv`` on eight fixed seeds. The
+``make test-tcm`` runs ``dv/unit/tcm/tb_tcm.sv`` on eight fixed seeds and
+``dv/unit/tcm/tb_ram72.sv`` on two. The
 testbench carries its own model of the rules on this page and checks every
 grant, the snoop, the read data, the capture register and ``corrected_o`` in
 every cycle, and the contents of every word after each initializer run and at
@@ -273,4 +274,7 @@ the end. Its traffic:
   words, 4000 random double errors, and all 256 syndromes into the
   correction block.
 
-The testbench also compiles and runs under Verilator for coverage.
+``dv/unit/tcm/tb_ram72.sv`` runs the synthesis build of the RAM wrapper, at
+4096 and 2048 words, on a behavioral model of the macro and checks every read
+against its own array, including read data held through idle cycles. Both
+testbenches also compile and run under Verilator for coverage.
