@@ -30,6 +30,9 @@ module ams_irq_checker
 );
 
   logic [31:0] expected_vector;
+  logic [IRQ_MAX-1:0] enable_wide;
+
+  assign enable_wide = IRQ_MAX'(enable_q);
 
   assign expected_vector = {vec_base_q + VEC_BASE_W'(req_id_o), 2'b00};
 
@@ -49,12 +52,12 @@ module ams_irq_checker
   // Requests agree with the current state
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_o |-> req_prio_o > level_o && req_prio_o > thresh_q
-              && 32'(req_id_o) < NUM_IRQ && enable_q[req_id_o])
+              && 32'(req_id_o) < NUM_IRQ && enable_wide[req_id_o])
   else $error("request below the level or threshold, or from a disabled source");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     chain_o |-> req_prio_o > saved_q && req_prio_o > thresh_q
-                && chain_id_o == req_id_o && enable_q[chain_id_o])
+                && chain_id_o == req_id_o && enable_wide[chain_id_o])
   else $error("chain candidate below the saved level or threshold");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,27 +8,31 @@ module ams_irq_tree
     output irq_cand_t win_o
 );
 
-  localparam int unsigned LEAVES = (WIDTH > 1) ? (2 ** $clog2(WIDTH)) : 1;
-  localparam int unsigned NODES = 2 * LEAVES - 1;
-  localparam int unsigned FIRST_LEAF = LEAVES - 1;
+  localparam int unsigned LEVELS = (WIDTH > 1) ? $clog2(WIDTH) : 0;
+  localparam int unsigned LEAVES = 2 ** LEVELS;
 
-  // Heap order: node n has children 2n+1 (lower indices) and 2n+2
-  irq_cand_t node[NODES];
+  // Level 0 holds the padded inputs, each level above halves the count
+  for (genvar level = 0; level <= LEVELS; level++) begin : gen_level
+    irq_cand_t node[LEAVES>>level];
 
-  // Leaves, padded with idle contenders
-  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : gen_leaf
-    if (leaf < WIDTH) begin : gen_used
-      assign node[FIRST_LEAF+leaf] = cand_i[leaf];
-    end else begin : gen_pad
-      assign node[FIRST_LEAF+leaf] = '0;
+    for (genvar index = 0; index < (LEAVES >> level); index++) begin : gen_node
+      if (level == 0) begin : gen_leaf
+        if (index < WIDTH) begin : gen_used
+          assign node[index] = cand_i[index];
+        end else begin : gen_pad
+          assign node[index] = '0;
+        end
+      end else begin : gen_pick
+        irq_cand_t lower;
+        irq_cand_t upper;
+
+        assign lower = gen_level[level-1].node[2*index];
+        assign upper = gen_level[level-1].node[2*index+1];
+        assign node[index] = (lower.prio >= upper.prio) ? lower : upper;
+      end
     end
   end
 
-  // Inner nodes
-  for (genvar n = 0; n < FIRST_LEAF; n++) begin : gen_node
-    assign node[n] = (node[2*n+1].prio >= node[2*n+2].prio) ? node[2*n+1] : node[2*n+2];
-  end
-
-  assign win_o = node[0];
+  assign win_o = gen_level[LEVELS].node[0];
 
 endmodule

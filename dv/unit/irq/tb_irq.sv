@@ -202,6 +202,12 @@ module tb_irq_bench #(
     return wide;
   endfunction
 
+  function automatic logic edge_source(logic [5:0] id);
+    logic [63:0] trig_wide;
+    trig_wide = widen(m_trig);
+    return trig_wide[id];
+  endfunction
+
   function automatic logic [NUM_IRQ-1:0] model_pending_vector();
     logic [NUM_IRQ-1:0] bits;
     for (int source = 0; source < NUM_IRQ; source++) bits[source] = model_pending(source);
@@ -377,7 +383,7 @@ module tb_irq_bench #(
       // Entry, chain and return
       clear = '0;
       if (take || chain_take) begin
-        if (32'(req_id) < NUM_IRQ) clear[req_id] = 1'b1;
+        clear = NUM_IRQ'(64'd1 << req_id);
         m_last_id = req_id;
       end
       if (take) begin
@@ -596,7 +602,7 @@ module tb_irq_bench #(
       if (!acted && mie && req && bench_random(100) < take_percent) begin
         next.take = 1'b1;
         if (frames.size() != 0) takes_nested++;
-        if (m_trig[req_id]) takes_edge++;
+        if (edge_source(req_id)) takes_edge++;
         else takes_level++;
         takes++;
         frames.push_back(new_frame(1'b1, 1'b1));
@@ -660,7 +666,7 @@ module tb_irq_bench #(
             if (chain && frame.mpie && bench_random(100) < 85) begin
               next.chain_take = 1'b1;
               chains++;
-              if (m_trig[chain_id]) takes_edge++;
+              if (edge_source(chain_id)) takes_edge++;
               else takes_level++;
               frame = new_frame(frame.mpie, 1'b1);
             end else begin
