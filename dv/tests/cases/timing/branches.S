@@ -137,8 +137,9 @@
 1:
   T_CHECK 6, 19
 
-  // Loop of the timing page: six cycles an iteration, and the last,
-  // not-taken branch is a mispredict
+  // Loop of the timing page: six cycles for the first pass, which misses the
+  // BTIC, four for each later pass, which hits it, and the last, not-taken
+  // branch is a mispredict
   addi a2, s2, 32
   li a3, 4
   li a1, 0
@@ -149,7 +150,7 @@
   add a1, a1, a0
   addi a3, a3, -1
   bnez a3, 1b
-  T_CHECK 27, 20
+  T_CHECK 23, 20
   CHECK_EQ a1, 0x2a2a2a2a, 21
 
   TEST_PASS

@@ -20,7 +20,9 @@
   T_CHECK 36, 2
   CHECK_EQ t2, 0x88888888, 3
 
-  // Table lookup loop with a divide in every iteration
+  // Table lookup loop with a divide in every iteration: 27 cycles for the
+  // first pass (BTIC miss), 25 for the next two (hit), 29 for the last
+  // (mispredict)
   li t1, 4
   li a1, 1000
   T_START
@@ -31,7 +33,7 @@
   add a5, a3, a4
   addi t1, t1, -1
   bnez t1, 1b
-  T_CHECK 111, 4
+  T_CHECK 107, 4
   CHECK_EQ a5, 0x33333333, 5
 
   TEST_PASS

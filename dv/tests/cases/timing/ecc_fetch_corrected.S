@@ -11,13 +11,14 @@
 1:
   T_CHECK 8, 3
 
-  // A loop whose body packet carries an error
+  // A loop whose body packet carries an error. The jump into it fills the
+  // BTIC with the loop head, so every backward branch hits.
   li a1, 0
   li a2, 3
   T_START
   j corrected_loop
 2:
-  T_CHECK 21, 4
+  T_CHECK 17, 4
   CHECK_EQ a1, 3, 5
 
   TEST_PASS

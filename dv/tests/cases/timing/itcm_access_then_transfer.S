@@ -34,22 +34,23 @@
   beq zero, zero, 1b
 3:
 
-  // ITCM store paired with a jalr: the jalr's 4 plus the store's 2
+  // ITCM store paired with a jalr: the store redirects from WB, the jalr
+  // issues again 7 cycles after it and then costs its own 4
   la t0, 1f
   T_START
   sw a0, 8(s3)
   jalr zero, 0(t0)
   TARGET_AT 6
 1:
-  T_CHECK 8, 5
+  T_CHECK 13, 5
 
-  // ITCM store paired with a mispredicted branch
+  // ITCM store paired with a mispredicted branch, refetched the same way
   T_START
   sw a0, 12(s3)
   beq zero, zero, 1f
   TARGET_AT 0
 1:
-  T_CHECK 8, 6
+  T_CHECK 13, 6
 
   // ITCM load paired with a mispredicted branch
   T_START

@@ -18,14 +18,15 @@
   addi a1, a0, 1
   T_CHECK 5, 3
 
-  // Store: two frozen cycles
+  // Store: a WB redirect to the next instruction, which issues 7 cycles
+  // after the store (its two frozen cycles lie inside that gap)
   li a0, 0x12345678
   T_START
   sw a0, 8(s3)
   addi a1, a2, 1
   addi a3, a4, 1
   addi a5, a6, 1
-  T_CHECK 5, 4
+  T_CHECK 10, 4
 
   // An instruction may issue before the frozen cycle
   T_START
@@ -43,12 +44,12 @@
   T_CHECK 7, 6
   CHECK_EQ a1, 0x12345678, 7
 
-  // Store, then a DTCM load held by the store rule and the freeze
+  // Store, then a DTCM load that pairs with the refetched addi
   T_START
   sw a0, 16(s3)
   addi a1, a2, 1
   lw a2, 0(s2)
-  T_CHECK 6, 8
+  T_CHECK 9, 8
 
   // Byte and halfword loads
   T_START
@@ -63,7 +64,7 @@
   T_START
   sw a0, 24(s3)
   lw a1, 24(s3)
-  T_CHECK 6, 12
+  T_CHECK 9, 12
   CHECK_REG a0, a1, 13
 
   // Accesses to DTCM freeze nothing
