@@ -10,8 +10,8 @@ the CSRs, fully enough to verify the block from it. The cost of every
 instruction is specified in *Timing*, and the split into modules in
 *Microarchitecture*.
 
-Several units are not built into the top level yet: the BTIC, the interrupt
-controller, the PMP checks, debug, and both AXI ports. Where this page
+Several units are not built into the top level yet: the interrupt
+controller, the PMP checks, debug and the AXI master. Where this page
 describes them it says so, and it gives what the block does meanwhile.
 
 Parameters
@@ -61,7 +61,7 @@ Peripheral bus (AXI4 master, not built yet)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ports carry their AXI4 meaning. The planned use is described under *Bus
-ports as planned*, and the last column gives what each port does today.
+ports*, and the last column gives what each port does today.
 
 =====================  =====  =====  ============================================
 port                   dir    width  today
@@ -103,51 +103,51 @@ port                   dir    width  today
 ``m_axi_rlast_i``      in     1      ignored
 =====================  =====  =====  ============================================
 
-TCM access (AXI4 slave, not built yet)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+TCM access (AXI4 slave)
+~~~~~~~~~~~~~~~~~~~~~~~
 
-As for the master port, the ports carry their AXI4 meaning and the last column
-gives what each does today.
+The ports carry their AXI4 meaning. The port's behaviour is summarized under
+*Bus ports* below and given in full in *AXI4 slave port*.
 
-=====================  =====  ==========  ======================================
-port                   dir    width       today
-=====================  =====  ==========  ======================================
-``s_axi_awvalid_i``    in     1           ignored
-``s_axi_awready_o``    out    1           0, no write burst is ever accepted
-``s_axi_awid_i``       in     S_AXI_ID_W  ignored
-``s_axi_awaddr_i``     in     32          ignored
-``s_axi_awlen_i``      in     8           ignored
-``s_axi_awsize_i``     in     3           ignored
-``s_axi_awburst_i``    in     2           ignored
-``s_axi_awlock_i``     in     1           ignored
-``s_axi_awcache_i``    in     4           ignored
-``s_axi_awprot_i``     in     3           ignored
-``s_axi_wvalid_i``     in     1           ignored
+=====================  =====  ==========
+port                   dir    width       t
+=====================  =====  ==========
+``s_axi_awvalid_i``    in     1           i
+``s_axi_awready_o``    out    1           0
+``s_axi_awid_i``       in     S_AXI_ID_W  i
+``s_axi_awaddr_i``     in     32          i
+``s_axi_awlen_i``      in     8           i
+``s_axi_awsize_i``     in     3           i
+``s_axi_awburst_i``    in     2           i
+``s_axi_awlock_i``     in     1           i
+``s_axi_awcache_i``    in     4           i
+``s_axi_awprot_i``     in     3           i
+``s_axi_wvalid_i``     in     1           i
 ``s_axi_wready_o``     out    1           0
-``s_axi_wdata_i``      in     64          ignored
-``s_axi_wstrb_i``      in     8           ignored
-``s_axi_wlast_i``      in     1           ignored
+``s_axi_wdata_i``      in     64          i
+``s_axi_wstrb_i``      in     8           i
+``s_axi_wlast_i``      in     1           i
 ``s_axi_bvalid_o``     out    1           0
-``s_axi_bready_i``     in     1           ignored
+``s_axi_bready_i``     in     1           i
 ``s_axi_bid_o``        out    S_AXI_ID_W  0
 ``s_axi_bresp_o``      out    2           0
-``s_axi_arvalid_i``    in     1           ignored
-``s_axi_arready_o``    out    1           0, no read burst is ever accepted
-``s_axi_arid_i``       in     S_AXI_ID_W  ignored
-``s_axi_araddr_i``     in     32          ignored
-``s_axi_arlen_i``      in     8           ignored
-``s_axi_arsize_i``     in     3           ignored
-``s_axi_arburst_i``    in     2           ignored
-``s_axi_arlock_i``     in     1           ignored
-``s_axi_arcache_i``    in     4           ignored
-``s_axi_arprot_i``     in     3           ignored
+``s_axi_arvalid_i``    in     1           i
+``s_axi_arready_o``    out    1           0
+``s_axi_arid_i``       in     S_AXI_ID_W  i
+``s_axi_araddr_i``     in     32          i
+``s_axi_arlen_i``      in     8           i
+``s_axi_arsize_i``     in     3           i
+``s_axi_arburst_i``    in     2           i
+``s_axi_arlock_i``     in     1           i
+``s_axi_arcache_i``    in     4           i
+``s_axi_arprot_i``     in     3           i
 ``s_axi_rvalid_o``     out    1           0
-``s_axi_rready_i``     in     1           ignored
+``s_axi_rready_i``     in     1           i
 ``s_axi_rid_o``        out    S_AXI_ID_W  0
 ``s_axi_rdata_o``      out    64          0
 ``s_axi_rresp_o``      out    2           0
 ``s_axi_rlast_o``      out    1           0
-=====================  =====  ==========  ======================================
+=====================  =====  ==========
 
 Debug (core side, not built yet)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -206,7 +206,7 @@ does. The TCM contents are not cleared by the reset itself.
 
 After release the TCM initializer writes zero data with valid check bits into
 every word of both TCMs (the word ``72'h0``). Its exact duration is given in
-the TCM subsystem page. Nothing else is granted a TCM cycle while it runs. The
+*TCM subsystem*. Nothing else is granted a TCM cycle while it runs. The
 hart does not start and the slave port accepts no transfer until it has
 finished. A core reset alone never repeats it.
 
@@ -256,8 +256,8 @@ When the initializer finishes later than that, cycle 0 begins at the edge
 after the one at which the initializer reports that it has finished.
 
 No port accepts a transfer while the logic behind it is in reset. The slave
-port holds ``awready`` and ``arready`` low during ``rst_ni`` and the
-initializer. The debug register access port will answer no request while the
+port holds ``awready``, ``wready`` and ``arready`` low during ``rst_ni`` and
+until the initializer has finished. The debug register access port will answer no request while the
 hart is in reset.
 
 Address map
@@ -284,7 +284,7 @@ load or store outside the   load or store access fault (``mcause`` 5 or 7,
 TCMs and peripheral space   ``mtval`` the address), nothing read or written
 load or store to            load or store access fault today. Once the master port is
 peripheral space            built it goes out on the bus.
-slave port outside the      DECERR, once the slave port is built
+slave port outside the      DECERR
 TCMs
 ==========================  =========================================================
 
@@ -297,7 +297,7 @@ the instructions after it are fetched again and see what it wrote.
 TCM errors
 ----------
 
-Every TCM word carries a (72,64) SECDED code, given in the TCM subsystem page.
+Every TCM word carries a (72,64) SECDED code, given in *TCM subsystem*.
 A single-bit error is corrected in the cycle the data returns, so it costs no
 cycle. It is also recorded in the TCM's error capture, counted in
 ``mhpmcounter5`` and queued for a scrub write. A double-bit error is
@@ -315,7 +315,7 @@ load                          load access fault (``mcause`` 5, ``mtval`` the add
                               register written
 store (its read)              store access fault (``mcause`` 7, ``mtval`` the address),
                               nothing written
-slave port read or partial    SLVERR and nothing written, once the slave port is built
+slave port read or partial    SLVERR and nothing written
 write
 ============================  ===============================================================
 
@@ -449,7 +449,7 @@ below it. The PMP checks themselves are not built into the hart yet. Today the
 registers hold what is written, but no fetch or data access is checked
 against them, in either privilege mode. Once wired in, fetch is checked in IF2
 for both words of a packet and data in MEM, so no cycle is added, and a denied
-access faults at commit. The matching rules are given in the PMP page.
+access faults at commit. The matching rules are given in *PMP check*.
 
 Counters
 ~~~~~~~~
@@ -465,14 +465,13 @@ counter                     low, high       counts
 ``minstret``                0xB02, 0xB82    retired instructions, 0 to 2 a cycle. The instruction
                                             that writes ``minstret`` is not counted.
 ``mhpmcounter3``            0xB03, 0xB83    committed predicted-taken transfers that missed the
-                                            BTIC, as *Timing* defines hits and misses. Until the
-                                            BTIC is built, the hardware counts every one.
+                                            BTIC, as *Timing* defines hits and misses
 ``mhpmcounter4``            0xB04, 0xB84    committed mispredicted branches and ``jalr``
                                             (EX redirects)
 ``mhpmcounter5``            0xB05, 0xB85    corrected TCM errors, at most one per TCM a cycle.
                                             Errors in packets that fetch reads but never executes
                                             are counted too.
-``mhpmcounter6``            0xB06, 0xB86    slave slots used (0 until the slave port is built)
+``mhpmcounter6``            0xB06, 0xB86    slave slots used
 ``mhpmcounter7`` to ``31``  0xB07 to 0xB1F  read 0, writes ignored
                             0xB87 to 0xB9F
 ==========================  ==============  =========================================================
@@ -496,6 +495,18 @@ Custom CSRs
      - number
      - fields and behaviour
      - reset
+   * - ``mbticsel``
+     - 0x7C0
+     - BTIC entry index in bits 3:0, selecting the entry that ``mbtictag``
+       reads and writes
+     - 0
+   * - ``mbtictag``
+     - 0x7C1
+     - A write sets the selected entry's tag (the halfword target address in
+       bits 31:1) and its lock bit (bit 0), and clears its valid bit. A read
+       returns tag bits 31:2 in bits 31:2, the valid bit in bit 1 and the lock
+       bit in bit 0, so tag bit 1 does not read back.
+     - every entry invalid and unlocked, tags 0
    * - ``mtcmarb``
      - 0x7C8
      - bit 0: slot mode (1) or strict core priority (0)
@@ -528,7 +539,7 @@ The error captures and the slot counter live in the TCM subsystem, which is
 why a core reset leaves them alone. The capture records the first error
 reported after a clear (corrected or uncorrectable, from any requester), and
 any later one sets the overflow bit. The capture rules, the syndrome and the
-order among simultaneous reports are given in the TCM subsystem page. Note
+order among simultaneous reports are given in *TCM subsystem*. Note
 that fetch reports errors in packets it reads ahead, so a capture can name a
 word that was never executed.
 
@@ -538,8 +549,7 @@ slave port on both TCMs, whether the port uses it or not, and the whole hart
 holds its state in that cycle. Nothing issues, moves down the pipeline or
 commits, but ``mcycle`` still counts, so every later event of the hart comes
 one cycle later. The release rule of *Timing* does not count a slot cycle as
-an unfrozen cycle. This already holds today, although the slave port is not
-built. A write to ``mtcmarb`` in WB cycle ``w`` changes the mode from cycle
+an unfrozen cycle. A write to ``mtcmarb`` in WB cycle ``w`` changes the mode from cycle
 ``w+1`` on.
 
 CSRs of units not built yet
@@ -556,14 +566,6 @@ given here as far as they are settled, and the unit's own page gives the rest.
    * - CSR
      - number
      - fields and behaviour
-   * - ``mbticsel``
-     - 0x7C0
-     - BTIC entry index in bits 3:0
-   * - ``mbtictag``
-     - 0x7C1
-     - A write sets the selected entry's tag (halfword target address, bits
-       31:1) and lock bit (bit 0) and clears its valid bit. The read layout is
-       given in *Fetch path*.
    * - ``mirqen0``, ``mirqen1``
      - 0xBC0, 0xBC1
      - enables of sources 31 to 0 and 63 to 32
@@ -605,8 +607,8 @@ All of these are reset by the hart reset. A source requests an interrupt when
 it is enabled and pending and its priority is above both the threshold and the
 current level, so priority 0 never requests. The winner is the highest
 priority, with ties going to the lowest source number. The interrupt
-controller's own page gives the rest of its rules, and *Timing* gives the
-entry timing.
+controller's rules are given in full in *Interrupt controller*, and *Timing*
+gives the entry timing.
 
 Traps and privilege
 ~~~~~~~~~~~~~~~~~~~
@@ -626,11 +628,11 @@ U-mode and 11 from M-mode. ``ebreak`` raises cause 3 with ``mtval`` = pc.
 ``wfi`` is illegal in U-mode. Until the interrupt controller is built it
 retires as a no-op, and afterwards it waits as *Timing* describes.
 
-Bus ports as planned
---------------------
+Bus ports
+---------
 
-Both AXI ports and the debug register access port are not built yet. Their
-ports are final, and today they behave as the port tables above give. The
+The AXI master and the debug register access port are not built yet. Their
+ports are final, and today they behave as the port tables above give. Their
 planned behaviour follows, so that the testbench models can be written now.
 
 Master port
@@ -651,8 +653,7 @@ in ID until that access has left WB.
 Slave port
 ~~~~~~~~~~
 
-The slave port is built as a unit (*AXI4 slave port*) but not yet wired into
-``ams_top``. It reaches both TCMs at their map addresses and answers DECERR
+The slave port reaches both TCMs at their map addresses and answers DECERR
 elsewhere. It takes INCR, WRAP and FIXED bursts of up to 256 beats of up to 8
 bytes, with one read burst and one write burst open at a time. Order between
 the read and the write channel is free, and each channel completes its bursts
@@ -685,7 +686,7 @@ the requesters are:
 #. the scrubber.
 
 A requester that loses repeats its request. The details, and what every
-requester sees when two meet on one word, are in the TCM subsystem page. The
+requester sees when two meet on one word, are in *TCM subsystem*. The
 outcomes that matter at the ports are:
 
 .. list-table::
@@ -714,13 +715,14 @@ outcomes that matter at the ports are:
      - Requests are blocked a cycle before the hart resets (see the reset
        section), so no write is torn.
    * - two error reports on one TCM in one cycle
-     - One is captured and the overflow bit is set, in the fixed order of the
-       TCM subsystem page.
+     - One is captured and the overflow bit is set, in the fixed order given in
+       *TCM subsystem*.
    * - capture clear and a new error report in one cycle
-     - The order is free. Tests must not depend on it.
+     - The clear comes first, and the report is captured as the first one
+       after it.
    * - slave read and slave write on one word
      - The order is free between the channels.
-   * - BTIC flush and a BTIC lookup (BTIC not built yet)
+   * - BTIC flush and a BTIC lookup
      - A flush clears every valid bit and every pending fill in its cycle,
        locked entries included. A hit supplies all 16 bytes in one cycle, so a
        flush never falls inside a supply. The flush comes with a refetch, so
@@ -752,7 +754,7 @@ marked built already hold.
 #. (built) The core reset is synchronized on both edges and blocks the hart's
    requests one cycle before it resets the hart, as described under *Core
    reset*.
-#. BTIC entries and pending fills store the uncorrectable-error flag of every
+#. (built) BTIC entries and pending fills store the uncorrectable-error flag of every
    packet they hold and pass it on with every hit, so a double error fetched
    into the BTIC still faults if its instruction commits.
 #. (built) A divide ends its issue group, so an interrupt that abandons it
@@ -821,7 +823,7 @@ Every instance has the storage array ``mem`` and these functions:
   inverts one bit of a word.
 
 A word is ``{check[7:0], data[63:0]}``, with little-endian data (byte offset
-``k`` in bits ``8k+7:8k``). The check bits follow the code in the TCM
-subsystem page, so a testbench that writes by backdoor must encode them
+``k`` in bits ``8k+7:8k``). The check bits follow the code in *TCM
+subsystem*, so a testbench that writes by backdoor must encode them
 itself. Programs are loaded after the initializer has finished and before the
 core reset is released, because the initializer overwrites every word.
