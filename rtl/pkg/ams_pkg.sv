@@ -302,6 +302,7 @@ package ams_pkg;
   localparam logic [11:0] CSR_MIRQTHRESH = 12'hBC6;
   localparam logic [11:0] CSR_MIRQLEVEL = 12'hBC7;
   localparam logic [11:0] CSR_MIRQVEC = 12'hBC8;
+  localparam logic [11:0] CSR_MIRQID = 12'hBC9;
   localparam logic [11:0] CSR_MIRQPRIO0 = 12'hBD0;    // eight CSRs, eight 4-bit priorities each
   localparam logic [11:0] CSR_MIRQPRIO7 = 12'hBD7;
 
