@@ -65,7 +65,31 @@ module ams_tb;
   logic [           1:0] m_rresp;
   logic                  m_rlast;
 
+  logic                  s_awvalid;
   logic                  s_awready;
+  logic [S_AXI_ID_W-1:0] s_awid;
+  logic [          31:0] s_awaddr;
+  logic [           7:0] s_awlen;
+  logic [           2:0] s_awsize;
+  logic [           1:0] s_awburst;
+  logic                  s_awlock;
+  logic [           3:0] s_awcache;
+  logic [           2:0] s_awprot;
+  logic                  s_wvalid;
+  logic [          63:0] s_wdata;
+  logic [           7:0] s_wstrb;
+  logic                  s_wlast;
+  logic                  s_bready;
+  logic                  s_arvalid;
+  logic [S_AXI_ID_W-1:0] s_arid;
+  logic [          31:0] s_araddr;
+  logic [           7:0] s_arlen;
+  logic [           2:0] s_arsize;
+  logic [           1:0] s_arburst;
+  logic                  s_arlock;
+  logic [           3:0] s_arcache;
+  logic [           2:0] s_arprot;
+  logic                  s_rready;
   logic                  s_wready;
   logic                  s_bvalid;
   logic [S_AXI_ID_W-1:0] s_bid;
@@ -131,37 +155,37 @@ module ams_tb;
       .m_axi_rdata_i      (m_rdata),
       .m_axi_rresp_i      (m_rresp),
       .m_axi_rlast_i      (m_rlast),
-      .s_axi_awvalid_i    (1'b0),
+      .s_axi_awvalid_i    (s_awvalid),
       .s_axi_awready_o    (s_awready),
-      .s_axi_awid_i       ('0),
-      .s_axi_awaddr_i     ('0),
-      .s_axi_awlen_i      ('0),
-      .s_axi_awsize_i     ('0),
-      .s_axi_awburst_i    ('0),
-      .s_axi_awlock_i     (1'b0),
-      .s_axi_awcache_i    ('0),
-      .s_axi_awprot_i     ('0),
-      .s_axi_wvalid_i     (1'b0),
+      .s_axi_awid_i       (s_awid),
+      .s_axi_awaddr_i     (s_awaddr),
+      .s_axi_awlen_i      (s_awlen),
+      .s_axi_awsize_i     (s_awsize),
+      .s_axi_awburst_i    (s_awburst),
+      .s_axi_awlock_i     (s_awlock),
+      .s_axi_awcache_i    (s_awcache),
+      .s_axi_awprot_i     (s_awprot),
+      .s_axi_wvalid_i     (s_wvalid),
       .s_axi_wready_o     (s_wready),
-      .s_axi_wdata_i      ('0),
-      .s_axi_wstrb_i      ('0),
-      .s_axi_wlast_i      (1'b0),
+      .s_axi_wdata_i      (s_wdata),
+      .s_axi_wstrb_i      (s_wstrb),
+      .s_axi_wlast_i      (s_wlast),
       .s_axi_bvalid_o     (s_bvalid),
-      .s_axi_bready_i     (1'b1),
+      .s_axi_bready_i     (s_bready),
       .s_axi_bid_o        (s_bid),
       .s_axi_bresp_o      (s_bresp),
-      .s_axi_arvalid_i    (1'b0),
+      .s_axi_arvalid_i    (s_arvalid),
       .s_axi_arready_o    (s_arready),
-      .s_axi_arid_i       ('0),
-      .s_axi_araddr_i     ('0),
-      .s_axi_arlen_i      ('0),
-      .s_axi_arsize_i     ('0),
-      .s_axi_arburst_i    ('0),
-      .s_axi_arlock_i     (1'b0),
-      .s_axi_arcache_i    ('0),
-      .s_axi_arprot_i     ('0),
+      .s_axi_arid_i       (s_arid),
+      .s_axi_araddr_i     (s_araddr),
+      .s_axi_arlen_i      (s_arlen),
+      .s_axi_arsize_i     (s_arsize),
+      .s_axi_arburst_i    (s_arburst),
+      .s_axi_arlock_i     (s_arlock),
+      .s_axi_arcache_i    (s_arcache),
+      .s_axi_arprot_i     (s_arprot),
       .s_axi_rvalid_o     (s_rvalid),
-      .s_axi_rready_i     (1'b1),
+      .s_axi_rready_i     (s_rready),
       .s_axi_rid_o        (s_rid),
       .s_axi_rdata_o      (s_rdata),
       .s_axi_rresp_o      (s_rresp),
@@ -221,6 +245,49 @@ module ams_tb;
       .rlast_o  (m_rlast)
   );
 
+  // DMA master on the slave port
+  ams_tb_dma #(
+      .ID_W(S_AXI_ID_W)
+  ) u_dma (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awvalid_o(s_awvalid),
+      .awready_i(s_awready),
+      .awid_o   (s_awid),
+      .awaddr_o (s_awaddr),
+      .awlen_o  (s_awlen),
+      .awsize_o (s_awsize),
+      .awburst_o(s_awburst),
+      .awlock_o (s_awlock),
+      .awcache_o(s_awcache),
+      .awprot_o (s_awprot),
+      .wvalid_o (s_wvalid),
+      .wready_i (s_wready),
+      .wdata_o  (s_wdata),
+      .wstrb_o  (s_wstrb),
+      .wlast_o  (s_wlast),
+      .bvalid_i (s_bvalid),
+      .bready_o (s_bready),
+      .bid_i    (s_bid),
+      .bresp_i  (s_bresp),
+      .arvalid_o(s_arvalid),
+      .arready_i(s_arready),
+      .arid_o   (s_arid),
+      .araddr_o (s_araddr),
+      .arlen_o  (s_arlen),
+      .arsize_o (s_arsize),
+      .arburst_o(s_arburst),
+      .arlock_o (s_arlock),
+      .arcache_o(s_arcache),
+      .arprot_o (s_arprot),
+      .rvalid_i (s_rvalid),
+      .rready_o (s_rready),
+      .rid_i    (s_rid),
+      .rdata_i  (s_rdata),
+      .rresp_i  (s_rresp),
+      .rlast_i  (s_rlast)
+  );
+
   // ---------------------------------------------------------------------------
   // Run options
   // ---------------------------------------------------------------------------
@@ -240,6 +307,17 @@ module ams_tb;
   string       flip_list;
   string       double_list;
   string       dump_list;
+  int unsigned error_count;
+  bit          dma_boot;
+  bit          dma_traffic;
+  bit          dma_early;
+  int unsigned dma_hold;
+  int unsigned dma_double;
+  int unsigned dma_single;
+  string       dma_readback;
+  bit          dma_used;
+  bit          check_memory;
+  int          slot_phase;
 
   // ---------------------------------------------------------------------------
   // TCM backdoor
@@ -314,11 +392,43 @@ module ams_tb;
     foreach (image_addr[i]) tcm_write(image_addr[i], image_word[i]);
   endfunction
 
+  function automatic void image_to_reference();
+    foreach (image_addr[i]) u_dma.ref_set_word(image_addr[i], image_word[i][DATA_W-1:0]);
+  endfunction
+
   function automatic void load_image();
     collect_image();
     write_image();
+    image_to_reference();
     $display("ams_tb: loaded %0d TCM words", image_addr.size());
   endfunction
+
+  // Boot by DMA: the same words through the slave port, then every one read
+  // back by backdoor with its check bits
+  task automatic dma_load_image();
+    logic        [      31:0] addr  [$];
+    logic        [DATA_W-1:0] words [$];
+    int unsigned              wrong;
+
+    collect_image();
+    foreach (image_addr[i]) begin
+      addr.push_back(image_addr[i]);
+      words.push_back(image_word[i][DATA_W-1:0]);
+    end
+    u_dma.load_words(addr, words);
+    wrong = 0;
+    foreach (image_addr[i]) begin
+      if (tcm_read(image_addr[i]) !== image_word[i]) begin
+        wrong++;
+        if (wrong <= 4) begin
+          $error("ams_tb: %s word at %08h after the DMA load: expected %018h seen %018h", hex_path,
+                 image_addr[i], image_word[i], tcm_read(image_addr[i]));
+        end
+      end
+    end
+    error_count += wrong;
+    $display("ams_tb: loaded %0d TCM words through the slave port", image_addr.size());
+  endtask
 
   // ---------------------------------------------------------------------------
   // Option lists: comma-separated items
@@ -351,6 +461,7 @@ module ams_tb;
         $fatal(1, "ams_tb: bad +flip item '%s'", items[i]);
       end
       tcm_flip(addr, bit_index);
+      u_dma.mark_skip(addr);
       $display("ams_tb: flipped bit %0d of the word at %08h", bit_index, addr);
     end
 
@@ -362,6 +473,7 @@ module ams_tb;
       tcm_flip(addr, 8 * (addr % TCM_WORD_BYTES));
       tcm_flip(addr, 8 * (addr % TCM_WORD_BYTES) + 1);
       ams_model_set_uncorrectable(addr, 1);
+      u_dma.mark_bad(addr);
       $display("ams_tb: double error in the word at %08h", addr);
     end
   endfunction
@@ -378,6 +490,70 @@ module ams_tb;
       if ($sscanf(items[i], "%h", addr) == 1) ams_model_set_uncorrectable(addr, 1);
     end
   endfunction
+
+  // Errors in words of the DMA regions, which the hart never touches: double
+  // errors answer SLVERR until a full write, single ones are corrected
+  function automatic void inject_dma_faults();
+    logic [31:0] addr;
+    int unsigned first;
+
+    for (int unsigned n = 0; n < dma_double + dma_single; n++) begin
+      do addr = u_dma.random_region_word(n % 2 == 1); while (u_dma.is_skipped(addr));
+      if (n < dma_double) begin
+        first = $urandom_range(62);
+        tcm_flip(addr, first);
+        tcm_flip(addr, first + 1 + $urandom_range(62 - first));
+        u_dma.mark_bad(addr);
+        $display("ams_tb: double error in the DMA word at %08h", addr);
+      end else begin
+        tcm_flip(addr, $urandom_range(WORD_W - 1));
+        u_dma.mark_skip(addr);
+        $display("ams_tb: single error in the DMA word at %08h", addr);
+      end
+    end
+  endfunction
+
+  // Every word of both TCMs against the reference, check bits included
+  function automatic void check_memory_contents();
+    int unsigned              wrong;
+    int unsigned              checked;
+    logic        [      31:0] addr;
+    logic        [WORD_W-1:0] expected;
+    logic        [WORD_W-1:0] seen;
+
+    wrong   = 0;
+    checked = 0;
+    for (int unsigned word = 0; word < ITCM_WORDS + DTCM_WORDS; word++) begin
+      addr = (word < ITCM_WORDS) ? ITCM_BASE + 8 * word : DTCM_BASE + 8 * (word - ITCM_WORDS);
+      if (u_dma.is_skipped(addr)) continue;
+      checked++;
+      expected = ecc_encode(u_dma.ref_word(addr));
+      seen = tcm_read(addr);
+      if (seen !== expected) begin
+        wrong++;
+        if (wrong <= 8) begin
+          $error("ams_tb: %s TCM word at %08h: expected %018h seen %018h", hex_path, addr,
+                 expected, seen);
+        end
+      end
+    end
+    error_count += wrong;
+    $display("ams_tb: memory compare, %0d words checked, %0d wrong", checked, wrong);
+  endfunction
+
+  task automatic dma_readback_ranges();
+    string items[$];
+
+    split_list(dma_readback, items);
+    foreach (items[i]) begin
+      int unsigned addr;
+      int unsigned count;
+
+      if ($sscanf(items[i], "%h:%d", addr, count) != 2)
+        $fatal(1, "ams_tb: bad +dma_readback item '%s'", items[i]);
+      u_dma.read_range(addr, count);
+    end
+  endtask
 
   function automatic void dump_words();
     string items[$];
@@ -413,7 +589,6 @@ module ams_tb;
   bit            late_reported;
   bit            in_reset;
   int unsigned   commit_count;
-  int unsigned   error_count;
   int unsigned   total_cycles;
   int unsigned   restarts;
 
@@ -431,6 +606,26 @@ module ams_tb;
     offset_known = 1'b0;
     late_reported = 1'b0;
     run_cycle = -1;
+  endfunction
+
+  // The slot counter reads 0 in the cycle that begins at the second rising
+  // edge that sees rst_ni high, and cycle 0 begins at the third edge after
+  // the first one that sees core_rst_ni high. Called just after the core
+  // reset is released.
+  int unsigned sys_edges;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sys_edges <= 0;
+    else sys_edges <= sys_edges + 1;
+  end
+
+  function automatic int unsigned slot_phase_at_release();
+    return (sys_edges + 2) % 16;
+  endfunction
+
+  function automatic void model_slot_phase();
+    ams_model_set_slot_phase(slot_phase_at_release(), 0);
+    $display("ams_tb: the slot counter reads %0d in cycle 0", slot_phase_at_release());
   endfunction
 
   function automatic void fetch_pending();
@@ -535,6 +730,9 @@ module ams_tb;
         mismatch("store data", lane.pc, pending.mem_wdata, lane.mem_wdata);
     end
 
+    if (pending.mem_we != 0)
+      u_dma.ref_store(pending.mem_addr, pending.mem_strb[3:0], pending.mem_wdata);
+
     // End of program
     if (pending.status == 1) begin
       program_done = 1'b1;
@@ -596,23 +794,70 @@ module ams_tb;
     #1;
     rst_n = 1'b1;
     model_start();
+    if (dma_early) u_dma.kick();
     if (preload) begin
       collect_image();
+      image_to_reference();
       core_rst_n = 1'b1;
       preload_active = 1'b1;
       running = 1'b1;
     end else begin
       repeat (init_wait) @(negedge clk);
-      load_image();
+      if (dma_boot) dma_load_image();
+      else load_image();
       inject_faults();
+      inject_dma_faults();
+
+      // Traffic with the hart in reset may write ITCM
+      if (dma_hold > 0) begin
+        u_dma.itcm_write_ok = 1'b1;
+        u_dma.traffic_on = 1'b1;
+        repeat (dma_hold) @(negedge clk);
+        u_dma.drain();
+        u_dma.itcm_write_ok = 1'b0;
+        $display("ams_tb: DMA traffic with the hart in reset done");
+      end
+
       @(negedge clk);
       #1;
+      while (slot_phase >= 0 && slot_phase_at_release() != slot_phase) begin
+        @(negedge clk);
+        #1;
+      end
       core_rst_n = 1'b1;
+      model_slot_phase();
       running = 1'b1;
+      u_dma.traffic_on = dma_traffic;
     end
   endtask
 
+  // DMA work after the end of the program, then the memory compare and the
+  // verdict
+  task automatic finish_run();
+    if (dma_used) begin
+      repeat (4) @(negedge clk);
+      u_dma.drain();
+      dma_readback_ranges();
+      u_dma.report();
+    end
+    if (check_memory) check_memory_contents();
+    error_count += u_dma.error_count;
+    dump_words();
+    if (error_count == 0) begin
+      $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",
+               hex_path, commit_count, run_cycle - cycle_offset, restarts);
+    end else begin
+      $display("ams_tb: FAIL %s, %0d errors", hex_path, error_count);
+    end
+    $finish;
+  endtask
+
+  // Both resets fall at 1 ns, so that every flop with an asynchronous reset
+  // is reset before the first clock edge whatever its random start value
   initial begin
+    rst_n = 1'b1;
+    core_rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     core_rst_n = 1'b0;
     running = 1'b0;
@@ -650,6 +895,37 @@ module ams_tb;
     dump_list = "";
     void'($value$plusargs("dump=%s", dump_list));
     preload = $test$plusargs("preload");
+    dma_boot = $test$plusargs("dma_boot");
+    dma_traffic = $test$plusargs("dma_traffic");
+    dma_early = $test$plusargs("dma_early");
+    dma_hold = 0;
+    void'($value$plusargs("dma_hold=%d", dma_hold));
+    dma_double = 0;
+    void'($value$plusargs("dma_double=%d", dma_double));
+    dma_single = 0;
+    void'($value$plusargs("dma_single=%d", dma_single));
+    dma_readback = "";
+    void'($value$plusargs("dma_readback=%s", dma_readback));
+    void'($value$plusargs("dma_delay=%d", u_dma.max_delay));
+    void'($value$plusargs("dma_ready=%d", u_dma.ready_percent));
+    void'($value$plusargs("dma_dtcm_base=%h", u_dma.dtcm_base));
+    void'($value$plusargs("dma_dtcm_bytes=%h", u_dma.dtcm_bytes));
+    void'($value$plusargs("dma_itcm_base=%h", u_dma.itcm_base));
+    void'($value$plusargs("dma_itcm_bytes=%h", u_dma.itcm_bytes));
+    u_dma.decerr_on = $test$plusargs("dma_decerr");
+    dma_used = dma_boot || dma_traffic || dma_early || dma_hold > 0 || dma_readback != "";
+    check_memory = dma_used || $test$plusargs("check_memory");
+    begin
+      string phase_text;
+
+      slot_phase = -1;
+      if ($value$plusargs("slot_phase=%s", phase_text)) begin
+        slot_phase = (phase_text == "random") ? $urandom_range(15) : phase_text.atoi() % 16;
+      end
+    end
+    if (preload && (dma_boot || dma_hold > 0 || slot_phase >= 0)) begin
+      $fatal(1, "ams_tb: +preload does not take +dma_boot, +dma_hold or +slot_phase");
+    end
     preload_active = 1'b0;
     if (preload && (flip_list != "" || double_list != "")) begin
       $fatal(1, "ams_tb: +preload does not take +flip or +double");
@@ -673,14 +949,9 @@ module ams_tb;
 
       if (program_done) begin
         running = 1'b0;
-        dump_words();
-        if (error_count == 0) begin
-          $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",
-                   hex_path, commit_count, run_cycle - cycle_offset, restarts);
-        end else begin
-          $display("ams_tb: FAIL %s, %0d errors", hex_path, error_count);
-        end
-        $finish;
+        fork
+          finish_run();
+        join_none
       end
 
       if (total_cycles >= max_cycles) begin
@@ -703,7 +974,9 @@ module ams_tb;
             core_rst_n = 1'b1;
             restarts++;
             model_start();
+            model_slot_phase();
             mark_uncorrectable();
+            if (dma_traffic) u_dma.kick();
             in_reset = 1'b0;
             running  = 1'b1;
             $display("ams_tb: core_rst_ni released");

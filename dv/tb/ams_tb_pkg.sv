@@ -31,6 +31,12 @@ package ams_tb_pkg;
     output int unsigned tval
   );
 
+  // Slot counter value in cycle 0 and slot mode from reset
+  import "DPI-C" function void ams_model_set_slot_phase(
+    input int unsigned count_at_cycle0,
+    input int          slot_mode_from_reset
+  );
+
   // 1 when the last step's rd value cannot be predicted (slot counter, error
   // captures, corrected-error and slot event counters)
   import "DPI-C" function int ams_model_rd_unknown();

@@ -1,3 +1,4 @@
 dv/tb/ams_tb_pkg.sv
 dv/tb/ams_tb_axi_responder.sv
+dv/tb/ams_tb_dma.sv
 dv/tb/ams_tb.sv

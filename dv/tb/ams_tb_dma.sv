@@ -1,0 +1,901 @@
+// DMA master on the AXI4 slave port, checked against its own copy of both TCMs
+module ams_tb_dma #(
+    parameter int unsigned ID_W = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic            awvalid_o,
+    input  logic            awready_i,
+    output logic [ID_W-1:0] awid_o,
+    output logic [    31:0] awaddr_o,
+    output logic [     7:0] awlen_o,
+    output logic [     2:0] awsize_o,
+    output logic [     1:0] awburst_o,
+    output logic            awlock_o,
+    output logic [     3:0] awcache_o,
+    output logic [     2:0] awprot_o,
+    output logic            wvalid_o,
+    input  logic            wready_i,
+    output logic [    63:0] wdata_o,
+    output logic [     7:0] wstrb_o,
+    output logic            wlast_o,
+    input  logic            bvalid_i,
+    output logic            bready_o,
+    input  logic [ID_W-1:0] bid_i,
+    input  logic [     1:0] bresp_i,
+    output logic            arvalid_o,
+    input  logic            arready_i,
+    output logic [ID_W-1:0] arid_o,
+    output logic [    31:0] araddr_o,
+    output logic [     7:0] arlen_o,
+    output logic [     2:0] arsize_o,
+    output logic [     1:0] arburst_o,
+    output logic            arlock_o,
+    output logic [     3:0] arcache_o,
+    output logic [     2:0] arprot_o,
+    input  logic            rvalid_i,
+    output logic            rready_o,
+    input  logic [ID_W-1:0] rid_i,
+    input  logic [    63:0] rdata_i,
+    input  logic [     1:0] rresp_i,
+    input  logic            rlast_i
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+  localparam logic [1:0] BURST_FIXED = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+  localparam int unsigned PAGE_BYTES = 4096;
+
+  // A handshake that has not come after this many cycles is an error
+  localparam int unsigned HANDSHAKE_LIMIT = 20000;
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    logic [31:0]     addr;
+    logic [7:0]      len;
+    logic [2:0]      size;
+    logic [1:0]      burst;
+    logic            lock;
+  } burst_t;
+
+  // ---------------------------------------------------------------------------
+  // Settings, written by the testbench
+  // ---------------------------------------------------------------------------
+
+  int unsigned dtcm_base;
+  int unsigned dtcm_bytes;
+  int unsigned itcm_base;
+  int unsigned itcm_bytes;
+  bit          decerr_on;
+  bit          itcm_write_ok;
+  int unsigned max_delay;
+  int unsigned ready_percent;
+  bit          traffic_on;
+
+  // Pages outside the map. Several would alias the DMA regions if the decode
+  // ignored high address bits, and the final memory compare would see that.
+  localparam logic [31:0] DECERR_PAGES[10] = '{
+      32'h8010_8000,
+      32'h8010_C000,
+      32'h8030_4000,
+      32'h0010_4000,
+      32'h8001_0000,
+      32'h8002_8000,
+      32'h0000_8000,
+      32'hC000_8000,
+      32'h4000_0000,
+      32'hFFFF_F000
+  };
+
+  // ---------------------------------------------------------------------------
+  // Reference of both TCMs, one entry a TCM word (byte address / 8). A word
+  // that is not present holds zero, as the initializer leaves it.
+  // ---------------------------------------------------------------------------
+
+  logic        [63:0] ref_data     [int unsigned];
+  bit                 ref_bad      [int unsigned];
+  bit                 ref_skip     [int unsigned];
+
+  int unsigned        error_count;
+  int unsigned        write_bursts;
+  int unsigned        read_bursts;
+  int unsigned        write_beats;
+  int unsigned        read_beats;
+  int unsigned        okay_count;
+  int unsigned        slverr_count;
+  int unsigned        decerr_count;
+
+  function automatic void fail(string text);
+    error_count++;
+    $error("ams_tb_dma: %s", text);
+  endfunction
+
+  function automatic bit in_tcm(logic [31:0] addr);
+    return ams_pkg::in_itcm(addr) || ams_pkg::in_dtcm(addr);
+  endfunction
+
+  function automatic void ref_clear();
+    ref_data.delete();
+    ref_bad.delete();
+    ref_skip.delete();
+  endfunction
+
+  function automatic logic [63:0] ref_word(logic [31:0] addr);
+    if (ref_data.exists(addr >> 3)) return ref_data[addr>>3];
+    return '0;
+  endfunction
+
+  function automatic void ref_set_word(logic [31:0] addr, logic [63:0] data);
+    ref_data[addr>>3] = data;
+  endfunction
+
+  // A committed store of the hart: lanes of the aligned 32-bit word
+  function automatic void ref_store(logic [31:0] addr, logic [3:0] strb, logic [31:0] data);
+    logic [63:0] word;
+    int unsigned half;
+
+    if (!in_tcm(addr)) return;
+    word = ref_word(addr);
+    half = addr[2] ? 4 : 0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strb[lane]) word[8*(half+lane)+:8] = data[8*lane+:8];
+    end
+    ref_set_word(addr, word);
+  endfunction
+
+  // Words with an injected error: bad ones answer SLVERR until fully
+  // written, and both kinds stay out of the final compare
+  function automatic void mark_bad(logic [31:0] addr);
+    ref_bad[addr>>3]  = 1'b1;
+    ref_skip[addr>>3] = 1'b1;
+  endfunction
+
+  function automatic void mark_skip(logic [31:0] addr);
+    ref_skip[addr>>3] = 1'b1;
+  endfunction
+
+  function automatic bit is_bad(logic [31:0] addr);
+    return ref_bad.exists(addr >> 3);
+  endfunction
+
+  function automatic bit is_skipped(logic [31:0] addr);
+    return ref_skip.exists(addr >> 3);
+  endfunction
+
+  // A random word address in the DMA regions, for fault injection
+  function automatic logic [31:0] random_region_word(bit itcm);
+    if (itcm && itcm_bytes > 0) return itcm_base + 8 * $urandom_range(itcm_bytes / 8 - 1);
+    return dtcm_base + 8 * $urandom_range(dtcm_bytes / 8 - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Burst arithmetic
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned beat_bytes(burst_t b);
+    return 1 << b.size;
+  endfunction
+
+  function automatic logic [31:0] beat_address(burst_t b, int unsigned beat);
+    int unsigned bytes;
+    int unsigned span;
+
+    bytes = beat_bytes(b);
+    case (b.burst)
+      BURST_FIXED: return b.addr;
+      BURST_WRAP: begin
+        span = bytes * (int'(b.len) + 1);
+        return (b.addr & ~(span - 1)) + ((b.addr + beat * bytes) & (span - 1));
+      end
+      default: return (beat == 0) ? b.addr : (b.addr & ~(bytes - 1)) + beat * bytes;
+    endcase
+  endfunction
+
+  // Byte lanes a beat may use: from its address to the end of its transfer
+  function automatic logic [7:0] beat_lanes(burst_t b, int unsigned beat);
+    logic [31:0] addr;
+    int unsigned first;
+    int unsigned last;
+    logic [7:0] lanes;
+
+    addr  = beat_address(b, beat);
+    first = 32'(addr[2:0]);
+    last  = ((addr & ~(beat_bytes(b) - 1)) + beat_bytes(b) - 1) & 7;
+    lanes = '0;
+    for (int lane = first; lane <= last; lane++) lanes[lane] = 1'b1;
+    return lanes;
+  endfunction
+
+  // First and last TCM word a burst touches
+  function automatic void burst_words(burst_t b, output int unsigned first,
+                                      output int unsigned last);
+    int unsigned bytes;
+    int unsigned span;
+    logic [31:0] low;
+    logic [31:0] high;
+
+    bytes = beat_bytes(b);
+    span  = bytes * (int'(b.len) + 1);
+    case (b.burst)
+      BURST_FIXED: begin
+        low  = b.addr;
+        high = (b.addr & ~(bytes - 1)) + bytes - 1;
+      end
+      BURST_WRAP: begin
+        low  = b.addr & ~(span - 1);
+        high = low + span - 1;
+      end
+      default: begin
+        low  = b.addr;
+        high = (b.addr & ~(bytes - 1)) + span - 1;
+      end
+    endcase
+    first = low >> 3;
+    last  = high >> 3;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bus signals. Outputs change 1 ns after a rising edge and are held low in
+  // reset. A reset bumps the epoch, which ends every burst in progress.
+  // ---------------------------------------------------------------------------
+
+  logic        awvalid_q;
+  logic        wvalid_q;
+  logic        bready_q;
+  logic        arvalid_q;
+  logic        rready_q;
+  int unsigned epoch;
+  bit          write_busy;
+  bit          read_busy;
+  bit          write_expect;
+  bit          read_expect;
+  bit          write_open;
+  bit          read_open;
+  int unsigned write_first;
+  int unsigned write_last;
+  int unsigned read_first;
+  int unsigned read_last;
+
+  assign awvalid_o = awvalid_q && rst_ni;
+  assign wvalid_o  = wvalid_q && rst_ni;
+  assign bready_o  = bready_q;
+  assign arvalid_o = arvalid_q && rst_ni;
+  assign rready_o  = rready_q;
+  assign awcache_o = 4'b0011;
+  assign awprot_o  = 3'b000;
+  assign arcache_o = 4'b0011;
+  assign arprot_o  = 3'b000;
+
+  initial begin
+    awvalid_q = 1'b0;
+    wvalid_q = 1'b0;
+    bready_q = 1'b0;
+    arvalid_q = 1'b0;
+    rready_q = 1'b0;
+    awid_o = '0;
+    awaddr_o = '0;
+    awlen_o = '0;
+    awsize_o = '0;
+    awburst_o = BURST_INCR;
+    awlock_o = 1'b0;
+    wdata_o = '0;
+    wstrb_o = '0;
+    wlast_o = 1'b0;
+    arid_o = '0;
+    araddr_o = '0;
+    arlen_o = '0;
+    arsize_o = '0;
+    arburst_o = BURST_INCR;
+    arlock_o = 1'b0;
+    epoch = 0;
+    write_busy = 1'b0;
+    read_busy = 1'b0;
+    write_expect = 1'b0;
+    read_expect = 1'b0;
+    write_open = 1'b0;
+    read_open = 1'b0;
+    error_count = 0;
+    write_bursts = 0;
+    read_bursts = 0;
+    write_beats = 0;
+    read_beats = 0;
+    okay_count = 0;
+    slverr_count = 0;
+    decerr_count = 0;
+    dtcm_base = 32'h8010_4000;
+    dtcm_bytes = 32'h2000;
+    itcm_base = 32'h8000_8000;
+    itcm_bytes = 32'h8000;
+    decerr_on = 1'b0;
+    itcm_write_ok = 1'b0;
+    max_delay = 0;
+    ready_percent = 70;
+    traffic_on = 1'b0;
+  end
+
+  // The initializer overwrites every word after a system reset
+  always @(negedge rst_ni) begin
+    epoch++;
+    awvalid_q = 1'b0;
+    wvalid_q = 1'b0;
+    bready_q = 1'b0;
+    arvalid_q = 1'b0;
+    rready_q = 1'b0;
+    write_expect = 1'b0;
+    read_expect = 1'b0;
+    write_open = 1'b0;
+    read_open = 1'b0;
+    traffic_on = 1'b0;
+    itcm_write_ok = 1'b0;
+    ref_clear();
+  end
+
+  task automatic random_wait(int unsigned limit);
+    if (limit > 0) repeat ($urandom_range(limit, 0)) @(posedge clk_i);
+    #1;
+  endtask
+
+  function automatic bit random_ready();
+    return $urandom_range(99) < ready_percent;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One write burst: address and data side by side, then the response. The
+  // reference takes the beats when the response comes. Returns the response,
+  // or 2'bxx when a reset cut the burst.
+  // ---------------------------------------------------------------------------
+
+  task automatic write_burst(input burst_t b, input logic [63:0] data[$], input logic [7:0] strb[$],
+                             input int unsigned delay, output logic [1:0] resp);
+    int unsigned        my_epoch;
+    bit                 data_done;
+    bit                 response_seen;
+    bit                 timed_out;
+    logic        [ 1:0] expected;
+    logic        [63:0] word;
+    logic        [31:0] addr;
+
+    my_epoch = epoch;
+    resp = 2'bxx;
+    data_done = 1'b0;
+    timed_out = 1'b0;
+    write_busy = 1'b1;
+    write_expect = 1'b1;
+    burst_words(b, write_first, write_last);
+    write_open = 1'b1;
+
+    fork
+      begin
+        int unsigned wait_cycles;
+
+        random_wait(delay);
+        if (epoch == my_epoch) begin
+          awid_o = b.id;
+          awaddr_o = b.addr;
+          awlen_o = b.len;
+          awsize_o = b.size;
+          awburst_o = b.burst;
+          awlock_o = b.lock;
+          awvalid_q = 1'b1;
+          wait_cycles = 0;
+          do begin
+            @(posedge clk_i);
+            wait_cycles++;
+          end while (epoch == my_epoch && !awready_i && wait_cycles < HANDSHAKE_LIMIT);
+          if (epoch == my_epoch && !awready_i) begin
+            timed_out = 1'b1;
+            fail($sformatf("no awready for the write burst at %08h", b.addr));
+          end
+          #1 awvalid_q = 1'b0;
+        end
+      end
+      begin
+        int unsigned wait_cycles;
+
+        for (int beat = 0; beat <= int'(b.len); beat++) begin
+          random_wait(delay);
+          if (epoch != my_epoch || timed_out) break;
+          wdata_o = data[beat];
+          wstrb_o = strb[beat];
+          wlast_o = (beat == int'(b.len));
+          wvalid_q = 1'b1;
+          wait_cycles = 0;
+          do begin
+            @(posedge clk_i);
+            wait_cycles++;
+          end while (epoch == my_epoch && !wready_i && wait_cycles < HANDSHAKE_LIMIT);
+          if (epoch == my_epoch && !wready_i) begin
+            timed_out = 1'b1;
+            fail($sformatf("no wready for beat %0d of the write burst at %08h", beat, b.addr));
+          end
+          #1 wvalid_q = 1'b0;
+          write_beats++;
+        end
+        data_done = 1'b1;
+      end
+    join
+
+    // Response, with a random bready
+    response_seen = 1'b0;
+    if (epoch == my_epoch && !timed_out) begin
+      int unsigned wait_cycles;
+
+      wait_cycles = 0;
+      do begin
+        bready_q = random_ready();
+        @(posedge clk_i);
+        wait_cycles++;
+        if (epoch == my_epoch && bvalid_i && bready_q) begin
+          response_seen = 1'b1;
+          resp = bresp_i;
+          if (bid_i !== b.id) fail($sformatf("bid %0h for the write burst %0h", bid_i, b.id));
+        end
+        #1;
+      end while (epoch == my_epoch && !response_seen && wait_cycles < HANDSHAKE_LIMIT);
+      bready_q = 1'b0;
+      if (epoch == my_epoch && !response_seen) begin
+        fail($sformatf("no write response for the burst at %08h", b.addr));
+      end
+    end
+
+    // Reference: beats in order, worst response of the burst
+    if (response_seen) begin
+      expected = RESP_OKAY;
+      for (int beat = 0; beat <= int'(b.len); beat++) begin
+        addr = beat_address(b, beat);
+        if (!in_tcm(addr)) begin
+          expected = RESP_DECERR;
+        end else if (strb[beat] == 8'hFF) begin
+          ref_set_word(addr, data[beat]);
+          ref_bad.delete(addr >> 3);
+          ref_skip.delete(addr >> 3);
+        end else if (strb[beat] != 8'h00) begin
+          if (is_bad(addr)) begin
+            if (expected != RESP_DECERR) expected = RESP_SLVERR;
+          end else begin
+            word = ref_word(addr);
+            for (int lane = 0; lane < 8; lane++) begin
+              if (strb[beat][lane]) word[8*lane+:8] = data[beat][8*lane+:8];
+            end
+            ref_set_word(addr, word);
+          end
+        end
+      end
+      if (resp !== expected) begin
+        fail($sformatf(
+             "write burst at %08h len %0d size %0d burst %0d: bresp expected %0d seen %0d",
+             b.addr,
+             b.len,
+             b.size,
+             b.burst,
+             expected,
+             resp
+             ));
+      end
+      case (resp)
+        RESP_OKAY:   okay_count++;
+        RESP_SLVERR: slverr_count++;
+        RESP_DECERR: decerr_count++;
+        default:     ;
+      endcase
+      write_bursts++;
+    end
+
+    if (epoch == my_epoch) begin
+      write_expect = 1'b0;
+      write_open   = 1'b0;
+    end
+    write_busy = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One read burst: every beat against the reference
+  // ---------------------------------------------------------------------------
+
+  task automatic read_burst(input burst_t b, input int unsigned delay);
+    int unsigned        my_epoch;
+    int unsigned        wait_cycles;
+    logic        [31:0] addr;
+    logic        [63:0] expected_data;
+    logic        [ 1:0] expected_resp;
+    bit                 got;
+    bit                 timed_out;
+
+    my_epoch = epoch;
+    timed_out = 1'b0;
+    read_busy = 1'b1;
+    read_expect = 1'b1;
+    burst_words(b, read_first, read_last);
+    read_open = 1'b1;
+
+    random_wait(delay);
+    if (epoch == my_epoch) begin
+      arid_o = b.id;
+      araddr_o = b.addr;
+      arlen_o = b.len;
+      arsize_o = b.size;
+      arburst_o = b.burst;
+      arlock_o = b.lock;
+      arvalid_q = 1'b1;
+      wait_cycles = 0;
+      do begin
+        @(posedge clk_i);
+        wait_cycles++;
+      end while (epoch == my_epoch && !arready_i && wait_cycles < HANDSHAKE_LIMIT);
+      if (epoch == my_epoch && !arready_i) begin
+        fail($sformatf("no arready for the read burst at %08h", b.addr));
+        timed_out = 1'b1;
+      end
+      #1 arvalid_q = 1'b0;
+    end
+
+    for (int beat = 0; beat <= int'(b.len) && epoch == my_epoch && !timed_out; beat++) begin
+      got = 1'b0;
+      wait_cycles = 0;
+      do begin
+        rready_q = random_ready();
+        @(posedge clk_i);
+        wait_cycles++;
+        if (epoch == my_epoch && rvalid_i && rready_q) begin
+          got  = 1'b1;
+          addr = beat_address(b, beat);
+          if (!in_tcm(addr)) begin
+            expected_resp = RESP_DECERR;
+            expected_data = '0;
+          end else if (is_bad(addr)) begin
+            expected_resp = RESP_SLVERR;
+            expected_data = '0;
+          end else begin
+            expected_resp = RESP_OKAY;
+            expected_data = ref_word(addr);
+          end
+          if (rid_i !== b.id) fail($sformatf("rid %0h for the read burst %0h", rid_i, b.id));
+          if (rresp_i !== expected_resp) begin
+            fail($sformatf(
+                 "read beat %0d at %08h: rresp expected %0d seen %0d",
+                 beat,
+                 addr,
+                 expected_resp,
+                 rresp_i
+                 ));
+          end
+          if (rdata_i !== expected_data) begin
+            fail($sformatf(
+                 "read beat %0d at %08h: rdata expected %016h seen %016h",
+                 beat,
+                 addr,
+                 expected_data,
+                 rdata_i
+                 ));
+          end
+          if (rlast_i !== (beat == int'(b.len))) begin
+            fail($sformatf("read beat %0d of %0d at %08h: rlast %0b", beat, b.len + 1, addr, rlast_i
+                 ));
+          end
+          case (rresp_i)
+            RESP_OKAY:   okay_count++;
+            RESP_SLVERR: slverr_count++;
+            RESP_DECERR: decerr_count++;
+            default:     ;
+          endcase
+          read_beats++;
+        end
+        #1;
+      end while (epoch == my_epoch && !got && wait_cycles < HANDSHAKE_LIMIT);
+      if (epoch == my_epoch && !got) begin
+        fail($sformatf("no read beat %0d for the burst at %08h", beat, b.addr));
+        break;
+      end
+    end
+    rready_q = 1'b0;
+    if (epoch == my_epoch) begin
+      read_bursts++;
+      read_expect = 1'b0;
+      read_open   = 1'b0;
+    end
+    read_busy = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random bursts
+  // ---------------------------------------------------------------------------
+
+  function automatic burst_t random_burst(bit write);
+    burst_t             b;
+    int unsigned        base;
+    int unsigned        bytes;
+    int unsigned        size_bytes;
+    int unsigned        beats;
+    int unsigned        span;
+    int unsigned        choice;
+    logic        [31:0] aligned;
+    logic        [31:0] limit;
+
+    choice = $urandom_range(99);
+    if (decerr_on && choice < 12) begin
+      base  = DECERR_PAGES[$urandom_range(9)];
+      bytes = PAGE_BYTES;
+    end else if (itcm_bytes > 0 && (!write || itcm_write_ok) && choice < 50) begin
+      base  = itcm_base;
+      bytes = itcm_bytes;
+    end else begin
+      base  = dtcm_base;
+      bytes = dtcm_bytes;
+    end
+
+    b.id = ID_W'($urandom);
+    b.lock = ($urandom_range(15) == 0);
+    b.size = 3'($urandom_range(3));
+    size_bytes = 1 << b.size;
+    choice = $urandom_range(9);
+    if (choice < 2) b.burst = BURST_FIXED;
+    else if (choice < 5) b.burst = BURST_WRAP;
+    else b.burst = BURST_INCR;
+
+    case (b.burst)
+      BURST_WRAP: begin
+        beats = 2 << $urandom_range(3);
+        span = beats * size_bytes;
+        b.addr = base + span * $urandom_range(bytes / span - 1) +
+            size_bytes * $urandom_range(beats - 1);
+      end
+      BURST_FIXED: begin
+        beats  = $urandom_range(16, 1);
+        b.addr = base + size_bytes * $urandom_range(bytes / size_bytes - 1);
+      end
+      default: begin
+        beats  = ($urandom_range(3) == 0) ? $urandom_range(256, 1) : $urandom_range(16, 1);
+        b.addr = base + $urandom_range(bytes - 1);
+        if ($urandom_range(1) == 0) b.addr &= ~(size_bytes - 1);
+        aligned = b.addr & ~(size_bytes - 1);
+        limit   = (b.addr & ~(PAGE_BYTES - 1)) + PAGE_BYTES;
+        if (limit > base + bytes) limit = base + bytes;
+        if (aligned + beats * size_bytes > limit) beats = (limit - aligned) / size_bytes;
+      end
+    endcase
+    b.len = 8'(beats - 1);
+    return b;
+  endfunction
+
+  // Strobes: mostly every lane of the beat, else a random part of them
+  function automatic void random_beats(burst_t b, output logic [63:0] data[$],
+                                       output logic [7:0] strb[$]);
+    logic [7:0] lanes;
+
+    data.delete();
+    strb.delete();
+    for (int beat = 0; beat <= int'(b.len); beat++) begin
+      lanes = beat_lanes(b, beat);
+      data.push_back({$urandom, $urandom});
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2: strb.push_back(lanes & 8'($urandom));
+        3:       strb.push_back(8'h00);
+        default: strb.push_back(lanes);
+      endcase
+    end
+  endfunction
+
+  function automatic bit overlaps(int unsigned first, int unsigned last, bit open,
+                                  int unsigned other_first, int unsigned other_last);
+    return open && !(last < other_first || first > other_last);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Traffic: each channel keeps one burst open at a time. A burst never
+  // touches a word that the other channel's open burst touches, because the
+  // order between the channels is free.
+  // ---------------------------------------------------------------------------
+
+  int unsigned write_quota;
+  int unsigned read_quota;
+  bit          write_kick;
+  bit          read_kick;
+
+  initial begin
+    write_quota = 0;
+    write_kick  = 1'b0;
+    forever begin
+      burst_t             b;
+      logic        [63:0] data  [$];
+      logic        [ 7:0] strb  [$];
+      logic        [ 1:0] resp;
+      int unsigned        first;
+      int unsigned        last;
+      bit                 kick;
+
+      @(posedge clk_i);
+      if (!rst_ni || !(traffic_on || write_quota > 0)) continue;
+      b = random_burst(1'b1);
+      burst_words(b, first, last);
+      if (overlaps(first, last, read_open, read_first, read_last)) continue;
+      random_beats(b, data, strb);
+      kick = write_kick;
+      write_kick = 1'b0;
+      if (write_quota > 0) write_quota--;
+      write_burst(b, data, strb, kick ? 0 : max_delay, resp);
+    end
+  end
+
+  initial begin
+    read_quota = 0;
+    read_kick  = 1'b0;
+    forever begin
+      burst_t      b;
+      int unsigned first;
+      int unsigned last;
+      bit          kick;
+
+      @(posedge clk_i);
+      if (!rst_ni || !(traffic_on || read_quota > 0)) continue;
+      b = random_burst(1'b0);
+      burst_words(b, first, last);
+      if (overlaps(first, last, write_open, write_first, write_last)) continue;
+      kick = read_kick;
+      read_kick = 1'b0;
+      if (read_quota > 0) read_quota--;
+      read_burst(b, kick ? 0 : max_delay);
+    end
+  end
+
+  // One burst on each channel as soon as it is free, with no delay
+  function automatic void kick();
+    write_quota++;
+    read_quota++;
+    write_kick = 1'b1;
+    read_kick  = 1'b1;
+  endfunction
+
+  // Stop new bursts and wait for the open ones
+  task automatic drain();
+    traffic_on  = 1'b0;
+    write_quota = 0;
+    read_quota  = 0;
+    #1;
+    wait (!write_busy && !read_busy);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed work for the testbench
+  // ---------------------------------------------------------------------------
+
+  // Image load: INCR bursts of whole words, split at gaps and 4 KiB pages
+  task automatic load_words(input logic [31:0] addr[$], input logic [63:0] words[$]);
+    int unsigned        start;
+    int unsigned        count;
+    burst_t             b;
+    logic        [63:0] data  [$];
+    logic        [ 7:0] strb  [$];
+    logic        [ 1:0] resp;
+
+    start = 0;
+    while (start < addr.size()) begin
+      count = 1;
+      while (start + count < addr.size() && count < 256 &&
+             addr[start+count] == addr[start] + 8 * count &&
+             (addr[start+count] & ~(PAGE_BYTES - 1)) == (addr[start] & ~(PAGE_BYTES - 1))) begin
+        count++;
+      end
+      if (count > 1) count = $urandom_range(count, 1);
+      b.id = ID_W'($urandom);
+      b.lock = 1'b0;
+      b.addr = addr[start];
+      b.len = 8'(count - 1);
+      b.size = 3'd3;
+      b.burst = BURST_INCR;
+      data.delete();
+      strb.delete();
+      for (int n = 0; n < count; n++) begin
+        data.push_back(words[start+n]);
+        strb.push_back(8'hFF);
+      end
+      write_burst(b, data, strb, max_delay, resp);
+      if (resp !== RESP_OKAY) begin
+        fail($sformatf("image burst at %08h answered %0d, the load stops", b.addr, resp));
+        break;
+      end
+      start += count;
+    end
+  endtask
+
+  // Read back a range of words and check them
+  task automatic read_range(logic [31:0] addr, int unsigned words);
+    burst_t      b;
+    int unsigned count;
+
+    while (words > 0) begin
+      count = 256;
+      if (count > words) count = words;
+      if (count > (PAGE_BYTES - (addr & (PAGE_BYTES - 1))) / 8)
+        count = (PAGE_BYTES - (addr & (PAGE_BYTES - 1))) / 8;
+      b.id = ID_W'($urandom);
+      b.lock = 1'b0;
+      b.addr = addr & ~32'h7;
+      b.len = 8'(count - 1);
+      b.size = 3'd3;
+      b.burst = BURST_INCR;
+      read_burst(b, max_delay);
+      addr = b.addr + 8 * count;
+      words -= count;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Port rules: no response without a burst, nothing accepted during reset
+  // or before the initializer has had its cycles
+  // ---------------------------------------------------------------------------
+
+  int unsigned cycles_out_of_reset;
+  int          first_ready_cycle;
+  bit          reset_seen;
+
+  initial begin
+    cycles_out_of_reset = 0;
+    first_ready_cycle   = -1;
+    reset_seen          = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cycles_out_of_reset = 0;
+      first_ready_cycle   = -1;
+    end else begin
+      cycles_out_of_reset++;
+      if ((awready_i === 1'b1 || arready_i === 1'b1) && first_ready_cycle < 0) begin
+        first_ready_cycle = cycles_out_of_reset;
+        $display("ams_tb_dma: the slave port is ready %0d cycles after the rst_ni release",
+                 cycles_out_of_reset);
+      end
+    end
+    if (reset_seen && (!rst_ni || cycles_out_of_reset < ams_pkg::TCM_INIT_CYCLES)) begin
+      if (awready_i === 1'b1 || wready_i === 1'b1 || arready_i === 1'b1) begin
+        fail($sformatf("a ready is high %0d cycles after the rst_ni release", cycles_out_of_reset));
+      end
+    end
+    // The design's flops hold random values until the first edge in reset
+    if (reset_seen && bvalid_i !== 1'b0 && !(rst_ni && write_expect)) begin
+      fail("bvalid without an open write burst");
+    end
+    if (reset_seen && rvalid_i !== 1'b0 && !(rst_ni && read_expect)) begin
+      fail("rvalid without an open read burst");
+    end
+    if (!rst_ni) reset_seen = 1'b1;
+  end
+
+  // Master side: a valid is held until its handshake, payload stable
+  property valid_held(logic valid, logic ready);
+    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid;
+  endproperty
+
+  assert property (valid_held(awvalid_o, awready_i))
+  else fail("awvalid dropped before awready");
+  assert property (valid_held(wvalid_o, wready_i))
+  else fail("wvalid dropped before wready");
+  assert property (valid_held(arvalid_o, arready_i))
+  else fail("arvalid dropped before arready");
+
+  // Slave side: a response is held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i && !bready_o |=> bvalid_i &&
+                   $stable(
+      {bid_i, bresp_i}
+  ))
+  else fail("write response changed before bready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_i && !rready_o |=> rvalid_i &&
+                   $stable(
+      {rid_i, rdata_i, rresp_i, rlast_i}
+  ))
+  else fail("read beat changed before rready");
+
+  function automatic void report();
+    $display(
+        "ams_tb_dma: %0d write bursts (%0d beats), %0d read bursts (%0d beats), OKAY %0d, SLVERR %0d, DECERR %0d, %0d errors",
+        write_bursts, write_beats, read_bursts, read_beats, okay_count, slverr_count, decerr_count,
+        error_count);
+  endfunction
+
+endmodule
