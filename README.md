@@ -36,14 +36,14 @@ ASAP7 at 400 MHz.
 ## Features
 
 Built means the RTL is in the repository and passes its own unit test where it
-has one. The hart does not run a program at the top level yet.
+has one. Built as a unit means it is not yet wired into the top level.
 
 | feature | status |
 |---|---|
 | shared package, top level with its final ports | built |
 | reset control (system reset, core reset synchronized on both edges) | built |
 | SECDED encoder, syndrome and correction | built |
-| TCM arbiters, initializer, scrubber, error capture, RAM wrapper | not built yet |
+| TCM arbiters, initializer, scrubber, error capture, RAM wrapper | built |
 | fetch, lookahead decoder, fetch queue and aligner | built |
 | RV32IMC decoder with RVC expansion | built |
 | ALU, branch compare, register file | built |
@@ -51,12 +51,12 @@ has one. The hart does not run a program at the top level yet.
 | issue, pairing, scoreboard, release rule, trap and commit | built |
 | load-store unit (TCM read-modify-write, misalignment traps) | built |
 | CSR file, counters, PMP registers | built |
-| BTIC | not built yet |
-| PMP checks on fetch and data | not built yet |
-| interrupt controller | not built yet |
+| BTIC (16 lockable entries, pending fills, flushes) | built |
+| PMP checks on fetch and data | built as a unit |
+| interrupt controller | built as a unit |
 | debug, core side | not built yet |
 | AXI4 master (peripheral bus) | not built yet |
-| AXI4 slave (TCM access for DMA and boot) | built as a unit, not yet wired into the top level |
+| AXI4 slave (TCM access for DMA and boot) | built |
 
 ## Building and testing
 
@@ -90,17 +90,18 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Known issues
 
-- The slave port is tied off in `ams_top`. It never raises `awready` or
-  `arready`, so a DMA master waits forever and firmware can only be loaded by
-  the simulation backdoor.
 - The master port is tied off in `ams_top`. It never starts a transfer, and a
   load or store to peripheral space raises an access fault.
 - Debug is tied off in `ams_top`. The hart never halts, and a register access
   request never finishes.
-- `irq_i` is ignored, and `wfi` retires as a no-op.
-- The TCM subsystem (arbiters, initializer, scrubber, error capture, RAM
-  wrapper) is missing, so the top level does not build end to end yet and no
-  top-level program has run.
-- Until the BTIC is built, every predicted-taken transfer costs 2 cycles.
-- The PMP registers hold their values, but no access is checked against them.
+- The interrupt controller is not wired in. `irq_i` is ignored, the `mirq*`
+  CSRs are illegal, and `wfi` retires as a no-op.
+- The PMP checker is not wired in. The PMP registers hold their values, but
+  no access is checked against them.
+- The slave port's ITCM write hooks are not connected. In strict mode no slot
+  is opened for a pending ITCM write, so such a write waits, and a slot write
+  into ITCM does not yet flush the BTIC or make the hart refetch.
+- `mhpmcounter6` (slave slots used) is not driven and reads 0.
+- The full design's synthesis file list does not name the slave port files
+  yet, so the top level does not build at the current commit.
 - The mutant table has not been drawn yet.
