@@ -32,7 +32,8 @@ First review
      - A BTIC entry also holds the first predicted-taken transfer among its
        bytes, with its target computed. A hit registers that redirect for IF1
        in the next cycle.
-     - not built yet, waits for the BTIC
+     - ``dv/unit/fetch/tb_fetch.sv`` (hits whose bytes hold a transfer) and
+       ``dv/tests/cases/btic/btic_loops.S``
    * - DR-2
      - The release schedule counted fetched packets on through an 18-cycle
        divide and released about 20 packets while the hardware holds 7. ITCM
@@ -56,9 +57,10 @@ First review
        of a stream takes two packets. A BTIC entry holds the 16 bytes from the
        target.
      - ``dv/unit/fetch/tb_fetch.sv`` (target offered in time at every
-       offset) and ``dv/tests/cases/timing/target_offsets.S`` (miss,
-       mispredict and ``jalr``). Hits wait for the BTIC and interrupt entry
-       for the interrupt controller.
+       offset), ``dv/tests/cases/timing/target_offsets.S`` (miss,
+       mispredict and ``jalr``) and ``dv/tests/cases/btic/btic_offsets.S``
+       (hits). Interrupt entry waits for the interrupt controller to be
+       wired in.
    * - DR-4
      - A backward branch predicted taken resolves not taken. Its pending fill
        was not younger than the flush point, so it survived and later wrote
@@ -68,8 +70,9 @@ First review
      - A pending fill belongs to its branch. It is discarded, with its victim
        and the round-robin pointer restored, when the branch is flushed or
        resolves not taken.
-     - not built yet, waits for the BTIC (directed test and the BTIC
-       freshness proof)
+     - ``dv/unit/fetch/tb_fetch.sv`` (fills discarded on flushes and
+       not-taken branches, against its own program-order table). The BTIC
+       freshness proof is not written yet.
    * - DR-5
      - A core store into ITCM or a slave write lands between the two halves of
        a BTIC supply, or after a younger branch has already looked up the
@@ -80,7 +83,9 @@ First review
        into ITCM flush at commit and refetch. A slave write flushes in its
        grant cycle and the hart refetches from its next commit point (see
        DR-17 for the grant cycle).
-     - not built yet, waits for the BTIC and the slave port
+     - ``dv/tests/cases/btic/btic_flush.S`` (``fence.i`` and core stores).
+       The slave write case waits for the slave port's flush hook to be
+       connected.
    * - DR-6
      - After power-up a core store, which is always a read-modify-write, reads
        a never-written word with a random syndrome. Most such syndromes are
@@ -89,10 +94,10 @@ First review
      - high
      - An initializer writes zero with valid check bits into every word after
        ``rst_ni``. The hart and the slave port wait for it.
-     - ``dv/tests/cases/timing/dtcm_first_store.S`` (first stores all over
-       DTCM from a random start state) and
-       ``dv/tests/cases/reset/system_reset_mid_program.S``. The slave write
-       to an unwritten word waits for the slave port.
+     - ``dv/unit/tcm/tb_tcm.sv`` (requests in the first cycle after the
+       initializer), ``dv/tests/cases/timing/dtcm_first_store.S`` (first
+       stores all over DTCM from a random start state) and
+       ``dv/tests/cases/reset/system_reset_mid_program.S``
    * - DR-7
      - A TCM store writes at the end of MEM. An interrupt taken while it sat
        in WB replayed it, rewriting a command word after the handler had
@@ -126,7 +131,9 @@ First review
      - An ``mret`` tail-chains only when it would return with interrupts
        enabled (MPIE set, or MPP is U) and the winner is above both the
        return level and the threshold.
-     - not built yet, waits for the interrupt controller
+     - ``dv/unit/irq/tb_irq.sv`` covers the controller's chain candidate. The
+       MPIE check lies in the pipeline and waits for the controller to be
+       wired in.
    * - DR-10
      - A double-bit error in a vector table entry sent the hart to a corrupted
        handler address, with no fault and no capture.
@@ -204,7 +211,8 @@ Second review
      - high
      - BTIC entries and pending fills store the uncorrectable-error flag of
        every packet they hold and pass it on with every hit.
-     - not built yet, waits for the BTIC
+     - ``dv/unit/fetch/tb_fetch.sv`` (the fault flags of every offered
+       instruction, BTIC hits included, against the memory image)
    * - DR-16
      - A divide issues together with a younger instruction. An interrupt
        abandons the divide and sets ``mepc`` to it, so the younger partner,

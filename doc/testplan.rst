@@ -37,10 +37,10 @@ target          what it runs
 Unit tests
 ----------
 
-TCM subsystem (``test-tcm``, planned)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+TCM subsystem (``test-tcm``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The testbench drives random requests from every
+The testbench (``dv/unit/tcm/tb_tcm.sv``) drives random requests from every
 requester on both TCMs against its own model of the arbiter, the
 initializer, the scrubber and the error capture, and checks the SECDED code
 with its own encoder built from the column rule.
@@ -78,7 +78,10 @@ Cover points:
 * single and double errors in packets that execute and in packets fetched
   after a taken transfer and never used;
 * a fetch that runs past the end of ITCM (``fault_upper``);
-* ``freeze_i`` high in every stage.
+* ``freeze_i`` high in every stage;
+* BTIC hits, misses, hits whose bytes hold a transfer, locked victims, a miss
+  with no victim, all pending fills in use, fills discarded, flushes by the
+  hart and by the slave port, and ``mbtictag`` reads and writes.
 
 Multiply and divide (``test-muldiv``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -149,6 +152,30 @@ written by the hart in its return cycle, an ITCM write waiting for a slot in
 each arbiter mode, single and double errors on reads and partial writes, and
 a reset in mid-burst.
 
+Interrupt controller (``test-irq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/irq/tb_irq.sv`` checks the controller against its own cycle model:
+random level and edge sources, CSR programming, entries, ``mret`` and chains
+from a pipeline stand-in, and resets in mid-traffic.
+
+Cover points: the request exactly two cycles after the synchronized cycle 0,
+priority ties, a request blocked by the threshold and by the current level,
+priority 0, an edge pending bit cleared by entry and by a CSR write, a chain
+candidate in the cycle of an ``mret``, and a wake for a source below the
+threshold.
+
+PMP check (``test-pmp``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/pmp/tb_pmp.sv`` compares the checker with a byte-level model of the
+rules in *PMP check*.
+
+Cover points: every address mode locked and unlocked, overlapping regions, an
+access that only partly overlaps the lowest matching entry, TOR with a base at
+or above its top, NAPOT of every size up to the whole space, and each
+privilege with each access type.
+
 Top-level tests
 ---------------
 
@@ -212,8 +239,13 @@ runs every program below on fixed seeds, starting from a random state.
    * - ``mcycle`` equal to the model's prediction for every program
      - every top-level program (the testbench compares every commit cycle)
      - exists
-   * - slave port, master port, BTIC, interrupts, PMP checks, debug
-     - directed programs and bus models, once the units are built
+   * - BTIC hits, replacement, locks, flushes, every target offset
+     - ``btic_loops.S``, ``btic_replace.S``, ``btic_lock.S``,
+       ``btic_flush.S``, ``btic_offsets.S``, ``btic_spans.S`` in
+       ``dv/tests/cases/btic/``
+     - exist
+   * - slave port traffic, master port, interrupts, PMP checks, debug
+     - directed programs and bus models, once the units are wired in
      - not built yet
 
 Top-level cover points:
@@ -244,7 +276,7 @@ Corner cases of the requirements
      - exist
    * - a locked BTIC entry after a DMA write to its target
      - directed program with the DMA model on the slave port
-     - not built yet (BTIC, slave port)
+     - planned (waits for the slave port's flush hook)
    * - an interrupt in the same cycle as a mispredict redirect
      - directed program with the interrupt source model, every cycle offset
      - not built yet (interrupt controller)
