@@ -71,8 +71,9 @@ First review
        and the round-robin pointer restored, when the branch is flushed or
        resolves not taken.
      - ``dv/unit/fetch/tb_fetch.sv`` (fills discarded on flushes and
-       not-taken branches, against its own program-order table). The BTIC
-       freshness proof is not written yet.
+       not-taken branches, against its own program-order table) and
+       ``dv/tests/cases/btic/btic_flush.S`` (a later taken branch to the
+       target still misses). The BTIC freshness proof is not written yet.
    * - DR-5
      - A core store into ITCM or a slave write lands between the two halves of
        a BTIC supply, or after a younger branch has already looked up the
