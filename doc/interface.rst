@@ -20,7 +20,7 @@ Parameters
 =====================  =======  ======  =================================================
 parameter              default  proofs  meaning
 =====================  =======  ======  =================================================
-``BTIC_ENTRIES``       16       4       BTIC entries (no effect until the BTIC is built)
+``BTIC_ENTRIES``       16       4       BTIC entries
 ``FETCH_QUEUE_DEPTH``  4        2       fetch queue depth in packets
 ``NUM_IRQ``            64       8       interrupt sources (no effect until the interrupt
                                         controller is built)
@@ -257,8 +257,8 @@ after the one at which the initializer reports that it has finished.
 
 No port accepts a transfer while the logic behind it is in reset. The slave
 port holds ``awready``, ``wready`` and ``arready`` low during ``rst_ni`` and
-until the initializer has finished. The debug register access port will answer no request while the
-hart is in reset.
+until the initializer has finished. The debug register access port will
+answer no request while the hart is in reset.
 
 Address map
 -----------
@@ -557,7 +557,8 @@ CSRs of units not built yet
 
 These CSRs belong to units that are not wired into the top level yet. Until
 their unit is, any access to them is an illegal instruction. Their fields are
-given here as far as they are settled, and the unit's own page gives the rest.
+given here as far as they are settled. *Interrupt controller* gives the rest
+for its registers.
 
 .. list-table::
    :header-rows: 1
@@ -588,7 +589,8 @@ given here as far as they are settled, and the unit's own page gives the rest.
        at base + 4n in ITCM.
    * - ``mirqid``
      - 0xBC9
-     - read only, bits 5:0 the source of the last entry taken
+     - bits 5:0 the source of the last entry taken. Writes are legal and
+       ignored.
    * - ``mirqprio0`` to ``mirqprio7``
      - 0xBD0 to 0xBD7
      - eight 4-bit priorities each, source 8k+j in bits 4j+3:4j of
@@ -660,8 +662,8 @@ the read and the write channel is free, and each channel completes its bursts
 in order. A beat with every strobe set is written directly, and a partial beat
 is a read-modify-write that needs at most two slots. A double error on a read
 beat or on the read of a partial write gives SLVERR and nothing is written.
-Writes into ITCM follow rule 5 below. The unit page gives the exact burst,
-response and reset behaviour.
+Writes into ITCM follow rule 5 below. *AXI4 slave port* gives the exact
+burst, response and reset behaviour.
 
 Debug register access
 ~~~~~~~~~~~~~~~~~~~~~
