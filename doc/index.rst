@@ -18,6 +18,9 @@ pages describe the units to their designers and verifiers.
    backend
    execute
    lsu_csr
+   pmp
+   irq
+   slave
    verification
    testplan
    design_review
