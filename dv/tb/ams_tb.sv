@@ -794,7 +794,7 @@ module ams_tb;
     #1;
     rst_n = 1'b1;
     model_start();
-    if (dma_early) u_dma.kick();
+    if (dma_early) u_dma.kick(1'b0);
     if (preload) begin
       collect_image();
       image_to_reference();
@@ -852,12 +852,7 @@ module ams_tb;
     $finish;
   endtask
 
-  // Both resets fall at 1 ns, so that every flop with an asynchronous reset
-  // is reset before the first clock edge whatever its random start value
   initial begin
-    rst_n = 1'b1;
-    core_rst_n = 1'b1;
-    #1;
     rst_n = 1'b0;
     core_rst_n = 1'b0;
     running = 1'b0;
@@ -968,6 +963,12 @@ module ams_tb;
         $display("ams_tb: core_rst_ni asserted in run cycle %0d", run_cycle);
         fork
           begin
+            // Open bursts run on through the reset, and new ones wait for
+            // the release
+            @(negedge clk);
+            u_dma.traffic_on = 1'b0;
+          end
+          begin
             repeat (core_reset_len) @(negedge clk);
             #1;
             running = 1'b0;
@@ -976,7 +977,10 @@ module ams_tb;
             model_start();
             model_slot_phase();
             mark_uncorrectable();
-            if (dma_traffic) u_dma.kick();
+            if (dma_traffic) begin
+              u_dma.traffic_on = 1'b1;
+              u_dma.kick(1'b1);
+            end
             in_reset = 1'b0;
             running  = 1'b1;
             $display("ams_tb: core_rst_ni released");

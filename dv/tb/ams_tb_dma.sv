@@ -319,6 +319,10 @@ module ams_tb_dma #(
 
   // The initializer overwrites every word after a system reset
   always @(negedge rst_ni) begin
+    if (write_busy || read_busy) begin
+      $display("ams_tb_dma: rst_ni asserted at %0t, write burst %s, read burst %s", $time,
+               write_busy ? "open" : "none", read_busy ? "open" : "none");
+    end
     epoch++;
     awvalid_q = 1'b0;
     wvalid_q = 1'b0;
@@ -350,7 +354,7 @@ module ams_tb_dma #(
   // ---------------------------------------------------------------------------
 
   task automatic write_burst(input burst_t b, input logic [63:0] data[$], input logic [7:0] strb[$],
-                             input int unsigned delay, output logic [1:0] resp);
+                             input int unsigned delay, input bit at_once, output logic [1:0] resp);
     int unsigned        my_epoch;
     bit                 data_done;
     bit                 response_seen;
@@ -389,6 +393,12 @@ module ams_tb_dma #(
           if (epoch == my_epoch && !awready_i) begin
             timed_out = 1'b1;
             fail($sformatf("no awready for the write burst at %08h", b.addr));
+          end else if (epoch == my_epoch && at_once && wait_cycles != 1) begin
+            fail($sformatf(
+                 "write burst at %08h accepted %0d cycles after awvalid, expected 1",
+                 b.addr,
+                 wait_cycles
+                 ));
           end
           #1 awvalid_q = 1'b0;
         end
@@ -496,7 +506,7 @@ module ams_tb_dma #(
   // One read burst: every beat against the reference
   // ---------------------------------------------------------------------------
 
-  task automatic read_burst(input burst_t b, input int unsigned delay);
+  task automatic read_burst(input burst_t b, input int unsigned delay, input bit at_once);
     int unsigned        my_epoch;
     int unsigned        wait_cycles;
     logic        [31:0] addr;
@@ -529,6 +539,10 @@ module ams_tb_dma #(
       if (epoch == my_epoch && !arready_i) begin
         fail($sformatf("no arready for the read burst at %08h", b.addr));
         timed_out = 1'b1;
+      end else if (epoch == my_epoch && at_once && wait_cycles != 1) begin
+        fail($sformatf(
+             "read burst at %08h accepted %0d cycles after arvalid, expected 1", b.addr, wait_cycles
+             ));
       end
       #1 arvalid_q = 1'b0;
     end
@@ -696,10 +710,13 @@ module ams_tb_dma #(
   int unsigned read_quota;
   bit          write_kick;
   bit          read_kick;
+  bit          write_kick_at_once;
+  bit          read_kick_at_once;
 
   initial begin
     write_quota = 0;
-    write_kick  = 1'b0;
+    write_kick = 1'b0;
+    write_kick_at_once = 1'b0;
     forever begin
       burst_t             b;
       logic        [63:0] data  [$];
@@ -718,13 +735,15 @@ module ams_tb_dma #(
       kick = write_kick;
       write_kick = 1'b0;
       if (write_quota > 0) write_quota--;
-      write_burst(b, data, strb, kick ? 0 : max_delay, resp);
+      write_burst(b, data, strb, kick ? 0 : max_delay, kick && write_kick_at_once, resp);
+      write_kick_at_once = 1'b0;
     end
   end
 
   initial begin
     read_quota = 0;
-    read_kick  = 1'b0;
+    read_kick = 1'b0;
+    read_kick_at_once = 1'b0;
     forever begin
       burst_t      b;
       int unsigned first;
@@ -739,16 +758,23 @@ module ams_tb_dma #(
       kick = read_kick;
       read_kick = 1'b0;
       if (read_quota > 0) read_quota--;
-      read_burst(b, kick ? 0 : max_delay);
+      read_burst(b, kick ? 0 : max_delay, kick && read_kick_at_once);
+      read_kick_at_once = 1'b0;
     end
   end
 
-  // One burst on each channel as soon as it is free, with no delay
-  function automatic void kick();
+  // One burst on each channel as soon as it is free, with no delay. With
+  // at_once, a channel that is free now must have its burst taken at the
+  // first edge, because the slave port is idle and ready.
+  function automatic void kick(bit at_once);
     write_quota++;
     read_quota++;
     write_kick = 1'b1;
-    read_kick  = 1'b1;
+    read_kick = 1'b1;
+    write_kick_at_once = at_once && !write_busy;
+    read_kick_at_once = at_once && !read_busy;
+    $display("ams_tb_dma: new bursts at %0t, write channel %s, read channel %s", $time,
+             write_busy ? "busy" : "free", read_busy ? "busy" : "free");
   endfunction
 
   // Stop new bursts and wait for the open ones
@@ -794,7 +820,7 @@ module ams_tb_dma #(
         data.push_back(words[start+n]);
         strb.push_back(8'hFF);
       end
-      write_burst(b, data, strb, max_delay, resp);
+      write_burst(b, data, strb, max_delay, 1'b0, resp);
       if (resp !== RESP_OKAY) begin
         fail($sformatf("image burst at %08h answered %0d, the load stops", b.addr, resp));
         break;
@@ -819,7 +845,7 @@ module ams_tb_dma #(
       b.len = 8'(count - 1);
       b.size = 3'd3;
       b.burst = BURST_INCR;
-      read_burst(b, max_delay);
+      read_burst(b, max_delay, 1'b0);
       addr = b.addr + 8 * count;
       words -= count;
     end
