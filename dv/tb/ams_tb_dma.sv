@@ -856,6 +856,13 @@ module ams_tb_dma #(
   // or before the initializer has had its cycles
   // ---------------------------------------------------------------------------
 
+  // Edges counted from the first one that sees rst_ni high: the synchronized
+  // reset is released at edge 2, so the initializer's own edge 1 is edge 3
+  // and its done flag rises at edge 4098. The slave port is ready in the
+  // cycle that starts there, so an address offered early is taken at edge
+  // 4099.
+  localparam int unsigned READY_EDGE = 2 + ams_pkg::TCM_INIT_CYCLES + 1;
+
   int unsigned cycles_out_of_reset;
   int          first_ready_cycle;
   bit          reset_seen;
@@ -878,9 +885,19 @@ module ams_tb_dma #(
                  cycles_out_of_reset);
       end
     end
-    if (reset_seen && (!rst_ni || cycles_out_of_reset < ams_pkg::TCM_INIT_CYCLES)) begin
+    if (reset_seen && (!rst_ni || cycles_out_of_reset < READY_EDGE)) begin
       if (awready_i === 1'b1 || wready_i === 1'b1 || arready_i === 1'b1) begin
-        fail($sformatf("a ready is high %0d cycles after the rst_ni release", cycles_out_of_reset));
+        fail($sformatf("a ready is high at edge %0d after rst_ni", cycles_out_of_reset));
+      end
+    end
+    if (rst_ni && cycles_out_of_reset == READY_EDGE) begin
+      if (awready_i !== 1'b1 || arready_i !== 1'b1) begin
+        fail($sformatf(
+             "awready %0b arready %0b at edge %0d after rst_ni, expected 1",
+             awready_i,
+             arready_i,
+             READY_EDGE
+             ));
       end
     end
     // The design's flops hold random values until the first edge in reset
