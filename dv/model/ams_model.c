@@ -67,6 +67,31 @@
 #define FREEZE_RING 1024
 
 #define BTIC_ENTRIES 16
+
+/* Interrupt controller */
+#define NUM_IRQ 64
+#define IRQ_EVENT_MAX 4096
+#define IRQ_HISTORY 4
+#define IRQ_PRIORITY_CSRS 8
+#define CSR_MIP 0x344u
+#define CSR_MIRQEN0 0xBC0u
+#define CSR_MIRQEN1 0xBC1u
+#define CSR_MIRQPEND0 0xBC2u
+#define CSR_MIRQPEND1 0xBC3u
+#define CSR_MIRQTRIG0 0xBC4u
+#define CSR_MIRQTRIG1 0xBC5u
+#define CSR_MIRQTHRESH 0xBC6u
+#define CSR_MIRQLEVEL 0xBC7u
+#define CSR_MIRQVEC 0xBC8u
+#define CSR_MIRQID 0xBC9u
+#define CSR_MIRQPRIO0 0xBD0u
+#define CSR_MIRQPRIO7 0xBD7u
+#define MIE_MEIE (1u << 11)
+#define MCAUSE_EXTERNAL 0x8000000Bu
+#define WFI_BITS 0x10500073u
+#define MRET_BITS 0x30200073u
+/* A take in cycle n puts the handler's first instruction into issue in n + 7 */
+#define IRQ_HANDLER_ISSUE 7
 #define SLOT_PERIOD 16
 #define SLOT_CYCLE 15
 #define SEGMENT_RING 64
@@ -113,6 +138,30 @@ typedef struct {
   int64_t hart, real;
   int slot;
 } segment_t;
+
+/* Change of a synchronized interrupt line, from cycle0 on */
+typedef struct {
+  int64_t cycle0;
+  int source;
+  int level;
+} irq_event_t;
+
+/* Controller registers as they stand in one cycle */
+typedef struct {
+  uint64_t enable, trigger, edge_pending;
+  uint8_t priority[NUM_IRQ];
+  uint32_t threshold, level, saved, vector, id;
+} irq_regs_t;
+
+/* What the priority tree computed from one cycle's state */
+typedef struct {
+  int64_t cycle;
+  int winner;  /* highest enabled pending source, -1 for none */
+  int request; /* winner above the threshold and the current level */
+  int chain;   /* winner above the threshold and the saved level */
+  int wake;    /* an enabled source is pending */
+  int event;   /* an entry, mret or controller write in this cycle */
+} irq_history_t;
 
 typedef struct {
   /* Memory and image */
@@ -173,6 +222,20 @@ typedef struct {
   int64_t wb_hart;
   int steps;
 
+  /* Interrupt controller, run cycle by cycle behind the commits */
+  int irq_present;
+  irq_event_t irq_event[IRQ_EVENT_MAX];
+  int irq_events, irq_next_event;
+  int64_t irq_cycle;
+  irq_regs_t irq_now, irq_next;
+  uint64_t irq_line, irq_line_before, irq_clear;
+  irq_history_t irq_history[IRQ_HISTORY];
+  int64_t irq_checked; /* takes are decided up to this cycle */
+  int64_t irq_block;   /* an mret or a controller write commits in this cycle */
+  int64_t enable_cycle;
+  int enable_at_start; /* interrupts enabled before the commits of enable_cycle */
+  int irq_slot_warned;
+
   /* Run control */
   int inited;
   int finished;
@@ -180,6 +243,7 @@ typedef struct {
 } model_t;
 
 static model_t *m;
+static model_t *m_backup;
 
 static void model_error(const char *format, ...) {
   va_list args;
@@ -607,6 +671,228 @@ static int btic_access(uint32_t target) {
 }
 
 /* ------------------------------------------------------------------------ */
+/* Interrupt controller                                                     */
+/* ------------------------------------------------------------------------ */
+
+/* The controller runs one cycle at a time behind the commits. irq_now holds
+   the registers of irq_cycle, and writes, entries and mrets in that cycle go
+   to irq_next, which becomes irq_now at the end of it. */
+
+static uint64_t irq_rising(void) { return m->irq_line & ~m->irq_line_before; }
+
+/* Pending bits in irq_cycle, as mirqpend reads them */
+static uint64_t irq_pending(void) {
+  uint64_t edge = (m->irq_now.edge_pending | irq_rising()) & m->irq_now.trigger;
+  uint64_t level = m->irq_line & ~m->irq_now.trigger;
+  return edge | level;
+}
+
+static irq_history_t *irq_history_at(int64_t cycle) {
+  if (cycle < 0) return NULL;
+  irq_history_t *entry = &m->irq_history[cycle % IRQ_HISTORY];
+  return entry->cycle == cycle ? entry : NULL;
+}
+
+static void irq_mark_event(void) { m->irq_history[m->irq_cycle % IRQ_HISTORY].event = 1; }
+
+/* Enter irq_cycle: new line levels, then the tree's view of this cycle */
+static void irq_enter_cycle(void) {
+  m->irq_line_before = m->irq_line;
+  while (m->irq_next_event < m->irq_events &&
+         m->irq_event[m->irq_next_event].cycle0 <= m->irq_cycle) {
+    const irq_event_t *event = &m->irq_event[m->irq_next_event++];
+    uint64_t bit = 1ull << event->source;
+    m->irq_line = event->level ? m->irq_line | bit : m->irq_line & ~bit;
+  }
+
+  irq_history_t *entry = &m->irq_history[m->irq_cycle % IRQ_HISTORY];
+  uint64_t candidates = irq_pending() & m->irq_now.enable;
+  int best = -1;
+  for (int source = 0; source < NUM_IRQ; source++) {
+    if (!((candidates >> source) & 1)) continue;
+    if (best < 0 || m->irq_now.priority[source] > m->irq_now.priority[best]) best = source;
+  }
+  uint32_t priority = best >= 0 ? m->irq_now.priority[best] : 0;
+  entry->cycle = m->irq_cycle;
+  entry->winner = best;
+  entry->wake = candidates != 0;
+  entry->request = best >= 0 && priority > m->irq_now.threshold && priority > m->irq_now.level;
+  entry->chain = best >= 0 && priority > m->irq_now.threshold && priority > m->irq_now.saved;
+  entry->event = 0;
+}
+
+static void irq_advance(int64_t cycle) {
+  while (m->irq_cycle < cycle) {
+    /* An edge in the cycle of a clear is a new event and stays pending */
+    uint64_t edge = ((m->irq_now.edge_pending & ~m->irq_clear) | irq_rising()) & m->irq_now.trigger;
+    m->irq_now = m->irq_next;
+    m->irq_now.edge_pending = edge & m->irq_now.trigger;
+    m->irq_next = m->irq_now;
+    m->irq_clear = 0;
+    m->irq_cycle++;
+    irq_enter_cycle();
+  }
+}
+
+/* req_o (or chain_o) in cycle n: the rule on the state of n - 2, unless an
+   event in n - 2 or n - 1 emptied the tree */
+static int irq_offered(int64_t n, int chain, int *source) {
+  irq_advance(n);
+  const irq_history_t *older = irq_history_at(n - 2);
+  const irq_history_t *newer = irq_history_at(n - 1);
+  if (!older || !newer || older->event || newer->event) return 0;
+  if (!(chain ? older->chain : older->request)) return 0;
+  *source = older->winner;
+  return 1;
+}
+
+static int hart_irq_enabled(void) {
+  return (m->mie & MIE_MEIE) && ((m->mstatus & MSTATUS_MIE) || m->priv == PRIV_U);
+}
+
+/* Enables as they stand when cycle n begins, before its commits */
+static int irq_enabled_at(int64_t n) {
+  return n == m->enable_cycle ? m->enable_at_start : hart_irq_enabled();
+}
+
+static int irq_take_at(int64_t n, int *source) {
+  if (!m->irq_present || n == m->irq_block) return 0;
+  int offered = irq_offered(n, 0, source);
+  return offered && irq_enabled_at(n);
+}
+
+/* First cycle up to `last` in which an interrupt is taken, or -1 */
+static int64_t irq_scan(int64_t last, int *source) {
+  if (!m->irq_present) return -1;
+  for (int64_t n = m->irq_checked + 1; n <= last; n++) {
+    if (irq_take_at(n, source)) return n;
+    m->irq_checked = n;
+  }
+  return -1;
+}
+
+/* Commit cycle of a wfi that reaches WB in `first`: wake_o seen two cycles
+   after an enabled source is pending. -1 when nothing can wake it. */
+static int64_t irq_wfi_commit(int64_t first) {
+  int64_t settled = m->irq_cycle + 4;
+  if (m->irq_events > 0 && m->irq_event[m->irq_events - 1].cycle0 + 4 > settled)
+    settled = m->irq_event[m->irq_events - 1].cycle0 + 4;
+  for (int64_t n = first;; n++) {
+    irq_advance(n);
+    const irq_history_t *entry = irq_history_at(n - 2);
+    if (entry && entry->wake) return n;
+    if (n > settled) return -1;
+  }
+}
+
+static uint32_t irq_priority_read(int index) {
+  uint32_t value = 0;
+  for (int j = 0; j < 8; j++) value |= (uint32_t)m->irq_now.priority[8 * index + j] << (4 * j);
+  return value;
+}
+
+static uint32_t irq_csr_read(uint32_t csr) {
+  const irq_regs_t *regs = &m->irq_now;
+  uint64_t pending = irq_pending();
+  switch (csr) {
+    case CSR_MIRQEN0: return (uint32_t)regs->enable;
+    case CSR_MIRQEN1: return (uint32_t)(regs->enable >> 32);
+    case CSR_MIRQPEND0: return (uint32_t)pending;
+    case CSR_MIRQPEND1: return (uint32_t)(pending >> 32);
+    case CSR_MIRQTRIG0: return (uint32_t)regs->trigger;
+    case CSR_MIRQTRIG1: return (uint32_t)(regs->trigger >> 32);
+    case CSR_MIRQTHRESH: return regs->threshold;
+    case CSR_MIRQLEVEL: return regs->level | regs->saved << 4;
+    case CSR_MIRQVEC: return regs->vector;
+    case CSR_MIRQID: return regs->id;
+    default: return irq_priority_read((int)(csr - CSR_MIRQPRIO0));
+  }
+}
+
+static uint64_t replace_half(uint64_t old, uint32_t csr_low, uint32_t csr, uint32_t value) {
+  if (csr == csr_low) return (old & ~0xFFFFFFFFull) | value;
+  return (old & 0xFFFFFFFFull) | (uint64_t)value << 32;
+}
+
+/* Every write is an event: the tree empties and no take happens in this
+   cycle */
+static void irq_csr_write(uint32_t csr, uint32_t value, int64_t cycle) {
+  irq_regs_t *next = &m->irq_next;
+  switch (csr) {
+    case CSR_MIRQEN0: case CSR_MIRQEN1:
+      next->enable = replace_half(next->enable, CSR_MIRQEN0, csr, value);
+      break;
+    case CSR_MIRQPEND0: case CSR_MIRQPEND1:
+      m->irq_clear |= replace_half(0, CSR_MIRQPEND0, csr, value) & m->irq_now.trigger;
+      break;
+    case CSR_MIRQTRIG0: case CSR_MIRQTRIG1:
+      next->trigger = replace_half(next->trigger, CSR_MIRQTRIG0, csr, value);
+      break;
+    case CSR_MIRQTHRESH: next->threshold = value & 15u; break;
+    case CSR_MIRQLEVEL:
+      next->level = value & 15u;
+      next->saved = (value >> 4) & 15u;
+      break;
+    case CSR_MIRQVEC: next->vector = value & ~3u; break;
+    case CSR_MIRQID: break;
+    default:
+      for (int j = 0; j < 8; j++)
+        next->priority[8 * (csr - CSR_MIRQPRIO0) + j] = (uint8_t)((value >> (4 * j)) & 15u);
+      break;
+  }
+  irq_mark_event();
+  m->irq_block = cycle;
+}
+
+/* Interrupt entry in cycle n, the controller being in n. m->pc is the next
+   instruction in program order that did not commit. The vector read happens
+   now, since no store that could change it commits before the handler. */
+static void irq_enter(int64_t n, int source, int chained) {
+  if (m->mtcmarb && !m->irq_slot_warned) {
+    m->irq_slot_warned = 1;
+    fprintf(stderr, "ams_model: warning: slot mode and interrupts together are not modelled\n");
+  }
+
+  if (!chained) m->irq_next.saved = m->irq_now.level;
+  m->irq_next.level = m->irq_now.priority[source];
+  m->irq_next.id = (uint32_t)source;
+  m->irq_clear |= 1ull << source;
+  irq_mark_event();
+  m->irq_checked = n;
+
+  uint32_t status = m->mstatus & ~(MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPP);
+  if (m->mstatus & MSTATUS_MIE) status |= MSTATUS_MPIE;
+  status |= m->priv << MSTATUS_MPP_SHIFT;
+  m->mstatus = status;
+  m->mepc = m->pc & ~1u;
+  m->priv = PRIV_M;
+
+  /* A bad vector entry gives an instruction access fault instead */
+  uint32_t entry = m->irq_now.vector + 4u * (uint32_t)source;
+  if (!in_itcm(entry) || word_bad(entry)) {
+    m->mcause = CAUSE_FETCH_ACCESS;
+    m->mtval = entry;
+    m->pc = m->mtvec & ~3u;
+  } else {
+    m->mcause = MCAUSE_EXTERNAL;
+    m->mtval = 0;
+    m->pc = mem_read(entry, 4) & ~1u;
+  }
+
+  /* Everything younger is flushed: its freezes, a running divide */
+  for (int i = 0; i < FREEZE_RING; i++)
+    if (m->freeze_cycle[i] > n) m->freeze_cycle[i] = -1;
+  m->div_block_until = -1;
+  m->prev_valid = 1;
+  m->prev_issue = n + IRQ_HANDLER_ISSUE - 1;
+  m->prev_pairable = 0;
+  m->slot_b = 0;
+  m->new_stream = 1;
+  m->stream_anchor = n + IRQ_HANDLER_ISSUE - 1;
+  m->stream_k = 0;
+}
+
+/* ------------------------------------------------------------------------ */
 /* Counters and CSRs                                                        */
 /* ------------------------------------------------------------------------ */
 
@@ -621,7 +907,12 @@ static void mcycle_sync(int64_t cycle) {
   m->mcycle_at = cycle;
 }
 
+static int irq_csr(uint32_t csr) {
+  return (csr >= CSR_MIRQEN0 && csr <= CSR_MIRQID) || (csr >= CSR_MIRQPRIO0 && csr <= CSR_MIRQPRIO7);
+}
+
 static int csr_exists(uint32_t csr) {
+  if (m->irq_present && irq_csr(csr)) return 1;
   if (csr >= 0x3A0 && csr <= 0x3A3) return 1;
   if (csr >= 0x3B0 && csr <= 0x3BF) return 1;
   if (csr >= 0x323 && csr <= 0x33F) return 1;
@@ -684,6 +975,7 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
            (uint32_t)m->pmpcfg[base + 3] << 24;
   }
   if (csr >= 0x3B0 && csr <= 0x3BF) return m->pmpaddr[csr - 0x3B0];
+  if (m->irq_present && irq_csr(csr)) return irq_csr_read(csr);
   if (csr >= 0x323 && csr <= 0x326) return csr - 0x322;
   if (csr >= 0x327 && csr <= 0x33F) return 0;
   switch (csr) {
@@ -698,7 +990,13 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
     case 0x341: *taint = 0; return m->mepc;
     case 0x342: *taint = 0; return m->mcause;
     case 0x343: *taint = 0; return m->mtval;
-    case 0x344: return 0;
+    case CSR_MIP: {
+      /* Which signal MEIP shows is not specified yet, so reads are not compared */
+      int source;
+      if (!m->irq_present) return 0;
+      *unknown = 1;
+      return irq_offered(cycle, 0, &source) ? MIE_MEIE : 0;
+    }
     case CSR_MBTICSEL: return m->mbticsel;
     case CSR_MBTICTAG: {
       /* Read layout not fixed yet; this guess is never compared */
@@ -769,6 +1067,10 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
   }
   if (csr >= 0x3B0 && csr <= 0x3BF) {
     pmp_write_addr(csr - 0x3B0, value);
+    return;
+  }
+  if (m->irq_present && irq_csr(csr)) {
+    irq_csr_write(csr, value, cycle);
     return;
   }
   switch (csr) {
@@ -919,6 +1221,8 @@ typedef struct {
   int event_ex_redirect;
   int btic_lookup; /* a predicted-taken transfer that was taken */
   int btic_flush;
+  int mret;         /* an mret that returns */
+  int mret_enabled; /* and would return with interrupts enabled */
 } outcome_t;
 
 static uint32_t mul_high(int64_t a, int64_t b) { return (uint32_t)((uint64_t)(a * b) >> 32); }
@@ -1124,6 +1428,8 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
           return;
         }
         uint32_t mpp = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
+        out->mret = 1;
+        out->mret_enabled = (m->mstatus & MSTATUS_MPIE) || mpp == PRIV_U;
         uint32_t next = m->mstatus & ~(MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPP);
         if (m->mstatus & MSTATUS_MPIE) next |= MSTATUS_MIE;
         next |= MSTATUS_MPIE;
@@ -1134,6 +1440,8 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
         out->redirect = REDIRECT_WB;
       } else if (m->priv == PRIV_U) { /* wfi */
         raise_trap(out, CAUSE_ILLEGAL, in->bits);
+      } else if (m->irq_present) {
+        out->redirect = REDIRECT_WB;
       }
       return;
     case CLASS_CSR: {
@@ -1200,8 +1508,48 @@ int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   m->new_stream = 1;
   m->stream_anchor = -1;
   m->stream_k = K_HART_START;
+  m->irq_cycle = -1;
+  m->irq_checked = -1;
+  m->irq_block = -1;
+  m->enable_cycle = -1;
+  for (int i = 0; i < IRQ_HISTORY; i++) m->irq_history[i].cycle = -100;
   m->inited = 1;
   return 0;
+}
+
+void ams_model_irq_present(int on) {
+  if (!m || !m->inited || m->steps) {
+    model_error("irq_present must come after init and before the first step");
+    return;
+  }
+  m->irq_present = on != 0;
+}
+
+void ams_model_irq_event(unsigned cycle0, int source, int level) {
+  if (!m || !m->inited) {
+    model_error("irq_event called before a successful init");
+    return;
+  }
+  if (source < 0 || source >= NUM_IRQ || m->irq_events >= IRQ_EVENT_MAX) {
+    model_error("irq_event: source %d out of range or too many events", source);
+    return;
+  }
+  if ((int64_t)cycle0 <= m->irq_cycle) {
+    model_error("irq_event: cycle %u already lies behind the model (cycle %lld)", cycle0,
+                (long long)m->irq_cycle);
+    return;
+  }
+  /* Kept in cycle order, and in call order within a cycle */
+  int at = m->irq_events;
+  while (at > m->irq_next_event && m->irq_event[at - 1].cycle0 > (int64_t)cycle0) {
+    m->irq_event[at] = m->irq_event[at - 1];
+    at--;
+  }
+  m->irq_event[at].cycle0 = cycle0;
+  m->irq_event[at].source = source;
+  m->irq_event[at].level = level != 0;
+  m->irq_events++;
+  m->irq_present = 1;
 }
 
 void ams_model_set_slot_phase(unsigned count_at_cycle0, int slot_mode_from_reset) {
@@ -1263,23 +1611,65 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     return -2;
   }
 
-  /* Fetch, decode and place in an issue cycle */
   insn_t in;
-  fetch_decode(m->pc, &in);
-  int64_t issue = schedule(&in);
-  int64_t wb = issue + (in.cls == CLASS_DIV ? DIV_WB_OFFSET : WB_OFFSET);
-  int64_t wb_real = real_cycle(wb);
+  int64_t issue, wb, wb_real;
+  outcome_t out;
+  for (;;) {
+    /* Fetch, decode and place in an issue cycle */
+    fetch_decode(m->pc, &in);
+    int slot_b_before = m->slot_b;
+    issue = schedule(&in);
+    wb = issue + (in.cls == CLASS_DIV ? DIV_WB_OFFSET : WB_OFFSET);
+
+    /* An interrupt taken before this instruction reaches WB flushes it */
+    int source;
+    int64_t taken = irq_scan(wb - 1, &source);
+    if (taken >= 0) {
+      m->slot_b = slot_b_before;
+      irq_enter(taken, source, 0);
+      continue;
+    }
+    if (m->irq_present && in.cls == CLASS_SYSTEM && in.expanded == WFI_BITS && m->priv == PRIV_M) {
+      wb = irq_wfi_commit(wb);
+      if (wb < 0) {
+        model_error("wfi at %08x waits for ever: no interrupt source can wake it", m->pc);
+        return -3;
+      }
+      m->irq_checked = wb - 1;
+    }
+    if (m->irq_present) irq_advance(wb);
+    if (m->enable_cycle != wb) {
+      m->enable_cycle = wb;
+      m->enable_at_start = hart_irq_enabled();
+    }
+    wb_real = real_cycle(wb);
+
+    /* Execute in WB order. An interrupt taken in this WB cycle lets the
+       instruction commit unless it carries an exception, so only then is
+       it tried on a copy of the model. */
+    int take_now = m->irq_present && irq_take_at(wb, &source);
+    if (take_now) {
+      if (!m_backup) m_backup = (model_t *)malloc(sizeof(*m));
+      if (!m_backup) return -1;
+      memcpy(m_backup, m, sizeof(*m));
+    }
+    execute(&in, wb_real, &out);
+    if (take_now && out.trap) {
+      memcpy(m, m_backup, sizeof(*m));
+      m->slot_b = slot_b_before;
+      irq_enter(wb, source, 0);
+      continue;
+    }
+    break;
+  }
   int counter_inhibit = m->mcountinhibit;
   m->steps++;
   m->wb_hart = wb;
-
-  /* Execute in WB order */
-  outcome_t out;
-  execute(&in, wb_real, &out);
   if (out.trap) {
     out.rd_we = 0;
     out.mem_we = 0;
     take_trap(&out);
+    if (m->irq_checked < wb) m->irq_checked = wb;
   }
 
   /* Results */
@@ -1359,5 +1749,17 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   int end = !out.trap && out.mem_we && out.mem_addr == TOHOST_ADDR && out.mem_strb == 0xF;
   m->pc = out.next_pc;
   if (end) m->finished = 1;
+
+  /* An mret restores the level or chains into the source offered now */
+  if (m->irq_present && out.mret) {
+    int source;
+    m->irq_block = wb;
+    if (out.mret_enabled && (m->mie & MIE_MEIE) && irq_offered(wb, 1, &source)) {
+      irq_enter(wb, source, 1);
+    } else {
+      m->irq_next.level = m->irq_now.saved;
+      irq_mark_event();
+    }
+  }
   return end;
 }

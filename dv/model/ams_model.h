@@ -21,6 +21,15 @@ void ams_model_set_uncorrectable(unsigned addr, int on);
    it, slot mode is not modelled and mslotcnt reads are unknown. */
 void ams_model_set_slot_phase(unsigned count_at_cycle0, int slot_mode_from_reset);
 
+/* The interrupt controller is built in: its CSRs exist and wfi waits. Call
+   after init and before the first step. ams_model_irq_event implies it. */
+void ams_model_irq_present(int on);
+
+/* Synchronized interrupt line `source` holds `level` from cycle0 on, cycle0
+   being the first cycle in which the controller's pending logic sees it.
+   Call after init, before the model has passed that cycle. */
+void ams_model_irq_event(unsigned cycle0, int source, int level);
+
 /* Next instruction in program order that retires or traps. Returns 0
    normally, 1 for the store to tohost, negative on a model error. cycle is
    the predicted WB cycle. For an instruction access fault, instr is 0 when

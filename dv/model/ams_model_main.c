@@ -8,7 +8,8 @@
 static void usage(const char *name) {
   fprintf(stderr,
           "usage: %s PROGRAM.hex [--boot ADDR] [--hart ID] [--max-steps N] "
-          "[--uncorrectable ADDR]... [--slot-phase COUNT] [--slot-mode] [--quiet]\n",
+          "[--uncorrectable ADDR]... [--slot-phase COUNT] [--slot-mode]\n"
+          "       [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--quiet]\n",
           name);
 }
 
@@ -20,6 +21,9 @@ int main(int argc, char **argv) {
   int slot_phase = -1, slot_mode = 0;
   unsigned bad[64];
   int bad_count = 0;
+  unsigned irq_cycle[256];
+  int irq_source[256], irq_level[256];
+  int irq_count = 0, irq_on = 0;
 
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--boot") && i + 1 < argc) {
@@ -34,6 +38,17 @@ int main(int argc, char **argv) {
       slot_phase = (int)(strtoul(argv[++i], NULL, 0) & 15);
     } else if (!strcmp(argv[i], "--slot-mode")) {
       slot_mode = 1;
+    } else if (!strcmp(argv[i], "--irq") && i + 1 < argc && irq_count < 256) {
+      /* The line changes right after the edge that begins CYCLE, as the
+         testbench's +irq does, so the controller sees it from CYCLE + 2 */
+      if (sscanf(argv[++i], "%u:%d:%d", &irq_cycle[irq_count], &irq_source[irq_count],
+                 &irq_level[irq_count]) != 3) {
+        usage(argv[0]);
+        return 2;
+      }
+      irq_count++;
+    } else if (!strcmp(argv[i], "--irq-on")) {
+      irq_on = 1;
     } else if (!strcmp(argv[i], "--quiet")) {
       quiet = 1;
     } else if (argv[i][0] != '-' && !hex) {
@@ -54,6 +69,9 @@ int main(int argc, char **argv) {
     return 2;
   }
   if (slot_phase >= 0) ams_model_set_slot_phase((unsigned)slot_phase, slot_mode);
+  if (irq_on) ams_model_irq_present(1);
+  for (int i = 0; i < irq_count; i++)
+    ams_model_irq_event(irq_cycle[i] + 2, irq_source[i], irq_level[i]);
 
   /* Columns: cycle pc instr rd value store-address strobe store-data cause tval flags */
   for (unsigned long step = 0; step < max_steps; step++) {

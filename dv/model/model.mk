@@ -96,3 +96,19 @@ qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 
 # Part of make test
 TOP_TESTS += model-isa model-btic model-random qemu-check qemu-check-random
+
+# Interrupt programs: each must pass on the model with the schedule on its
+# tb-args line
+IRQ_SOURCES = $(wildcard dv/tests/cases/irq/*.S dv/tests/cases/irq/*.c)
+IRQ_PROGRAMS = $(sort $(basename $(notdir $(IRQ_SOURCES))))
+IRQ_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(IRQ_PROGRAMS)))
+
+.PHONY: model-irq
+model-irq: $(MODEL_BIN) $(IRQ_HEX)
+	@status=0; for program in $(IRQ_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status

@@ -3,7 +3,8 @@
 
 A source line "tb-args: ..." may carry +double=ADDR,... (uncorrectable words,
 @symbol for a symbol's address) and +hart_id=HEX, the same as for the testbench,
-and +slot_phase=N, the slot counter's value in cycle 0. For +slot_phase=random
++slot_phase=N, the slot counter's value in cycle 0, and the interrupt schedule
++irq=CYCLE:SOURCE:LEVEL,... or +irq_on. For +slot_phase=random
 the program must pass at every phase, so the model runs it 16 times.
 """
 
@@ -67,6 +68,11 @@ def main():
                 else:
                     address = int(item, 16)
                 command += ["--uncorrectable", hex(address)]
+        elif key == "+irq":
+            for item in filter(None, value.split(",")):
+                command += ["--irq", item]
+        elif key == "+irq_on":
+            command += ["--irq-on"]
         elif key == "+hart_id":
             command += ["--hart", hex(int(value, 16))]
         elif key == "+slot_phase":

@@ -109,6 +109,7 @@ module ams_tb;
   logic                  dbg_reg_error;
   logic                  sleep;
   logic                  ecc_uncorrectable;
+  logic [   NUM_IRQ-1:0] irq;
 
   ams_top #(
       .NUM_IRQ   (NUM_IRQ),
@@ -119,7 +120,7 @@ module ams_tb;
       .core_rst_ni        (core_rst_n),
       .boot_addr_i        (BOOT_ADDR),
       .hart_id_i          (hart_id),
-      .irq_i              ('0),
+      .irq_i              (irq),
       .m_axi_awvalid_o    (m_awvalid),
       .m_axi_awready_i    (m_awready),
       .m_axi_awid_o       (m_awid),
@@ -602,6 +603,7 @@ module ams_tb;
     if (ams_model_init(hex_path, BOOT_ADDR, hart_id) != 0) begin
       $fatal(1, "ams_tb: the model could not load %s", hex_path);
     end
+    u_irq.tell_model();
     have_pending = 1'b0;
     offset_known = 1'b0;
     late_reported = 1'b0;
@@ -779,6 +781,16 @@ module ams_tb;
     end
   endfunction
 
+  // Interrupt sources, from the cycle numbering of the commit check
+  ams_tb_irq #(
+      .NUM_IRQ(NUM_IRQ)
+  ) u_irq (
+      .clk_i        (clk),
+      .cycle_known_i(offset_known && running),
+      .cycle_i      (run_cycle - cycle_offset),
+      .irq_o        (irq)
+  );
+
   // ---------------------------------------------------------------------------
   // Reset and load sequence
   // ---------------------------------------------------------------------------
@@ -842,6 +854,7 @@ module ams_tb;
     end
     if (check_memory) check_memory_contents();
     error_count += u_dma.error_count;
+    error_count += u_irq.error_count;
     dump_words();
     if (error_count == 0) begin
       $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",
