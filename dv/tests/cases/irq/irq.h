@@ -61,6 +61,14 @@ irq_unexpected:
   j 1b
 .endm
 
+// Wait for the sync pulse on source 0 (level, priority 0, enabled): a
+// one-cycle pulse after the edge that begins cycle A lets this wfi commit in
+// A + 4 and the next instruction issue in A + 8. Priority 0 never requests.
+#define SYNC_NEXT_ISSUE 8
+.macro SYNC_ENABLE
+  csrsi MIRQEN0, 1
+.endm
+
 // Log words in DTCM, reached through s2
 .macro IRQ_LOG words
   .section .data
