@@ -1,6 +1,8 @@
 -f rtl/ams.f
 rtl/fetch/ams_fetch_bind.sv
 rtl/fetch/ams_fetch_checker.sv
+rtl/fetch/ams_btic_checker.sv
+rtl/fetch/ams_btic_bind.sv
 rtl/tcm/ams_dtcm_bind.sv
 rtl/tcm/ams_dtcm_checker.sv
 rtl/tcm/ams_itcm_bind.sv

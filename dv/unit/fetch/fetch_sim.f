@@ -10,5 +10,7 @@ rtl/fetch/ams_btic.sv
 rtl/fetch/ams_fetch.sv
 rtl/fetch/ams_fetch_checker.sv
 rtl/fetch/ams_fetch_bind.sv
+rtl/fetch/ams_btic_checker.sv
+rtl/fetch/ams_btic_bind.sv
 dv/unit/fetch/tb_fetch_pkg.sv
 dv/unit/fetch/tb_fetch.sv

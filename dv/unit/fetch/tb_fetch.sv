@@ -822,6 +822,9 @@ module tb_fetch #(
         exp_pc     = redirect_target;
         halted     = 0;
         stall_left = 0;
+        // The back end stands still while fetch runs down the chain of jumps,
+        // so every fill opens and the next miss has to wait in IF1
+        if (phase.chain_percent > 50 && redirect_target == hot_targets[CHAIN]) stall_left = 24;
         open_stream(0, redirect_target);
       end
 
@@ -1003,8 +1006,9 @@ module tb_fetch #(
     foreach (hot_targets[i]) hot_targets[i] = ITCM_BASE + (rng.below(ITCM_BYTES / 2) & ~32'h1);
     hot_targets[CHAIN] = hot_targets[CHAIN] & ~32'h7;
     for (int j = 0; j < CHAIN_LENGTH; j++) begin
-      int          w = int'(hot_targets[CHAIN][15:3]) + j;
+      int          w;
       logic [31:0] jump;
+      w             = int'(hot_targets[CHAIN][15:3]) + j;
       jump          = scatter({16'h0, 3'd5, 11'h0, 2'b01}, map_cj(), 8);
       image[w]      = {plain16(rng), plain16(rng), plain16(rng), jump[15:0]};
       stored[w]     = secded_encode(image[w]);
@@ -1057,7 +1061,7 @@ module tb_fetch #(
                      chain_percent: 5});
     phases.push_back('{name: "fills", cycles: cycles / 3, mode: CONSUME_MAX, steal_percent: 0,
                      slots: 0, redirect_per_mille: 30, stall_per_mille: 150, strict: 1,
-                     flush_percent: 2, csr_percent: 5, slave_per_mille: 0, lock_percent: 10,
+                     flush_percent: 60, csr_percent: 5, slave_per_mille: 0, lock_percent: 10,
                      chain_percent: 60});
     foreach (phases[p]) run_phase(phases[p]);
 
