@@ -922,7 +922,7 @@ module ams_tb;
     void'($value$plusargs("dma_itcm_bytes=%h", u_dma.itcm_bytes));
     u_dma.decerr_on = $test$plusargs("dma_decerr");
     dma_used = dma_boot || dma_traffic || dma_early || dma_hold > 0 || dma_readback != "";
-    check_memory = dma_used || $test$plusargs("check_memory");
+    check_memory = !$test$plusargs("no_check_memory");
     begin
       string phase_text;
 
