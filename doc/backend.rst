@@ -7,18 +7,18 @@ in the timing page is decided in ID, by ``ams_issue``. The stages are
 registered per pipe, and every stage register, the scoreboard and the release
 counter hold while ``freeze_i`` is high.
 
-==================  ============================================================
-file                contents
-==================  ============================================================
-``ams_backend``     stage registers, decoders, register file, EX data path,
-                    load-store unit, multiplier, divider, CSR file, boot
-                    redirect and cycle count
-``ams_issue``       pairing, scoreboard, store rule, frozen cycles, release rule
-``ams_ex_bypass``   operand select for one source register in EX
-``ams_wb_commit``   commit order, exceptions, trap and WB redirect, register
-                    write, counters and commit trace
-``ams_backend_pkg`` stage register types
-==================  ============================================================
+===================  ============================================================
+file                 contents
+===================  ============================================================
+``ams_backend``      stage registers, decoders, register file, EX data path,
+                     load-store unit, multiplier, divider, CSR file, boot
+                     redirect and cycle count
+``ams_issue``        pairing, scoreboard, store rule, frozen cycles, release rule
+``ams_ex_bypass``    operand select for one source register in EX
+``ams_wb_commit``    commit order, exceptions, trap and WB redirect, register
+                     write, counters, BTIC notices and commit trace
+``ams_backend_pkg``  stage register types
+===================  ============================================================
 
 Stages
 ------
@@ -111,10 +111,14 @@ EX redirect (mispredict, ``jalr``)        its EX cycle                  3, or 4
                                                                         if EX is
                                                                         frozen
 WB redirect                               its WB cycle                  3
+slave write into ITCM                     the first unfrozen cycle      2
+                                          after it
 ========================================  ============================  =======
 
 The EX redirect is known one cycle after its anchor (the issue cycle), so
-that cycle is counted at once unless it is frozen. Priority is WB, then EX,
+that cycle is counted at once unless it is frozen. A slave write is anchored
+at its slot cycle but acted on in the first unfrozen cycle after it, which
+already counts, so it loads 2. Priority is WB, then EX,
 then a new transfer, because a flushed group may have issued a transfer in
 the same cycle. The BTIC hit bit comes from the transfer's own fetch slot.
 Without frozen cycles this gives the target of a ``jal`` three cycles after
@@ -137,6 +141,21 @@ Redirects and kills
 All redirects leave through one flop, ``fetch_redirect_o``. Its next value is
 chosen in this order: the boot redirect, a WB redirect, an EX redirect. In the
 cycle it is valid nothing issues.
+
+A store into ITCM is a WB redirect to the instruction after it. The load-store
+unit finds the ITCM address only in EX, after the store issued, so a partner
+may have joined it in slot B. That partner is dropped in WB without
+committing or trapping and is fetched again, as is everything younger. A
+divide in that slot is abandoned.
+
+A slave write into ITCM (``slave_write_i``, tied low in ``ams_core`` until the
+slave port drives it) makes the hart refetch from its next commit point. The
+back end notes the write, usually in a frozen slot cycle, and in the first
+unfrozen cycle after it commits nothing, flushes WB, MEM and EX, drops a
+waiting divide, and redirects to the pc after the last commit, which
+``commit_pc_q`` keeps. The pc after each instruction in program flow, branch
+and ``jalr`` targets included, runs down pipe 0 beside the stage registers
+for this.
 
 An EX redirect is raised by a ``jalr`` or by a branch whose outcome differs
 from ``pred_taken``. It kills slot B of its own group in EX, including that
@@ -170,9 +189,33 @@ A trap caused by an uncorrectable error raises ``ecc_uncorrectable_o`` in the
 trap cycle.
 
 Instructions that issue alone are always in pipe 0, so the CSR port is driven
-from pipe 0's WB entry. ``mret``, ``fence.i`` and a CSR write that
-``ams_csr`` flags as refetching give a WB redirect to ``mepc`` or to the next
-instruction. ``fence`` and ``wfi`` retire as no-ops.
+from pipe 0's WB entry. ``mret``, ``fence.i``, a store into ITCM and a CSR
+write that ``ams_csr`` flags as refetching give a WB redirect to ``mepc`` or
+to the next instruction. ``fence`` and ``wfi`` retire as no-ops.
+
+BTIC notices
+------------
+
+The BTIC in the fetch unit follows the committed program, so WB tells it what
+commits. The ``btic_hit`` bit of each instruction runs down the pipe beside
+the stage registers.
+
+==================  ===========================================================
+output              meaning
+==================  ===========================================================
+``btic_commit_o``   a predicted-taken transfer that was offered with
+                    ``btic_hit`` clear commits and was not mispredicted. Its
+                    pending fill writes its entry.
+``btic_discard_o``  an EX or WB redirect in this cycle. Every fill that has not
+                    committed is dropped.
+``btic_flush_o``    ``fence.i`` or a store into ITCM commits. The BTIC clears
+                    every valid bit and every fill.
+==================  ===========================================================
+
+A predicted-taken branch that resolves not taken raises an EX redirect, so
+its fill is dropped, and it is neither a hit nor a miss. ``mbticsel`` and
+``mbtictag`` live in the CSR file, which drives the selected index, the
+``mbtictag`` write and its value to fetch and reads the entry back from it.
 
 Divide
 ------
@@ -202,8 +245,7 @@ Counters and trace
 output              source
 ==================  ===========================================================
 ``retire_cnt``      committed lanes, plus a finishing divide
-``btic_miss``       every committed predicted-taken transfer, since the BTIC is
-                    not built yet
+``btic_miss``       the same condition as ``btic_commit_o``
 ``ex_redirect``     committed mispredicts and ``jalr``
 ``ecc_corrected``   ``ecc_corrected_i`` as it comes
 ``slot_used``       0 for now

@@ -2,11 +2,11 @@ Fetch path
 ==========
 
 ``ams_fetch`` reads instruction packets from ITCM, corrects them, predicts
-the direct transfers with the static rule and hands up to two aligned
-instructions a cycle to the back end. It runs ahead of issue whenever it has
-room, but it never decides when an instruction issues. The back end applies
-the release rule of *Timing*, and the fetch unit only has to deliver the
-bytes in time for it.
+the direct transfers with the static rule, looks their targets up in the BTIC
+and hands up to two aligned instructions a cycle to the back end. It runs
+ahead of issue whenever it has room, but it never decides when an instruction
+issues. The back end applies the release rule of *Timing*, and the fetch unit
+only has to deliver the bytes in time for it.
 
 Stages
 ------
@@ -19,13 +19,14 @@ bank otherwise, at bank address ``p[12:1]``.
 stage    work
 =======  ====================================================================
 IF1      picks the read address (back end redirect, then the registered
-         lookahead redirect, then the next packet), checks room and requests
-         the ITCM. The first read of a stream takes the target packet and the
-         next one, one from each bank. Later reads take one packet.
+         lookahead redirect after its BTIC lookup, then the next packet),
+         checks room and requests the ITCM. The first read of a stream takes
+         the target packet and the next one, one from each bank. Later reads
+         take one packet.
 IF2      takes the raw words from the banks and computes their syndromes
 IF3      corrects single-bit errors, reports errors to the ITCM, predecodes
          the packet and registers the lookahead redirect
-queue    ``FETCH_QUEUE_DEPTH`` packets with their predecode bits and faults
+queue    ``FETCH_QUEUE_DEPTH + 1`` packets with their predecode bits and faults
 aligner  offers the two oldest instructions from the two head packets
 =======  ====================================================================
 
@@ -41,12 +42,20 @@ first redirect, which the back end sends to the boot address.
 Room for reads
 ~~~~~~~~~~~~~~
 
-IF1 reads only when the packets already in the queue, in IF2 and in IF3, plus
-the ones it is about to read, number at most ``FETCH_QUEUE_DEPTH + 1``. The
-extra one is IF3 itself. When the queue cannot take what IF3 holds, IF3 keeps
-it and waits, and the budget guarantees that IF2 is empty in that cycle, so
-no read data is ever dropped. The two packets of a first read enter the queue
-together or not at all.
+The queue has ``FETCH_QUEUE_DEPTH + 1`` slots. IF1 reads only when the
+packets already in the queue, in IF2 and in IF3, plus the ones it is about to
+read and the ones a BTIC hit supplies in the same cycle, number at most one
+more than that. The extra one is IF3 itself. When the queue cannot take what
+IF3 holds, IF3 keeps it and waits, and the budget guarantees that IF2 is empty
+in that cycle, so no read data is ever dropped. The two packets of a first
+read enter the queue together or not at all. A read that completes a packet a
+hit left half full needs no slot of its own and is not counted.
+
+The slot beyond ``FETCH_QUEUE_DEPTH`` is there for the BTIC. In the cycle a
+transfer issues, its packet and at most one older packet are still in the
+queue, a hit adds up to three packets, and the read that goes on after the
+hit must go out in that same cycle (see *BTIC*). With four slots that would
+not fit a budget computed from flops.
 
 We need the extra packet because the budget is computed from flops only. The
 issue count from ID arrives late in the cycle, and it would not fit in front
@@ -103,22 +112,26 @@ Queue
 
 The queue is a ring of flops. Each entry holds:
 
-=============  ===============================================================
-field          meaning
-=============  ===============================================================
-``addr``       packet address (byte address bits 31:3)
-``data``       corrected 64 data bits
-``hw_valid``   halfwords that belong to the stream and have not been taken
-``hw_is32``    a 32-bit instruction begins at this halfword
-``hw_taken``   last halfword of the predicted-taken transfer
-``fault``      instruction access fault for the whole packet
-``fault_ecc``  the fault is an uncorrectable error
-=============  ===============================================================
+================  ============================================================
+field             meaning
+================  ============================================================
+``addr``          packet address (byte address bits 31:3)
+``data``          corrected 64 data bits
+``hw_valid``      halfwords that belong to the stream and have not been taken
+``hw_is32``       a 32-bit instruction begins at this halfword
+``hw_taken``      last halfword of the predicted-taken transfer
+``hw_fault``      instruction access fault, per halfword
+``hw_fault_ecc``  the fault is an uncorrectable error
+``btic_hit``      the transfer in this packet hit the BTIC
+``hold``          a BTIC packet that waits for the rest of its halfwords
+================  ============================================================
 
-It takes up to two packets a cycle and releases up to two, and a packet may
-enter the slot released in the same cycle. A packet whose ``hw_valid`` runs
-empty is released. The bound checker asserts that the queue never overflows
-or underflows.
+It takes up to three packets a cycle (two from IF3, three from a BTIC hit)
+and releases up to two, and a packet may enter the slot released in the same
+cycle. A packet whose ``hw_valid`` runs empty is released, unless ``hold`` is
+set. Faults are kept per halfword because a hit and a later read can each
+supply part of one packet. The bound checker asserts that the queue never
+overflows or underflows.
 
 Aligner
 -------
@@ -139,7 +152,9 @@ field               value
                     ``[31:16]`` zero
 ``compressed``      16-bit instruction
 ``pred_taken``      the static rule predicted it taken
-``btic_hit``        0 until the BTIC is built
+``btic_hit``        the transfer's target hit the BTIC (K = 0 in the release
+                    rule); while the lookup is still open it shows the lookup's
+                    answer of this cycle
 ``fault``           the first or the second halfword lies in a faulted packet
 ``fault_upper``     only the second halfword's packet faulted (``mtval`` is
                     ``pc + 2``)
@@ -182,28 +197,177 @@ Every packet read from ITCM with a non-zero syndrome is reported on
 address, the syndrome and the corrected data. Packets fetched on the wrong
 path are reported too, including reads that a redirect dropped in IF1 or IF2.
 
-BTIC attachment
----------------
+BTIC
+----
 
-The BTIC is not built. Its lookup point is IF1: a stream started by a
-lookahead redirect raises ``btic_lookup_valid`` with its target until its
-first read goes out, and ``btic_hit`` is tied low, so IF1 always reads the
-target itself. A hit will supply its 16 bytes through the queue input, which
-already takes two packets a cycle.
+The branch target instruction cache (``ams_btic``) has ``BTIC_ENTRIES``
+entries (16, 4 for the proofs), fully associative on the halfword target
+address. An entry holds its tag, a valid and a lock bit, and the stream from
+the target on: up to eight halfwords with their predecode bits, the fault
+flags of the packets they came from, and the first predicted-taken transfer
+among them with its target already computed. Entries are flops, because a
+hit must be read in the cycle of the lookup.
+
+Lookup and hit
+~~~~~~~~~~~~~~
+
+A lookahead redirect from IF3 does not read its target at once. IF1 first
+looks the target up, and it waits while IF3 still holds a live packet, so
+that the transfer is always the last packet in the queue while its lookup is
+open. A hit goes into the queue in that cycle as up to three packets (the
+target's packet from the target halfword on, the next one, and the first
+halfwords of the third), and IF1 reads on in the same cycle from the first
+halfword the hit did not supply, with a stream's first read of two packets.
+That read marks its first packet to complete the third packet of the hit,
+which waits in the queue with ``hold`` set until the merge. When the last
+supplied halfword begins a 32-bit instruction, IF1 passes it on as the lead
+halfword, so that IF3 finds the boundary and predicts a transfer that spans
+the two.
+
+For example, a hit at 0x8000_1006 supplies 0x8000_1006 to 0x8000_1015, as
+the packets at 0x1000 (one halfword), 0x1008 (four) and 0x1010 (three, held),
+and IF1 reads the packets at 0x1010 and 0x1018 starting at halfword 3.
+
+When the entry holds a predicted-taken transfer, the hit supplies the bytes up
+to it and registers the transfer's target as a new lookup for the next cycle,
+with no read in between. A loop of two packets, or a ``jal`` at a target,
+therefore runs at no cost per iteration.
+
+The lookup result is set in the transfer's queue packet when the hit is
+supplied or the miss opens its fill. Until then the queue shows the result of
+the lookup in the cycle itself, so a transfer that issues while its lookup
+waits for room still carries the right ``btic_hit`` bit.
+
+What the release rule can rely on for hits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit whose entry holds 16 bytes offers the target in the cycle after the
+transfer issues (K = 0) and never leaves the aligner short of bytes after
+it. The hit supplies all it has in one cycle, so issue uses at most 16 of its
+bytes before the read that goes on after it arrives three cycles later. In
+the cycle the transfer issues, the queue holds at most two packets and the
+three of the hit fit, and the budget lets the read go out in that cycle.
+
+Misses and pending fills
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A miss opens one of four pending fills and IF1 reads the target as before
+(K = 2). The fill picks its victim at once: a locked entry whose tag is the
+target, else the first unlocked entry from the round-robin pointer on, which
+then moves past it. When every entry is locked and none has the tag, the fill
+has no victim, and the transfer misses again next time. From the miss on, the
+victim no longer hits and the fill does, unless a younger fill took the same
+victim.
+
+The fill collects the halfwords of its stream as they leave IF3 for the queue
+(reads of that stream carry a ``collect`` bit) until it holds eight or the
+stream's transfer. It writes its entry once its transfer has committed and it
+is closed, and a redirect closes it. A miss that finds all four fills in use
+waits in IF1 until the oldest one has written its entry.
+
+The back end sends three notices (``btic_notice_t``):
+
+===========  =================================================================
+notice       meaning
+===========  =================================================================
+``commit``   a predicted-taken transfer that missed commits in WB, so the
+             oldest fill that has not committed has
+``discard``  a back end redirect: every fill that has not committed is
+             dropped, and the round-robin pointer goes back to where the
+             oldest of them found it
+``flush``    ``fence.i`` or a store into ITCM commits
+===========  =================================================================
+
+No fill survives a back end redirect. A predicted-taken branch that resolves
+not taken drops its own fill and every younger one. A transfer that missed is
+in WB before its target can issue (K = 2), so every instruction that can
+redirect from EX or WB is either older than it (and the transfer is flushed)
+or comes after it has committed.
+
+Flushes
+~~~~~~~
+
+``fence.i`` and a store into ITCM flush at commit, and so does a slave write
+into ITCM (``slave_flush_i``), in its own cycle even when that cycle is
+frozen. A flush clears every valid bit and every fill, and locked entries keep
+their tag and lock. Every flush comes with a refetch by the back end, so every
+later lookup in program order sees the cleared BTIC, and a hit never supplies
+bytes fetched before the flush.
+
+CSRs
+~~~~
+
+``mbticsel`` (0x7C0) and ``mbtictag`` (0x7C1) live in the CSR file, which
+passes the selected index and the write to fetch. Both are refetching writes.
+
+=============  ===============================================================
+CSR            layout
+=============  ===============================================================
+``mbticsel``   bits 3:0 (1:0 for four entries) select the entry; other bits
+               read 0
+``mbtictag``   write: bits 31:1 the tag, bit 0 the lock; the entry's valid bit
+               is cleared. Read: bits 31:2 of the tag, bit 1 valid, bit 0 lock
+=============  ===============================================================
+
+Tag bit 1 does not read back, so software that needs it keeps its own copy. A
+read shows the committed entry.
+
+Execute check of hits
+~~~~~~~~~~~~~~~~~~~~~
+
+The PMP checks fetch in IF2, which a hit bypasses. Fetch therefore shows the
+packet addresses of the last hit on ``btic_check_addr_o`` and
+``btic_check_valid_o`` in the cycle after the lookup and takes one fault bit
+per packet on ``btic_check_fault_i`` in that same cycle. A fault is set on
+every halfword of that queue packet, both in what the aligner offers in that
+cycle and in the packet from then on. ``ams_core`` ties the input to 0 until
+the PMP is wired.
+
+Limits
+~~~~~~
+
+A fill that a redirect closes before it holds 16 bytes, and that still
+commits, leaves an entry with fewer bytes. A hit on it supplies what it has
+and reads on from there, so its target comes up to two cycles later than
+K = 0 allows, and the release rule would then wait for bytes. This needs a
+redirect inside the first cycles of a miss's stream that does not flush its
+transfer, which only an interrupt can cause once the interrupt controller is
+wired.
 
 Verification
 ------------
 
 ``make test-fetch`` runs the unit testbench in ``dv/unit/fetch`` on six seeds
-at the full queue depth and two seeds at depth 2. A behavioral ITCM holds a
-random program of 16- and 32-bit instructions and transfers, encoded with the
-testbench's own SECDED code, with single and double errors planted in about
-4% of the words. The testbench drops grants at random, raises slot cycles,
-sends redirects (in some phases every cycle), and models the back end taking
-0 to 2 instructions a cycle, or as many as it may under the release rule
-with the freeze that follows every lost read. An order checker walks the
-image from every redirect target with the static rule and compares every
-offered slot. It also checks every ECC report to the cycle, the target
-offered at ``t+3`` and ``c+3`` at every offset, and, in the phases without
-lost reads, that the aligner never runs short of bytes from the release
-cycle on. The run fails if any cover point of the test plan was not hit.
+at the full queue depth and two seeds at depth 2 with four BTIC entries. A
+behavioral ITCM holds a random program of 16- and 32-bit instructions and
+transfers, encoded with the testbench's own SECDED code, with single and
+double errors planted in about 4% of the words. The testbench drops grants at
+random, raises slot cycles, sends redirects (in some phases every cycle), and
+models the back end taking 0 to 2 instructions a cycle, or as many as it may
+under the release rule with the freeze that follows every lost read. An order
+checker walks the image from every redirect target with the static rule and
+compares every offered slot. It also checks every ECC report to the cycle,
+the target offered at ``t+3`` and ``c+3`` at every offset, and, in the phases
+without lost reads, that the aligner never runs short of bytes from the
+release cycle on.
+
+For the BTIC the testbench keeps its own program-order table, as *Timing*
+states it. Every predicted-taken transfer that the back end model takes
+commits three unfrozen cycles later, and the table's hit or miss for it must
+equal the ``btic_hit`` bit the transfer was offered with. A hit's target must
+be offered in the next cycle and the aligner must not run short after it. The
+back end model discards fills at every redirect, flushes with a change of the
+code at the start of a recurring target (so that a stale line would show as a
+wrong instruction), writes ``mbtictag`` with and without the lock, reads
+``mbtictag`` against the table, and raises slave writes in slot cycles. Half
+of the redirects go to eight recurring targets, so that transfers come back
+and hit, and one of them starts a chain of jumps that, with the back end
+stalled, opens every fill. Hits on fills that a redirect cut short are
+counted and excused from the hit timing check (see *Limits*). The run fails
+if any cover point was not hit. The same testbench builds under Verilator.
+
+``ams_fetch_checker`` asserts the queue, budget and lookup rules, among them
+that a lookup only runs with IF3 empty and that a miss with every fill in use
+makes no request. ``ams_btic_checker`` asserts that a hit always comes from
+the epoch of the last flush, that fills commit in order, and that a flush
+leaves no valid entry and no fill.
