@@ -36,6 +36,11 @@ rtl/core/ams_issue.sv
 rtl/core/ams_ex_bypass.sv
 rtl/core/ams_wb_commit.sv
 rtl/core/ams_backend.sv
+rtl/slave/ams_axi_slave_pkg.sv
+rtl/slave/ams_axi_slave_burst.sv
+rtl/slave/ams_axi_slave_read.sv
+rtl/slave/ams_axi_slave_write.sv
+rtl/slave/ams_axi_slave.sv
 rtl/top/ams_reset_ctrl.sv
 rtl/top/ams_core.sv
 rtl/top/ams_top.sv

@@ -1,8 +1,11 @@
-// Free-running slot counter, the slave port owns count 15 in slot mode
+// Free-running slot counter. The slave port owns count 15 in slot mode, and
+// in strict mode too while it holds an ITCM write, because ITCM writes wait
+// for a slot in both modes.
 module ams_slot_counter (
   input  logic       clk_i,
   input  logic       rst_ni,
   input  logic       slot_mode_i,
+  input  logic       itcm_write_pending_i,
   output logic [3:0] count_o,
   output logic       slot_o
 );
@@ -20,6 +23,6 @@ module ams_slot_counter (
   end
 
   assign count_o = count_q;
-  assign slot_o  = slot_mode_i && (count_q == SLOT_COUNT);
+  assign slot_o  = (slot_mode_i || itcm_write_pending_i) && (count_q == SLOT_COUNT);
 
 endmodule

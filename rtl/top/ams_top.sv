@@ -135,13 +135,16 @@ module ams_top #(
   logic       arb_slot_mode;
   logic [3:0] slot_count;
   logic       slot_now;
+  logic       itcm_slave_write_pending;
+  logic       itcm_slave_write_done;
 
   ams_slot_counter u_slot_counter (
-    .clk_i      (clk_i),
-    .rst_ni     (sys_rst_n),
-    .slot_mode_i(arb_slot_mode),
-    .count_o    (slot_count),
-    .slot_o     (slot_now)
+    .clk_i               (clk_i),
+    .rst_ni              (sys_rst_n),
+    .slot_mode_i         (arb_slot_mode),
+    .itcm_write_pending_i(itcm_slave_write_pending),
+    .count_o             (slot_count),
+    .slot_o              (slot_now)
   );
 
   // TCMs
@@ -221,8 +224,6 @@ module ams_top #(
 
   // TCM slave port
   logic slave_tcm_ready;
-  logic itcm_slave_write_pending;
-  logic itcm_slave_write_done;
 
   // The slave port needs only the initializers: it must load firmware while the hart is in reset
   assign slave_tcm_ready = itcm_init_done && dtcm_init_done;
@@ -325,6 +326,7 @@ module ams_top #(
     .itcm_capture_clear_o (itcm_capture_clear),
     .dtcm_capture_clear_o (dtcm_capture_clear),
     .ecc_corrected_i      (ecc_corrected_count),
+    .itcm_slave_write_i   (itcm_slave_write_done),
     .sleep_o              (sleep_o),
     .ecc_uncorrectable_o  (ecc_uncorrectable_o),
     .commit_trace_o       (commit_trace)
