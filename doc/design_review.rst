@@ -59,8 +59,8 @@ First review
      - ``dv/unit/fetch/tb_fetch.sv`` (target offered in time at every
        offset), ``dv/tests/cases/timing/target_offsets.S`` (miss,
        mispredict and ``jalr``) and ``dv/tests/cases/btic/btic_offsets.S``
-       (hits). Interrupt entry waits for the interrupt controller to be
-       wired in.
+       (hits), ``dv/tests/cases/irq/irq_latency.S`` (interrupt entry with
+       the handler at every offset)
    * - DR-4
      - A backward branch predicted taken resolves not taken. Its pending fill
        was not younger than the flush point, so it survived and later wrote
@@ -98,7 +98,9 @@ First review
      - ``dv/unit/tcm/tb_tcm.sv`` (requests in the first cycle after the
        initializer), ``dv/tests/cases/timing/dtcm_first_store.S`` (first
        stores all over DTCM from a random start state) and
-       ``dv/tests/cases/reset/system_reset_mid_program.S``
+       ``dv/tests/cases/reset/system_reset_mid_program.S``, and
+       ``dv/tests/cases/dma/dma_system_reset.S`` (slave bursts wait for the
+       initializer)
    * - DR-7
      - A TCM store writes at the end of MEM. An interrupt taken while it sat
        in WB replayed it, rewriting a command word after the handler had
@@ -110,8 +112,8 @@ First review
        memory op waits in ID while an older peripheral access is in EX, MEM or
        WB.
      - ``dv/tests/cases/timing/store_next_to_trap.S`` (a store in MEM
-       beside a trap). The interrupt and peripheral cases wait for the
-       interrupt controller and the master port.
+       beside a trap) and ``dv/tests/cases/irq/irq_exception.S``. The
+       peripheral case waits for the master port.
    * - DR-8
      - In slot mode a core loop stores to one DTCM word every cycle, and a
        slave partial write to that word re-reads it in every slot because the
@@ -122,8 +124,7 @@ First review
        partial beat therefore needs at most two slots.
      - ``dv/unit/slave/tb_axi_slave.sv`` (runs in which the hart writes the
        held word in every cycle it owns, and every partial beat must write
-       within two slot periods). The top-level case waits for the slave port
-       to be wired in.
+       within two slot periods) and ``dv/tests/cases/dma/dma_slot_mode.S``
    * - DR-9
      - An exception is taken inside an M-mode critical section (MIE clear),
        and its ``mret`` tail-chained into a pending interrupt because the
@@ -132,9 +133,9 @@ First review
      - An ``mret`` tail-chains only when it would return with interrupts
        enabled (MPIE set, or MPP is U) and the winner is above both the
        return level and the threshold.
-     - ``dv/unit/irq/tb_irq.sv`` covers the controller's chain candidate. The
-       MPIE check lies in the pipeline and waits for the controller to be
-       wired in.
+     - ``dv/unit/irq/tb_irq.sv`` (the controller's chain candidate) and
+       ``dv/tests/cases/irq/irq_exception.S`` (no chain from an ``mret`` that
+       returns with interrupts disabled)
    * - DR-10
      - A double-bit error in a vector table entry sent the hart to a corrupted
        handler address, with no fault and no capture.
@@ -143,7 +144,7 @@ First review
        fault through the exception vector (``mtval`` the entry address,
        ``mepc`` the interrupted pc) and the uncorrectable-ECC event, at a
        fixed cost.
-     - not built yet, waits for the interrupt controller
+     - ``dv/tests/cases/irq/irq_vector_double.S``
    * - DR-11
      - An ITCM data access in the first fetch cycle of a redirect delayed the
        target, so a following branch or a paired ``jalr`` cost 3 or 5 cycles
@@ -204,7 +205,7 @@ Second review
        cycle later.
      - ``dv/tests/cases/reset/core_reset_early.S``,
        ``core_reset_mid_program.S`` and ``core_reset_long.S`` in the same
-       folder
+       folder, and ``dv/tests/cases/dma/dma_core_reset.S``
    * - DR-15
      - A packet with a double-bit error is captured into a BTIC entry or a
        pending fill without its error flag. Every later hit supplies the
@@ -221,7 +222,7 @@ Second review
      - high
      - A divide ends its issue group.
      - ``dv/unit/issue/tb_issue.sv`` (its pairing model ends a group at a
-       divide). The abandoned divide waits for the interrupt controller.
+       divide) and ``dv/tests/cases/irq/irq_divide.S``
    * - DR-17
      - In strict mode a slave write into ITCM is granted in whatever cycle the
        hart leaves ITCM free, which depends on fetch run-ahead. The BTIC flush

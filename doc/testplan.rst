@@ -244,7 +244,21 @@ runs every program below on fixed seeds, starting from a random state.
        ``btic_flush.S``, ``btic_offsets.S``, ``btic_spans.S`` in
        ``dv/tests/cases/btic/``
      - exist
-   * - slave port traffic, master port, interrupts, PMP checks, debug
+   * - slave port traffic in both arbiter modes, DMA boot, DMA across core
+       and system resets
+     - ``dma_boot.S``, ``dma_strict.S``, ``dma_strict_busy.S``,
+       ``dma_slot_mode.S``, ``dma_hart_in_reset.S``, ``dma_core_reset.S``,
+       ``dma_core_reset_long.S``, ``dma_system_reset.S`` in
+       ``dv/tests/cases/dma/``
+     - exist
+   * - interrupt entry, priority, nesting, tail chains, ``wfi``, vector
+       errors, abandoned divides
+     - ``irq_latency.S``, ``irq_priority.S``, ``irq_nesting.S``,
+       ``irq_chain.S``, ``irq_wfi.S``, ``irq_edge_level.S``,
+       ``irq_vector_double.S``, ``irq_divide.S``, ``irq_exception.S``,
+       ``irq_mispredict.S`` in ``dv/tests/cases/irq/``
+     - exist
+   * - master port, PMP checks at the top level, debug
      - directed programs and bus models, once the units are wired in
      - not built yet
 
@@ -278,15 +292,15 @@ Corner cases of the requirements
      - directed program with the DMA model on the slave port
      - planned (waits for the slave port's flush hook)
    * - an interrupt in the same cycle as a mispredict redirect
-     - directed program with the interrupt source model, every cycle offset
-     - not built yet (interrupt controller)
+     - ``dv/tests/cases/irq/irq_mispredict.S``
+     - exists
    * - a double-bit ITCM error in a packet fetched but never executed
      - ``dv/unit/fetch/tb_fetch.sv`` and
        ``dv/tests/cases/timing/ecc_fetched_not_executed.S``
      - exist
    * - a new interrupt arriving as ``mret`` tail-chains
-     - directed program with the interrupt source model
-     - not built yet (interrupt controller)
+     - ``dv/tests/cases/irq/irq_chain.S``
+     - exists
 
 Formal properties
 -----------------
