@@ -161,8 +161,8 @@ First review
      - medium
      - The hart freezes for each slot cycle, but a slot that falls inside an
        interrupt entry or a tail chain is taken in the first cycle after it.
-     - not built yet, waits for the interrupt controller and the slave port
-       (entry measured at every slot phase)
+     - no test yet. A program that measures the entry at every slot phase in
+       slot mode is still to be written.
 
 The budget figures were recomputed and held: every stage fits 2.5 ns, with
 IF1 the longest at about 2.0 ns because the ITCM grant waits for the EX
