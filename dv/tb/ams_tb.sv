@@ -914,13 +914,6 @@ module ams_tb;
     void'($value$plusargs("dma_single=%d", dma_single));
     dma_readback = "";
     void'($value$plusargs("dma_readback=%s", dma_readback));
-    void'($value$plusargs("dma_delay=%d", u_dma.max_delay));
-    void'($value$plusargs("dma_ready=%d", u_dma.ready_percent));
-    void'($value$plusargs("dma_dtcm_base=%h", u_dma.dtcm_base));
-    void'($value$plusargs("dma_dtcm_bytes=%h", u_dma.dtcm_bytes));
-    void'($value$plusargs("dma_itcm_base=%h", u_dma.itcm_base));
-    void'($value$plusargs("dma_itcm_bytes=%h", u_dma.itcm_bytes));
-    u_dma.decerr_on = $test$plusargs("dma_decerr");
     dma_used = dma_boot || dma_traffic || dma_early || dma_hold > 0 || dma_readback != "";
     check_memory = !$test$plusargs("no_check_memory");
     begin

@@ -315,6 +315,13 @@ module ams_tb_dma #(
     max_delay = 0;
     ready_percent = 70;
     traffic_on = 1'b0;
+    void'($value$plusargs("dma_delay=%d", max_delay));
+    void'($value$plusargs("dma_ready=%d", ready_percent));
+    void'($value$plusargs("dma_dtcm_base=%h", dtcm_base));
+    void'($value$plusargs("dma_dtcm_bytes=%h", dtcm_bytes));
+    void'($value$plusargs("dma_itcm_base=%h", itcm_base));
+    void'($value$plusargs("dma_itcm_bytes=%h", itcm_bytes));
+    decerr_on = $test$plusargs("dma_decerr");
   end
 
   // The initializer overwrites every word after a system reset
