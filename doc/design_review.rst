@@ -193,7 +193,8 @@ Second review
      - A hit is checked against the current PMP settings and privilege in the
        cycle after the lookup, and the fault flags travel with the supplied
        instructions.
-     - not built yet, waits for the BTIC and the PMP checks
+     - no test yet. The BTIC has the check input, tied to no fault until the
+       PMP checker is wired in.
    * - DR-14
      - ``core_rst_ni`` is asserted while a store's read-modify-write is
        between its read and its write, or in the cycle its write is granted.
@@ -238,4 +239,4 @@ Second review
        counter.
      - ``dv/unit/slave/tb_axi_slave.sv`` (ITCM writes only in slot cycles,
        with slots opened for pending writes as in strict mode). The flush and
-       refetch wait for the BTIC and for the slave port to be wired in.
+       refetch wait for the slave port's hooks to be connected.
