@@ -87,7 +87,8 @@ module ams_tb_irq #(
 
   // cycle_i is the cycle checked at the last falling edge, so the edge now
   // begins cycle_i + 1
-  always @(posedge clk_i) begin
+  always begin
+    @(posedge clk_i);
     #1;
     if (cycle_known_i) begin
       while (next_change < schedule.size() && schedule[next_change].cycle <= cycle_i + 1) begin
