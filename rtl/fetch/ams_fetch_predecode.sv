@@ -131,8 +131,14 @@ module ams_fetch_predecode
   end
 
   assign redirect_o = taken_any;
+
   // Bit 0 of a target is always zero
-  assign target_o   = window_target[taken_pos][31:1];
+  always_comb begin
+    target_o = '0;
+    for (int unsigned i = 0; i < WINDOW_HW; i++) begin
+      if (taken_pos == $clog2(WINDOW_HW)'(i)) target_o = window_target[i][31:1];
+    end
+  end
 
   // Packet masks
   always_comb begin
