@@ -1613,6 +1613,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
 
   insn_t in;
   int64_t issue, wb, wb_real;
+  int counter_inhibit;
   outcome_t out;
   for (;;) {
     /* Fetch, decode and place in an issue cycle */
@@ -1653,6 +1654,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       if (!m_backup) return -1;
       memcpy(m_backup, m, sizeof(*m));
     }
+    counter_inhibit = m->mcountinhibit;
     execute(&in, wb_real, &out);
     if (take_now && out.trap) {
       memcpy(m, m_backup, sizeof(*m));
@@ -1662,7 +1664,6 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     }
     break;
   }
-  int counter_inhibit = m->mcountinhibit;
   m->steps++;
   m->wb_hart = wb;
   if (out.trap) {
