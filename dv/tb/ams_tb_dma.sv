@@ -66,15 +66,25 @@ module ams_tb_dma #(
   // Settings, written by the testbench
   // ---------------------------------------------------------------------------
 
-  int unsigned dtcm_base;
-  int unsigned dtcm_bytes;
-  int unsigned itcm_base;
-  int unsigned itcm_bytes;
-  bit          decerr_on;
-  bit          itcm_write_ok;
-  int unsigned max_delay;
-  int unsigned ready_percent;
-  bit          traffic_on;
+  int unsigned        dtcm_base;
+  int unsigned        dtcm_bytes;
+  int unsigned        itcm_base;
+  int unsigned        itcm_bytes;
+  bit                 decerr_on;
+  bit                 itcm_write_ok;
+  int unsigned        max_delay;
+  int unsigned        ready_percent;
+  bit                 traffic_on;
+
+  // Merge word: single partial beats into a word that the hart stores to,
+  // on lanes the hart leaves alone
+  bit                 merge_on;
+  logic        [31:0] merge_addr;
+  logic        [ 7:0] merge_lanes;
+  int unsigned        merge_limit;
+  int unsigned        merge_count;
+  int unsigned        merge_longest;
+  bit                 b_always_ready;
 
   // Pages outside the map. Several would alias the DMA regions if the decode
   // ignored high address bits, and the final memory compare would see that.
@@ -322,6 +332,13 @@ module ams_tb_dma #(
     void'($value$plusargs("dma_itcm_base=%h", itcm_base));
     void'($value$plusargs("dma_itcm_bytes=%h", itcm_bytes));
     decerr_on = $test$plusargs("dma_decerr");
+    merge_on = $value$plusargs("dma_merge=%h", merge_addr);
+    merge_lanes = 8'hF0;
+    void'($value$plusargs("dma_merge_lanes=%h", merge_lanes));
+    merge_limit = 4 * 16 + 6;
+    merge_count = 0;
+    merge_longest = 0;
+    b_always_ready = 1'b0;
   end
 
   // The initializer overwrites every word after a system reset
@@ -443,7 +460,7 @@ module ams_tb_dma #(
 
       wait_cycles = 0;
       do begin
-        bready_q = random_ready();
+        bready_q = b_always_ready || random_ready();
         @(posedge clk_i);
         wait_cycles++;
         if (epoch == my_epoch && bvalid_i && bready_q) begin
@@ -735,6 +752,10 @@ module ams_tb_dma #(
 
       @(posedge clk_i);
       if (!rst_ni || !(traffic_on || write_quota > 0)) continue;
+      if (merge_on && traffic_on && write_quota == 0 && $urandom_range(4) != 0) begin
+        merge_write();
+        continue;
+      end
       b = random_burst(1'b1);
       burst_words(b, first, last);
       if (overlaps(first, last, read_open, read_first, read_last)) continue;
@@ -941,7 +962,51 @@ module ams_tb_dma #(
   ))
   else fail("read beat changed before rready");
 
+  // A partial beat needs at most two slots, and a read channel that wants the
+  // same TCM takes every other one, so in slot mode its response comes
+  // within four slot periods and a few cycles of handshakes
+  task automatic merge_write();
+    burst_t             b;
+    logic        [63:0] data     [$];
+    logic        [ 7:0] strb     [$];
+    logic        [ 1:0] resp;
+    int unsigned        start;
+    int unsigned        my_epoch;
+
+    b.id = ID_W'($urandom);
+    b.lock = 1'b0;
+    b.addr = merge_addr & ~32'h7;
+    b.len = 8'd0;
+    b.size = 3'd3;
+    b.burst = BURST_INCR;
+    data.push_back({$urandom, $urandom});
+    strb.push_back(merge_lanes & (8'($urandom) | 8'h01 << $urandom_range(7)));
+    if (strb[0] == 8'h00) strb[0] = merge_lanes;
+    start = cycles_out_of_reset;
+    my_epoch = epoch;
+    b_always_ready = 1'b1;
+    write_burst(b, data, strb, 0, 1'b0, resp);
+    b_always_ready = 1'b0;
+    if (epoch == my_epoch && resp === RESP_OKAY) begin
+      merge_count++;
+      if (cycles_out_of_reset - start > merge_longest) merge_longest = cycles_out_of_reset - start;
+      if (cycles_out_of_reset - start > merge_limit) begin
+        fail($sformatf(
+             "merge beat at %08h strobes %02h took %0d cycles, limit %0d",
+             b.addr,
+             strb[0],
+             cycles_out_of_reset - start,
+             merge_limit
+             ));
+      end
+    end
+  endtask
+
   function automatic void report();
+    if (merge_on) begin
+      $display("ams_tb_dma: %0d merge beats at %08h, the longest took %0d cycles", merge_count,
+               merge_addr, merge_longest);
+    end
     $display(
         "ams_tb_dma: %0d write bursts (%0d beats), %0d read bursts (%0d beats), OKAY %0d, SLVERR %0d, DECERR %0d, %0d errors",
         write_bursts, write_beats, read_bursts, read_beats, okay_count, slverr_count, decerr_count,
