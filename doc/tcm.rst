@@ -124,8 +124,10 @@ fetch grant reads the even bank, the odd bank or both, as ``even_en`` and
 ``odd_en`` ask. Every other requester reaches one word. A core data access to
 ITCM owns both banks for its cycle, even though it uses one, and so does the
 slave port. The slot counter (``ams_slot_counter``) counts clock cycles from
-0 after ``rst_ni``, wrapping at 16, and ``slot_o`` is high when slot mode is
-on and the count is 15.
+0 after ``rst_ni``, wrapping at 16. ``slot_o`` is high when the count is 15
+and either slot mode is on (``slot_mode_i``) or the slave port holds an ITCM
+write (``itcm_write_pending_i``), because slave writes into ITCM wait for a
+slot in both modes.
 
 ``snoop_o`` carries the write granted in this cycle, with ``req`` and ``we``
 set and the word address and write data. It is all zero in a cycle without a

@@ -23,6 +23,7 @@ module tb_tcm;
   logic rst_n = 1'b0;
   logic hart_block = 1'b0;
   logic slot_mode = 1'b0;
+  logic itcm_write_pending = 1'b0;
 
   always #5 clk = !clk;
 
@@ -34,11 +35,12 @@ module tb_tcm;
   logic       slot;
 
   ams_slot_counter u_slot_counter (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .slot_mode_i(slot_mode),
-    .count_o    (slot_count),
-    .slot_o     (slot)
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .slot_mode_i         (slot_mode),
+    .itcm_write_pending_i(itcm_write_pending),
+    .count_o             (slot_count),
+    .slot_o              (slot)
   );
 
   // Inputs, driven by the testbench
@@ -446,6 +448,22 @@ module tb_tcm;
     flips++;
   endtask
 
+  // Preload a word through the backdoor, in the RAM and the model together
+  function automatic void preload(int unsigned t, int unsigned addr, logic [TCM_WORD_W-1:0] word);
+    int unsigned bank;
+    int unsigned index;
+    bank  = models[t].bank_of(addr);
+    index = models[t].index_of(addr);
+    if (t == ITCM && bank == 0) begin
+      u_itcm.u_ram_even.backdoor_write(index, word);
+    end else if (t == ITCM) begin
+      u_itcm.u_ram_odd.backdoor_write(index, word);
+    end else begin
+      u_dtcm.u_ram.backdoor_write(index, word);
+    end
+    models[t].mem[bank][index] = word;
+  endfunction
+
   function automatic logic [TCM_WORD_W-1:0] ram_read(int unsigned t, int unsigned bank,
                                                      int unsigned index);
     if (t == ITCM && bank == 0) return u_itcm.u_ram_even.backdoor_read(index);
@@ -481,6 +499,9 @@ module tb_tcm;
       slot_mode = 1'b1;
     end else if (chance(percent_slot_mode)) begin
       slot_mode = !slot_mode;
+    end
+    if (itcm_write_pending ? chance(20) : chance(percent_slot_mode)) begin
+      itcm_write_pending = !itcm_write_pending;
     end
 
     // Read returns and their error reports
@@ -632,6 +653,11 @@ module tb_tcm;
   // Check step, just before the clock edge
   // ---------------------------------------------------------------------------
 
+  // Slot cycle: count 15 in slot mode, or while a slave ITCM write waits
+  function automatic bit slot_expected();
+    return (slot_mode || itcm_write_pending) && slot_model == 15;
+  endfunction
+
   function automatic cycle_in_t collect(int unsigned t);
     cycle_in_t in;
     in.fetch_req       = t == ITCM && fetch_req.req;
@@ -641,7 +667,7 @@ module tb_tcm;
     in.fetch_odd_addr  = fetch_req.odd_addr;
     in.data            = data_req[t];
     in.slave           = slave_req[t];
-    in.slot            = slot_mode && slot_model == 15;
+    in.slot            = slot_expected();
     in.hart_block      = hart_block;
     in.capture_clear   = capture_clear[t];
     if (t == ITCM) begin
@@ -721,7 +747,7 @@ module tb_tcm;
 
     // Slot counter
     expect_equal("slot count", slot_count, 4'(slot_model));
-    expect_equal("slot", slot, slot_mode && slot_model == 15);
+    expect_equal("slot", slot, slot_expected());
 
     for (int unsigned t = 0; t < NUM_TCMS; t++) begin
       owner_e owner;
@@ -1037,8 +1063,13 @@ module tb_tcm;
     run(INIT_CYCLES + 2);
     check_memory("after the initializer");
 
-    // Small hot range with errors
+    // Small hot range with errors, preloaded through the backdoor
     set_traffic(8, 50, 40, 8);
+    for (int unsigned t = 0; t < NUM_TCMS; t++) begin
+      for (int unsigned i = 0; i < hot_words[t]; i++) begin
+        preload(t, hot_base[t] + i, encode(random64()));
+      end
+    end
     run(4000);
 
     // Reset in mid-traffic, and again inside the initializer
