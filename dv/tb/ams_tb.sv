@@ -840,6 +840,10 @@ module ams_tb;
       model_slot_phase();
       running = 1'b1;
       u_dma.traffic_on = dma_traffic;
+
+      // Only to show that the commit check sees slave slots: ITCM writes
+      // open slots that the model does not know of
+      u_dma.itcm_write_ok = $test$plusargs("dma_itcm_write_running");
     end
   endtask
 

@@ -113,6 +113,36 @@ $(TB_BUILD)/run/tb_catches_hidden_error.result: $(SW_BUILD)/use_latency.hex $(TB
 
 TOP_RESULTS += $(TB_BUILD)/run/tb_catches_hidden_error.result
 
+# DMA checks that must be able to fail. Slave ITCM writes while the hart runs
+# take slot cycles that the model does not know of, so commits must move.
+# A double error hidden from the DMA master's reference, in a word it reads
+# back at the end, must give a wrong response.
+$(TB_BUILD)/run/tb_catches_dma_interference.result: $(SW_BUILD)/dma_strict_busy.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@log=$(@D)/tb_catches_dma_interference.log; \
+	$(SIM) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$< +dma_traffic +dma_itcm_write_running > $$log 2>&1 || true; \
+	if grep -q "^ERROR.*ams_tb: .*commit cycle expected" $$log && ! grep -q "^ams_tb: PASS" $$log; then \
+	  echo "PASS tb_catches_dma_interference" > $@; \
+	else \
+	  echo "FAIL tb_catches_dma_interference (no commit moved under slave ITCM writes)" > $@; \
+	fi
+
+$(TB_BUILD)/run/tb_catches_dma_data_error.result: $(SW_BUILD)/dma_strict_busy.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@log=$(@D)/tb_catches_dma_data_error.log; \
+	$(SIM) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$< +dma_traffic +flip=80106000:3,80106000:9 +dma_readback=80106000:1 > $$log 2>&1 || true; \
+	if grep -q "^ERROR.*ams_tb_dma: read beat 0 at 80106000: rresp expected 0 seen 2" $$log && \
+	   ! grep -q "^ams_tb: PASS" $$log; then \
+	  echo "PASS tb_catches_dma_data_error" > $@; \
+	else \
+	  echo "FAIL tb_catches_dma_data_error (the hidden double error was not reported)" > $@; \
+	fi
+
+TOP_RESULTS += $(TB_BUILD)/run/tb_catches_dma_interference.result \
+               $(TB_BUILD)/run/tb_catches_dma_data_error.result
+
 # Summary over every result, listed last so that all additions above count
 .PHONY: test-top
 test-top: $(TOP_RESULTS)
