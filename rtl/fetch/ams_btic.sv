@@ -120,14 +120,21 @@ module ams_btic
   assign fill_free_o  = 32'(fill_count_q) < BTIC_FILLS;
 
   btic_line_t hit_line;
+  btic_line_t collect_line;
+  logic       collect_close;
+  logic       collect_pending;
 
   always_comb begin
     hit_line = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (entry_hit[e]) hit_line = hit_line | entry_line_q[e];
     end
+    // The youngest fill may still take its last halfwords in this cycle
     for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
-      if (fill_hit[f]) hit_line = hit_line | fill_line_q[f];
+      if (fill_hit[f]) begin
+        hit_line = hit_line | ((collect_pending && FILL_W'(f) == fill_youngest) ? collect_line
+                                                                                 : fill_line_q[f]);
+      end
     end
   end
 
@@ -228,8 +235,6 @@ module ams_btic
   // Collection into the youngest fill
   // ---------------------------------------------------------------------------
 
-  btic_line_t collect_line;
-  logic       collect_close;
 
   always_comb begin
     int unsigned position;
@@ -280,8 +285,8 @@ module ams_btic
     end
   end
 
-  assign collect_now = en_i && (|collect_valid_i) && fill_count_q != '0
-                     && fill_open_q[fill_youngest];
+  assign collect_pending = (|collect_valid_i) && fill_count_q != '0 && fill_open_q[fill_youngest];
+  assign collect_now = en_i && collect_pending;
   assign commit_now = en_i && notice_i.commit && committed_count < fill_count_q;
   assign commit_slot = fill_slot(fill_head_q, 32'(committed_count));
   assign discard_now = en_i && notice_i.discard;

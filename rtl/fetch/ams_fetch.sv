@@ -476,7 +476,6 @@ module ams_fetch
   logic                             queue_push_merge;
   logic                             queue_push_supply;
   logic          [             1:0] if3_push_done;
-  logic          [             1:0] btic_collect_valid;
 
   always_comb begin
     queue_push_supply = btic_supply_now && !redirect_i.valid;
@@ -490,8 +489,29 @@ module ams_fetch
       queue_push_merge  = if3_merge && queue_push_cnt != 2'd0;
     end
     for (int unsigned l = 0; l < 2; l++) begin
-      if3_push_done[l]      = !queue_push_supply && queue_push_cnt != 2'd0 && if3_push[l];
-      btic_collect_valid[l] = if3_push_done[l] && if3_lane_q[l].collect;
+      if3_push_done[l] = !queue_push_supply && queue_push_cnt != 2'd0 && if3_push[l];
+    end
+  end
+
+  // Halfwords for the open fill are taken in a packet's first IF3 cycle,
+  // whether or not the queue takes it then, and reach the fill a cycle later.
+  // Taking them at the push would hang the fill on the late issue count.
+  logic          [ 1:0] collect_valid_q;
+  fetch_packet_t [ 1:0] collect_packet_q;
+  logic          [31:1] collect_target_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      collect_valid_q  <= '0;
+      collect_packet_q <= '0;
+      collect_target_q <= '0;
+    end else if (advance) begin
+      for (int unsigned l = 0; l < 2; l++) begin
+        collect_valid_q[l] <= if3_fresh_q && if3_lane_q[l].live && if3_lane_q[l].collect
+                              && if3_hw_valid[l] != '0 && !redirect_i.valid;
+      end
+      collect_packet_q <= if3_packet;
+      collect_target_q <= if3_target;
     end
   end
 
@@ -508,9 +528,9 @@ module ams_fetch
       .lookup_hit_o    (btic_hit),
       .fill_free_o     (btic_fill_free),
       .supply_o        (btic_supply),
-      .collect_valid_i (btic_collect_valid),
-      .collect_packet_i(if3_packet),
-      .collect_target_i(if3_target),
+      .collect_valid_i (collect_valid_q),
+      .collect_packet_i(collect_packet_q),
+      .collect_target_i(collect_target_q),
       .stream_end_i    (redirect_i.valid),
       .notice_i        (btic_notice_i),
       .slave_flush_i   (slave_flush_i),
