@@ -106,9 +106,23 @@ module ams_tb_dma #(
   // that is not present holds zero, as the initializer leaves it.
   // ---------------------------------------------------------------------------
 
-  logic        [63:0] ref_data     [int unsigned];
-  bit                 ref_bad      [int unsigned];
-  bit                 ref_skip     [int unsigned];
+  // Values a word held before a write burst changed it, with the time of
+  // the change, for reads that overlap the write (+dma_overlap)
+  typedef struct {
+    logic [63:0] data;
+    bit          bad;
+    time         replaced;
+  } version_t;
+
+  logic        [63:0] ref_data       [int unsigned];
+  bit                 ref_bad        [int unsigned];
+  bit                 ref_skip       [int unsigned];
+  version_t           ref_old        [int unsigned] [$];
+  bit                 overlap_on;
+  int unsigned        overlap_reads;
+  burst_t             open_write;
+  logic        [63:0] open_write_data[$];
+  logic        [ 7:0] open_write_strb[$];
 
   int unsigned        error_count;
   int unsigned        write_bursts;
@@ -132,7 +146,24 @@ module ams_tb_dma #(
     ref_data.delete();
     ref_bad.delete();
     ref_skip.delete();
+    ref_old.delete();
   endfunction
+
+  function automatic void remember(logic [31:0] addr);
+    version_t old;
+
+    if (!overlap_on) return;
+    old.data = ref_word(addr);
+    old.bad = is_bad(addr);
+    old.replaced = $time;
+    ref_old[addr>>3].push_back(old);
+  endfunction
+
+  function automatic bit version_matches(version_t version, logic [1:0] resp, logic [63:0] data);
+    if (version.bad) return resp === RESP_SLVERR && data === '0;
+    return resp === RESP_OKAY && data === version.data;
+  endfunction
+
 
   function automatic logic [63:0] ref_word(logic [31:0] addr);
     if (ref_data.exists(addr >> 3)) return ref_data[addr>>3];
@@ -186,8 +217,10 @@ module ams_tb_dma #(
   // Burst arithmetic
   // ---------------------------------------------------------------------------
 
+  // Outside the protocol, a size above 8 bytes runs as 8 bytes and the
+  // reserved burst type as INCR
   function automatic int unsigned beat_bytes(burst_t b);
-    return 1 << b.size;
+    return (b.size > 3'd3) ? 8 : 1 << b.size;
   endfunction
 
   function automatic logic [31:0] beat_address(burst_t b, int unsigned beat);
@@ -332,6 +365,8 @@ module ams_tb_dma #(
     void'($value$plusargs("dma_itcm_base=%h", itcm_base));
     void'($value$plusargs("dma_itcm_bytes=%h", itcm_bytes));
     decerr_on = $test$plusargs("dma_decerr");
+    overlap_on = $test$plusargs("dma_overlap");
+    overlap_reads = 0;
     merge_on = $value$plusargs("dma_merge=%h", merge_addr);
     merge_lanes = 8'hF0;
     void'($value$plusargs("dma_merge_lanes=%h", merge_lanes));
@@ -371,6 +406,43 @@ module ams_tb_dma #(
     return $urandom_range(99) < ready_percent;
   endfunction
 
+  // A read beat that overlaps a write may show the word before the write
+  // burst or after any of its beats, and the order between the channels is
+  // free. Values replaced before the read burst began do not count.
+  function automatic bit other_version_matches(logic [31:0] addr, logic [1:0] resp,
+                                               logic [63:0] data, time since);
+    version_t        version;
+    version_t        older     [$];
+    logic     [31:0] beat_addr;
+
+    if (!overlap_on || !in_tcm(addr)) return 1'b0;
+    if (ref_old.exists(addr >> 3)) begin
+      older = ref_old[addr>>3];
+      foreach (older[i]) begin
+        if (older[i].replaced >= since && version_matches(older[i], resp, data)) return 1'b1;
+      end
+    end
+    if (write_open) begin
+      version.data = ref_word(addr);
+      version.bad  = is_bad(addr);
+      for (int beat = 0; beat <= int'(open_write.len); beat++) begin
+        beat_addr = beat_address(open_write, beat);
+        if ((beat_addr >> 3) != (addr >> 3) || open_write_strb[beat] == 8'h00) continue;
+        if (open_write_strb[beat] == 8'hFF) begin
+          version.data = open_write_data[beat];
+          version.bad  = 1'b0;
+        end else if (!version.bad) begin
+          for (int lane = 0; lane < 8; lane++) begin
+            if (open_write_strb[beat][lane])
+              version.data[8*lane+:8] = open_write_data[beat][8*lane+:8];
+          end
+        end
+        if (version_matches(version, resp, data)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // One write burst: address and data side by side, then the response. The
   // reference takes the beats when the response comes. Returns the response,
@@ -394,6 +466,9 @@ module ams_tb_dma #(
     write_busy = 1'b1;
     write_expect = 1'b1;
     burst_words(b, write_first, write_last);
+    open_write = b;
+    open_write_data = data;
+    open_write_strb = strb;
     write_open = 1'b1;
 
     fork
@@ -484,6 +559,7 @@ module ams_tb_dma #(
         if (!in_tcm(addr)) begin
           expected = RESP_DECERR;
         end else if (strb[beat] == 8'hFF) begin
+          remember(addr);
           ref_set_word(addr, data[beat]);
           ref_bad.delete(addr >> 3);
           ref_skip.delete(addr >> 3);
@@ -491,6 +567,7 @@ module ams_tb_dma #(
           if (is_bad(addr)) begin
             if (expected != RESP_DECERR) expected = RESP_SLVERR;
           end else begin
+            remember(addr);
             word = ref_word(addr);
             for (int lane = 0; lane < 8; lane++) begin
               if (strb[beat][lane]) word[8*lane+:8] = data[beat][8*lane+:8];
@@ -538,6 +615,7 @@ module ams_tb_dma #(
     logic        [ 1:0] expected_resp;
     bit                 got;
     bit                 timed_out;
+    time                since;
 
     my_epoch = epoch;
     timed_out = 1'b0;
@@ -548,6 +626,7 @@ module ams_tb_dma #(
 
     random_wait(delay);
     if (epoch == my_epoch) begin
+      since = $time;
       arid_o = b.id;
       araddr_o = b.addr;
       arlen_o = b.len;
@@ -592,6 +671,13 @@ module ams_tb_dma #(
             expected_data = ref_word(addr);
           end
           if (rid_i !== b.id) fail($sformatf("rid %0h for the read burst %0h", rid_i, b.id));
+          if ((rresp_i !== expected_resp || rdata_i !== expected_data) && other_version_matches(
+                  addr, rresp_i, rdata_i, since
+              )) begin
+            overlap_reads++;
+            expected_resp = rresp_i;
+            expected_data = rdata_i;
+          end
           if (rresp_i !== expected_resp) begin
             fail($sformatf(
                  "read beat %0d at %08h: rresp expected %0d seen %0d",
@@ -696,6 +782,10 @@ module ams_tb_dma #(
       end
     endcase
     b.len = 8'(beats - 1);
+    if (b.burst != BURST_WRAP && b.size == 3'd3 && $urandom_range(29) == 0) begin
+      b.size = 3'($urandom_range(7, 4));
+    end
+    if (b.burst == BURST_INCR && $urandom_range(29) == 0) b.burst = 2'b11;
     return b;
   endfunction
 
@@ -758,7 +848,7 @@ module ams_tb_dma #(
       end
       b = random_burst(1'b1);
       burst_words(b, first, last);
-      if (overlaps(first, last, read_open, read_first, read_last)) continue;
+      if (!overlap_on && overlaps(first, last, read_open, read_first, read_last)) continue;
       random_beats(b, data, strb);
       kick = write_kick;
       write_kick = 1'b0;
@@ -781,8 +871,12 @@ module ams_tb_dma #(
       @(posedge clk_i);
       if (!rst_ni || !(traffic_on || read_quota > 0)) continue;
       b = random_burst(1'b0);
+      if (overlap_on && write_open && $urandom_range(1) == 0) begin
+        b = open_write;
+        b.id = ID_W'($urandom);
+      end
       burst_words(b, first, last);
-      if (overlaps(first, last, write_open, write_first, write_last)) continue;
+      if (!overlap_on && overlaps(first, last, write_open, write_first, write_last)) continue;
       kick = read_kick;
       read_kick = 1'b0;
       if (read_quota > 0) read_quota--;
@@ -1003,6 +1097,8 @@ module ams_tb_dma #(
   endtask
 
   function automatic void report();
+    if (overlap_on)
+      $display("ams_tb_dma: %0d read beats saw a value other than the last", overlap_reads);
     if (merge_on) begin
       $display("ams_tb_dma: %0d merge beats at %08h, the longest took %0d cycles", merge_count,
                merge_addr, merge_longest);
