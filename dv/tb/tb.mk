@@ -143,6 +143,15 @@ $(TB_BUILD)/run/tb_catches_dma_data_error.result: $(SW_BUILD)/dma_strict_busy.he
 TOP_RESULTS += $(TB_BUILD)/run/tb_catches_dma_interference.result \
                $(TB_BUILD)/run/tb_catches_dma_data_error.result
 
+# Boot by DMA for programs with initialized data in DTCM: the FOC step and
+# the load and store program
+$(TB_BUILD)/run/%_dma_boot.result: $(SW_BUILD)/%.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@$(TB_RUN_ENV) TB_PLUSARGS="$(TB_PLUSARGS) +dma_boot +dma_delay=1" \
+	  dv/tb/run_program.sh $*_dma_boot $< $@
+
+TOP_RESULTS += $(TB_BUILD)/run/foc_dma_boot.result $(TB_BUILD)/run/loadstore_dma_boot.result
+
 # Summary over every result, listed last so that all additions above count
 .PHONY: test-top
 test-top: $(TOP_RESULTS)
