@@ -1655,6 +1655,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       memcpy(m_backup, m, sizeof(*m));
     }
     counter_inhibit = m->mcountinhibit;
+    /* A CSR write that starts a slot-mode segment needs this WB cycle */
+    m->wb_hart = wb;
     execute(&in, wb_real, &out);
     if (take_now && out.trap) {
       memcpy(m, m_backup, sizeof(*m));
