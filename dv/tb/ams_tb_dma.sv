@@ -132,6 +132,8 @@ module ams_tb_dma #(
   int unsigned        okay_count;
   int unsigned        slverr_count;
   int unsigned        decerr_count;
+  int unsigned        kind_count     [4]            [8];
+  int unsigned        locked_count;
 
   function automatic void fail(string text);
     error_count++;
@@ -594,6 +596,7 @@ module ams_tb_dma #(
         default:     ;
       endcase
       write_bursts++;
+      count_kind(b);
     end
 
     if (epoch == my_epoch) begin
@@ -718,6 +721,7 @@ module ams_tb_dma #(
     rready_q = 1'b0;
     if (epoch == my_epoch) begin
       read_bursts++;
+      count_kind(b);
       read_expect = 1'b0;
       read_open   = 1'b0;
     end
@@ -1096,7 +1100,29 @@ module ams_tb_dma #(
     end
   endtask
 
+  function automatic void count_kind(burst_t b);
+    kind_count[b.burst][b.size]++;
+    if (b.lock) locked_count++;
+  endfunction
+
   function automatic void report();
+    string text;
+
+    text = "";
+    foreach (kind_count[burst, size]) begin
+      if (kind_count[burst][size] > 0) begin
+        text = {
+          text,
+          $sformatf(
+              " %s/%0d:%0d",
+              burst == 0 ? "FIXED" : burst == 1 ? "INCR" : burst == 2 ? "WRAP" : "RESERVED",
+              1 << size,
+              kind_count[burst][size]
+          )
+        };
+      end
+    end
+    $display("ams_tb_dma: bursts by type/bytes:%s, exclusive %0d", text, locked_count);
     if (overlap_on)
       $display("ams_tb_dma: %0d read beats saw a value other than the last", overlap_reads);
     if (merge_on) begin
