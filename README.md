@@ -81,9 +81,11 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
+Measured at commit 5323d59.
+
 | figure | target | measured | measured by |
 |---|---|---|---|
-| IPC on the FOC step | at least 1.25 | not measured yet | `make ipc` |
+| IPC on the FOC step | at least 1.25 | 1.058 (2906 instructions in 2747 cycles over 16 steps), target missed | `make ipc` |
 | branch costs (BTIC hit, miss, mispredict or jalr) | 0, 2 and 4 cycles | not measured yet | `make test` |
 | `mcycle` against the reference model | equal on every program | not measured yet | `make test` |
 | interrupt entry | 10 cycles | not measured yet (interrupt controller not built) | |
@@ -98,10 +100,7 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
   CSRs are illegal, and `wfi` retires as a no-op.
 - The PMP checker is not wired in. The PMP registers hold their values, but
   no access is checked against them.
-- The slave port's ITCM write hooks are not connected. In strict mode no slot
-  is opened for a pending ITCM write, so such a write waits, and a slot write
-  into ITCM does not yet flush the BTIC or make the hart refetch.
 - `mhpmcounter6` (slave slots used) is not driven and reads 0.
-- The full design's synthesis file list does not name the slave port files
-  yet, so the top level does not build at the current commit.
+- The FOC step runs at 1.058 IPC, below the 1.25 target. Of its 2747 cycles,
+  132 mispredicts or `jalr` at 4 cycles each cost about a fifth.
 - The mutant table has not been drawn yet.
