@@ -86,8 +86,8 @@ Measured at commit 5323d59.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | IPC on the FOC step | at least 1.25 | 1.058 (2906 instructions in 2747 cycles over 16 steps), target missed | `make ipc` |
-| branch costs (BTIC hit, miss, mispredict or jalr) | 0, 2 and 4 cycles | not measured yet | `make test` |
-| `mcycle` against the reference model | equal on every program | not measured yet | `make test` |
+| branch costs (BTIC hit, miss, mispredict or jalr) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, jalr), and on `btic_loops.S` and `btic_offsets.S` (hits) | `make test`, and `make run-top PROGRAM=...` for the BTIC programs |
+| `mcycle` against the reference model | equal on every program | equal on 75 of 86 top-level programs, the 11 interrupt programs fail | `make test` |
 | interrupt entry | 10 cycles | not measured yet (interrupt controller not built) | |
 
 ## Known issues
@@ -97,7 +97,9 @@ Measured at commit 5323d59.
 - Debug is tied off in `ams_top`. The hart never halts, and a register access
   request never finishes.
 - The interrupt controller is not wired in. `irq_i` is ignored, the `mirq*`
-  CSRs are illegal, and `wfi` retires as a no-op.
+  CSRs are illegal, and `wfi` retires as a no-op, so the 11 programs in
+  `dv/tests/cases/irq/` fail in `make test`.
+- The BTIC programs in `dv/tests/cases/btic/` are not part of `make test` yet.
 - The PMP checker is not wired in. The PMP registers hold their values, but
   no access is checked against them.
 - `mhpmcounter6` (slave slots used) is not driven and reads 0.
