@@ -88,7 +88,7 @@ Measured at commit 5323d59.
 | IPC on the FOC step | at least 1.25 | 1.058 (2906 instructions in 2747 cycles over 16 steps), target missed | `make ipc` |
 | branch costs (BTIC hit, miss, mispredict or jalr) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, jalr), and on `btic_loops.S` and `btic_offsets.S` (hits) | `make test`, and `make run-top PROGRAM=...` for the BTIC programs |
 | `mcycle` against the reference model | equal on every program | equal on 75 of 86 top-level programs, the 11 interrupt programs fail | `make test` |
-| interrupt entry | 10 cycles | not measured yet (interrupt controller not built) | |
+| interrupt entry | 10 cycles | not measured yet (interrupt controller not wired in) | `make test` (`irq_latency.S`) |
 
 ## Known issues
 
