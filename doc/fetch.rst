@@ -259,10 +259,14 @@ has no victim, and the transfer misses again next time. From the miss on, the
 victim no longer hits and the fill does, unless a younger fill took the same
 victim.
 
-The fill collects the halfwords of its stream as they leave IF3 for the queue
-(reads of that stream carry a ``collect`` bit) until it holds eight or the
-stream's transfer. It writes its entry once its transfer has committed and it
-is closed, and a redirect closes it. A miss that finds all four fills in use
+The fill collects the halfwords of its stream (reads of that stream carry a
+``collect`` bit) until it holds eight or the stream's transfer. It takes them
+in a packet's first IF3 cycle, whether or not the queue has room for the
+packet then, and writes them into the fill a cycle later. Taking them when the
+queue takes the packet would put the fill behind the late issue count. A hit
+on the youngest fill sees the halfwords that arrive in the same cycle. The
+fill writes its entry once its transfer has committed and it is closed, and a
+redirect closes it. A miss that finds all four fills in use
 waits in IF1 until the oldest one has written its entry.
 
 The back end sends three notices (``btic_notice_t``):

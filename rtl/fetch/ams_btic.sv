@@ -91,7 +91,7 @@ module ams_btic
   logic [ENTRIES-1:0]    entry_masked;
   logic [ENTRIES-1:0]    entry_hit;
   logic [BTIC_FILLS-1:0] fill_hit;
-  logic [BTIC_FILLS-1:0] fill_superseded;
+  logic [BTIC_FILLS-1:0] fill_superseded_q;  // a younger fill took the same victim
 
   always_comb begin
     entry_masked = '0;
@@ -104,14 +104,7 @@ module ams_btic
       entry_hit[e] = entry_valid_q[e] && !entry_masked[e] && entry_tag_q[e] == lookup_target_i;
     end
     for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
-      fill_superseded[f] = 1'b0;
-      for (int unsigned g = 0; g < BTIC_FILLS; g++) begin
-        if (fill_live_q[g] && fill_has_victim_q[g] && fill_victim_q[g] == fill_victim_q[f]
-            && fill_age[g] > fill_age[f]) begin
-          fill_superseded[f] = 1'b1;
-        end
-      end
-      fill_hit[f] = fill_live_q[f] && fill_has_victim_q[f] && !fill_superseded[f]
+      fill_hit[f] = fill_live_q[f] && fill_has_victim_q[f] && !fill_superseded_q[f]
                   && fill_target_q[f] == lookup_target_i;
     end
   end
@@ -363,6 +356,7 @@ module ams_btic
   // Fill contents
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fill_superseded_q <= '0;
       fill_has_victim_q <= '0;
       fill_victim_q     <= '0;
       fill_pointer_q    <= '0;
@@ -372,9 +366,20 @@ module ams_btic
       if (collect_now) begin
         fill_line_q[fill_youngest] <= collect_line;
       end
+      // Fills that survive a discard have no younger fill left
+      if (discard_now) begin
+        fill_superseded_q <= '0;
+      end
       if (open_now) begin
         logic [FILL_W-1:0] slot;
         slot = fill_slot(fill_head_q, 32'(fill_count_q));
+        for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
+          if (fill_live_q[f] && fill_has_victim_q[f] && miss_has_victim
+              && fill_victim_q[f] == miss_victim) begin
+            fill_superseded_q[f] <= 1'b1;
+          end
+        end
+        fill_superseded_q[slot] <= 1'b0;
         fill_has_victim_q[slot] <= miss_has_victim;
         fill_victim_q[slot]     <= miss_victim;
         fill_pointer_q[slot]    <= pointer_q;

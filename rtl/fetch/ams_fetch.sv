@@ -447,6 +447,7 @@ module ams_fetch
   logic          [1:0] if3_push_cnt;
   logic                if3_merge;
   logic                if3_room;
+  logic          [2:0] if3_room_by_pop;
 
   always_comb begin
     for (int unsigned l = 0; l < 2; l++) begin
@@ -463,8 +464,16 @@ module ams_fetch
     end
     if3_push_cnt = 2'(if3_push[0]) + 2'(if3_push[1]);
     if3_merge = if3_push[0] && if3_lane_q[0].merge;
-    if3_room = (CREDIT_W'(queue_count) - CREDIT_W'(queue_pop_cnt) + CREDIT_W'(if3_push_cnt)
-                - CREDIT_W'(if3_merge)) <= CREDIT_W'(QUEUE_SLOTS);
+    // Room for every release count, so that the late issue count only selects
+    for (int unsigned p = 0; p < 3; p++) begin
+      if3_room_by_pop[p] = CREDIT_W'(queue_count) + CREDIT_W'(if3_push_cnt)
+                         - CREDIT_W'(if3_merge) <= CREDIT_W'(QUEUE_SLOTS + p);
+    end
+    unique case (queue_pop_cnt)
+      2'd0:    if3_room = if3_room_by_pop[0];
+      2'd1:    if3_room = if3_room_by_pop[1];
+      default: if3_room = if3_room_by_pop[2];
+    endcase
   end
 
   // Both packets go in together or IF3 holds them
