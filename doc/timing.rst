@@ -84,6 +84,12 @@ instruction behind it is flushed.
 
 Data accesses to DTCM freeze nothing.
 
+A slave slot freezes the whole hart instead: in a slot cycle no pipeline
+register moves, no instruction issues or commits, and only ``mcycle`` and the
+event counters count. A slot cycle is a frozen cycle for the release rule.
+Slots are the cycles in which the slot counter reads 15, in slot mode, and in
+strict mode while the slave port holds an ITCM write.
+
 Release rule and redirect costs
 -------------------------------
 
