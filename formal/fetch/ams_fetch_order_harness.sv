@@ -1,0 +1,311 @@
+// Fetch order harness: ams_fetch against a free ITCM and a free back end.
+// A reference pc follows every redirect and every instruction that ID takes,
+// using the offered instruction's own length and static prediction, and each
+// offered slot must sit at the reference pc. One symbolic packet of the ITCM
+// holds fixed data, so that every offered halfword from it can be compared.
+module ams_fetch_order_harness
+  import ams_pkg::*;
+  import ams_fetch_pkg::*;
+#(
+    parameter int unsigned FETCH_QUEUE_DEPTH = 2,
+    parameter int unsigned BTIC_ENTRIES      = 4,
+    parameter bit          SMALL_DATA        = 1'b1,
+    parameter bit          COVER_HIT         = 1'b0
+) (
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    freeze_i,
+    input logic                                    redirect_valid_i,
+    input logic         [                    31:0] redirect_target_i,
+    input logic                                    itcm_gnt_i,
+    input logic         [          TCM_WORD_W-1:0] free_even_word_i,
+    input logic         [          TCM_WORD_W-1:0] free_odd_word_i,
+    input logic         [                     1:0] id_issue_cnt_i,
+    input btic_notice_t                            btic_notice_i,
+    input logic                                    slave_flush_i,
+    input logic         [$clog2(BTIC_ENTRIES)-1:0] btic_csr_index_i,
+    input logic                                    btic_csr_we_i,
+    input logic         [                    31:0] btic_csr_wdata_i,
+    input logic         [        BTIC_PACKETS-1:0] btic_check_fault_i
+);
+
+  logic started;
+
+  ams_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o(started)
+  );
+
+  // Reset once, at the start
+  always_comb begin
+    if (started) assume (rst_ni);
+  end
+
+  // Symbolic packet and its data. Flops without reset or initial value start
+  // from any value and keep it. A zero check field reads as a clean word under
+  // the SECDED stand-ins of the proof.
+  packet_addr_t                  tracked_packet;
+  logic         [TCM_DATA_W-1:0] tracked_choice;
+  logic         [TCM_DATA_W-1:0] tracked_data;
+  logic         [TCM_WORD_W-1:0] tracked_word;
+
+  always_ff @(posedge clk_i) begin
+    tracked_packet <= tracked_packet;
+    tracked_choice <= tracked_choice;
+  end
+
+  assign tracked_word = {TCM_CHECK_W'(0), tracked_data};
+
+  // Small data: each halfword read is one of eight values picked by three
+  // free bits, and redirects land in the first 128 bytes of ITCM or of
+  // address zero, which faults. The shaping is structural so that the
+  // unrolled model folds the constants.
+  localparam int unsigned ALPHABET_SIZE = 8;
+  localparam logic [ALPHABET_SIZE-1:0][15:0] ALPHABET = {
+    16'h8001,  // 16-bit, not a transfer, bit 15 set
+    16'h0063,  // lower half of beq, taken when the upper half has bit 15 set
+    16'h006F,  // lower half of jal
+    16'h0013,  // lower half of addi
+    16'hFCFD,  // c.bnez -2
+    16'hC019,  // c.beqz +6
+    16'hBFF5,  // c.j -4
+    16'h0001  // c.nop
+  };
+
+  function automatic logic [TCM_DATA_W-1:0] shape_data(logic [TCM_DATA_W-1:0] choice);
+    logic [TCM_DATA_W-1:0] data;
+    for (int unsigned k = 0; k < PACKET_SLOTS; k++) begin
+      data[16*k+:16] = ALPHABET[choice[3*k+:3]];
+    end
+    return data;
+  endfunction
+
+  fetch_redirect_t                  redirect;
+  logic            [TCM_WORD_W-1:0] free_even_rdata;
+  logic            [TCM_WORD_W-1:0] free_odd_rdata;
+
+  assign redirect.valid = redirect_valid_i;
+
+  if (SMALL_DATA) begin : gen_small_data
+    assign redirect.target = {
+      redirect_target_i[7] ? ITCM_BASE[31:7] : 25'd0, redirect_target_i[6:0]
+    };
+    assign free_even_rdata = {
+      free_even_word_i[TCM_WORD_W-1:TCM_DATA_W], shape_data(free_even_word_i[TCM_DATA_W-1:0])
+    };
+    assign free_odd_rdata = {
+      free_odd_word_i[TCM_WORD_W-1:TCM_DATA_W], shape_data(free_odd_word_i[TCM_DATA_W-1:0])
+    };
+    assign tracked_data = shape_data(tracked_choice);
+  end else begin : gen_free_data
+    assign redirect.target = redirect_target_i;
+    assign free_even_rdata = free_even_word_i;
+    assign free_odd_rdata  = free_odd_word_i;
+    assign tracked_data    = tracked_choice;
+  end
+
+  // Device under proof
+  itcm_fetch_req_t                    itcm_req;
+  tcm_ecc_report_t                    ecc_even;
+  tcm_ecc_report_t                    ecc_odd;
+  fetch_instr_t    [             1:0] id_instr;
+  logic            [  TCM_WORD_W-1:0] itcm_even_rdata;
+  logic            [  TCM_WORD_W-1:0] itcm_odd_rdata;
+  logic            [            31:0] btic_csr_rdata;
+  logic            [BTIC_PACKETS-1:0] btic_check_valid;
+  packet_addr_t    [BTIC_PACKETS-1:0] btic_check_addr;
+
+  ams_fetch #(
+      .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
+      .BTIC_ENTRIES     (BTIC_ENTRIES)
+  ) u_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .freeze_i          (freeze_i),
+      .redirect_i        (redirect),
+      .itcm_req_o        (itcm_req),
+      .itcm_gnt_i        (itcm_gnt_i),
+      .itcm_even_rdata_i (itcm_even_rdata),
+      .itcm_odd_rdata_i  (itcm_odd_rdata),
+      .ecc_even_o        (ecc_even),
+      .ecc_odd_o         (ecc_odd),
+      .id_instr_o        (id_instr),
+      .id_issue_cnt_i    (id_issue_cnt_i),
+      .btic_notice_i     (btic_notice_i),
+      .slave_flush_i     (slave_flush_i),
+      .btic_csr_index_i  (btic_csr_index_i),
+      .btic_csr_we_i     (btic_csr_we_i),
+      .btic_csr_wdata_i  (btic_csr_wdata_i),
+      .btic_csr_rdata_o  (btic_csr_rdata),
+      .btic_check_valid_o(btic_check_valid),
+      .btic_check_addr_o (btic_check_addr),
+      .btic_check_fault_i(btic_check_fault_i)
+  );
+
+  // ITCM model: a granted bank read of the symbolic packet returns its word
+  // in the next cycle, and every other read data is free
+  logic tracked_in_itcm;
+  logic tracked_odd;
+  logic even_tracked_read;
+  logic odd_tracked_read;
+  logic even_tracked_q;
+  logic odd_tracked_q;
+
+  assign tracked_in_itcm = tracked_packet[PACKET_AW-1:ITCM_WORD_AW] == ITCM_BASE[31:16];
+  assign tracked_odd = tracked_packet[0];
+  assign even_tracked_read = itcm_req.req && itcm_gnt_i && itcm_req.even_en && tracked_in_itcm
+                           && !tracked_odd && itcm_req.even_addr == tracked_packet[ITCM_BANK_AW:1];
+  assign odd_tracked_read  = itcm_req.req && itcm_gnt_i && itcm_req.odd_en && tracked_in_itcm
+                           && tracked_odd && itcm_req.odd_addr == tracked_packet[ITCM_BANK_AW:1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      even_tracked_q <= 1'b0;
+      odd_tracked_q  <= 1'b0;
+    end else begin
+      even_tracked_q <= even_tracked_read;
+      odd_tracked_q  <= odd_tracked_read;
+    end
+  end
+
+  assign itcm_even_rdata = even_tracked_q ? tracked_word : free_even_rdata;
+  assign itcm_odd_rdata  = odd_tracked_q ? tracked_word : free_odd_rdata;
+
+  // Back end contract
+  logic [1:0] slots_valid;
+
+  assign slots_valid = 2'(id_instr[0].valid) + 2'(id_instr[1].valid);
+
+  always_comb begin
+    if (rst_ni) begin
+      issue_within_slots : assume (id_issue_cnt_i <= slots_valid);
+      no_issue_on_redirect_or_freeze :
+      assume (!(redirect.valid || freeze_i) || id_issue_cnt_i == 2'd0);
+      grant_needs_request : assume (!itcm_gnt_i || itcm_req.req);
+    end
+  end
+
+  // Reference pc and the successor of each slot
+  logic                           expect_valid_q;
+  logic              [31:0]       expect_pc_q;
+  logic              [ 1:0][31:0] next_pc;
+  fetch_prediction_t [ 1:0]       prediction;
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      prediction[s] = static_prediction(id_instr[s].instr);
+      if (id_instr[s].pred_taken) begin
+        next_pc[s] = id_instr[s].pc + prediction[s].offset;
+      end else begin
+        next_pc[s] = id_instr[s].pc + (id_instr[s].compressed ? 32'd2 : 32'd4);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_valid_q <= 1'b0;
+      expect_pc_q    <= '0;
+    end else if (!freeze_i) begin
+      if (redirect.valid) begin
+        expect_valid_q <= 1'b1;
+        expect_pc_q    <= {redirect.target[31:1], 1'b0};
+      end else if (id_issue_cnt_i == 2'd1) begin
+        expect_pc_q <= next_pc[0];
+      end else if (id_issue_cnt_i == 2'd2) begin
+        expect_pc_q <= next_pc[1];
+      end
+    end
+  end
+
+  // Offered halfwords against the symbolic packet
+  logic [1:0][31:0] upper_pc;
+  logic [1:0]       lower_tracked;
+  logic [1:0]       upper_tracked;
+  logic [1:0][15:0] lower_expected;
+  logic [1:0][15:0] upper_expected;
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      upper_pc[s]       = id_instr[s].pc + 32'd2;
+      lower_tracked[s]  = id_instr[s].pc[31:3] == tracked_packet;
+      upper_tracked[s]  = upper_pc[s][31:3] == tracked_packet;
+      lower_expected[s] = tracked_data[16*id_instr[s].pc[2:1]+:16];
+      upper_expected[s] = tracked_data[16*upper_pc[s][2:1]+:16];
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (started && rst_ni) begin
+      nothing_before_first_redirect : assert (expect_valid_q || !id_instr[0].valid);
+      slot1_needs_slot0 : assert (!id_instr[1].valid || id_instr[0].valid);
+      slot0_at_reference_pc : assert (!id_instr[0].valid || id_instr[0].pc == expect_pc_q);
+      slot1_follows_slot0 : assert (!id_instr[1].valid || id_instr[1].pc == next_pc[0]);
+      no_slot1_after_transfer : assert (!id_instr[1].valid || !id_instr[0].pred_taken);
+    end
+  end
+
+  // Each slot's own bytes
+  for (genvar s = 0; s < 2; s++) begin : gen_slot
+    always_comb begin
+      if (started && rst_ni && id_instr[s].valid && !id_instr[s].fault) begin
+        length_matches_encoding :
+        assert (id_instr[s].compressed == (id_instr[s].instr[1:0] != 2'b11));
+        compressed_upper_zero :
+        assert (!id_instr[s].compressed || id_instr[s].instr[31:16] == 16'h0000);
+        prediction_matches_rule : assert (id_instr[s].pred_taken == prediction[s].taken);
+        lower_half_from_itcm :
+        assert (!lower_tracked[s] || id_instr[s].instr[15:0] == lower_expected[s]);
+        upper_half_from_itcm :
+        assert (id_instr[s].compressed || !upper_tracked[s]
+                                       || id_instr[s].instr[31:16] == upper_expected[s]);
+      end
+    end
+  end
+
+  // Reachability
+  if (COVER_HIT) begin : gen_cover_hit
+    always_ff @(posedge clk_i) begin
+      if (started && rst_ni) begin
+        cover_btic_hit :
+        cover (id_instr[0].valid && id_instr[0].btic_hit && id_issue_cnt_i != 2'd0);
+      end
+    end
+  end
+
+  // Last instruction taken by ID was a predicted-taken transfer
+  logic last_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_taken_q <= 1'b0;
+    end else if (!freeze_i) begin
+      if (redirect.valid) begin
+        last_taken_q <= 1'b0;
+      end else if (id_issue_cnt_i != 2'd0) begin
+        last_taken_q <= id_instr[id_issue_cnt_i==2'd2].pred_taken;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (started && rst_ni) begin
+      cover_target_taken :
+      cover (last_taken_q && id_instr[0].valid && id_issue_cnt_i != 2'd0 && !id_instr[0].fault);
+      cover_split_instr :
+      cover (id_instr[0].valid && id_issue_cnt_i != 2'd0
+                                 && !id_instr[0].compressed && id_instr[0].pc[2:1] == 2'd3
+                                 && !id_instr[0].fault);
+      cover_two_issued : cover (id_issue_cnt_i == 2'd2 && !id_instr[1].compressed);
+      cover_taken_followed :
+      cover (id_instr[0].valid && expect_valid_q && id_instr[0].pred_taken
+                                    && id_issue_cnt_i != 2'd0 && !id_instr[0].fault);
+      cover_tracked_offered :
+      cover (id_instr[1].valid && !id_instr[1].fault
+                                     && upper_tracked[1] && !id_instr[1].compressed);
+    end
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+rtl/pkg/ams_pkg.sv
+rtl/tcm/ams_secded_pkg.sv
+rtl/tcm/ams_secded_enc.sv
+formal/common/ams_secded_free.sv
+rtl/fetch/ams_fetch_pkg.sv
+rtl/fetch/ams_fetch_predecode.sv
+rtl/fetch/ams_fetch_queue.sv
+rtl/fetch/ams_fetch_aligner.sv
+formal/common/ams_btic_miss.sv
+rtl/fetch/ams_fetch.sv
+formal/common/ams_formal_reset.sv
+formal/fetch/ams_fetch_order_harness.sv

@@ -1,0 +1,67 @@
+# Formal proofs at small sizes: make formal
+# Each proof is one task of a .sby file, run from the repository root into
+# $(BUILD_DIR)/formal/<file>_<task>. A task passes only when the prover
+# returns PASS, so a failed, undecided or unreached result fails the target.
+
+BUILD_DIR ?= build
+SIM ?= tools/sim
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
+
+FORMAL_PROOFS := \
+  tcm:itcm \
+  tcm:dtcm \
+  btic:prove \
+  btic:cover \
+  irq:prove \
+  irq:cover \
+  fetch_order:miss_bmc \
+  fetch_order:miss_cover \
+  fetch_order:btic_bmc \
+  fetch_order:btic_cover
+
+FORMAL_TARGETS := $(foreach p,$(FORMAL_PROOFS),formal-$(subst :,-,$(p)))
+
+# The same properties as concurrent assertions, in short unit simulations
+FORMAL_SVA_RUNS := \
+  formal/sim/fetch_props_sim.f:tb_fetch:1 \
+  formal/sim/fetch_props_sim.f:tb_fetch_small:1 \
+  formal/sim/irq_props_sim.f:tb_irq:1 \
+  formal/sim/irq_props_sim.f:tb_irq_small:1
+FORMAL_SVA_CYCLES := 20000
+
+.PHONY: formal formal-tools formal-sva $(FORMAL_TARGETS)
+
+formal: $(FORMAL_TARGETS) formal-sva
+	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
+
+formal-sva:
+	@mkdir -p $(FORMAL_DIR)
+	@set -e; for run in $(FORMAL_SVA_RUNS); do \
+	  files=$${run%%:*}; rest=$${run#*:}; top=$${rest%%:*}; seed=$${rest#*:}; \
+	  log=$(FORMAL_DIR)/sva_$${top}_$${seed}.log; \
+	  if $(SIM) -f $$files --top $$top --seed $$seed +seed=$$seed +cycles=$(FORMAL_SVA_CYCLES) \
+	       > $$log 2>&1 && grep -q '^1 passed, 0 failed' $$log; then \
+	    echo "PASS sva $$top seed $$seed"; \
+	  else \
+	    tail -n 20 $$log; echo "FAIL sva $$top seed $$seed ($$log)"; exit 1; \
+	  fi; \
+	done
+
+formal-tools:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
+	done
+
+# formal-<file>-<task> runs task <task> of formal/<dir>/<file>.sby
+$(FORMAL_TARGETS): formal-%: formal-tools
+	@mkdir -p $(FORMAL_DIR)
+	@file=$(firstword $(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	sby_file=$$(ls formal/*/$$file.sby); \
+	log=$(FORMAL_DIR)/$${file}_$${task}.log; \
+	if sby -f $$sby_file -d $(FORMAL_DIR)/$${file}_$$task $$task > $$log 2>&1; then \
+	  echo "PASS $$file $$task"; \
+	else \
+	  grep -E "summary|ERROR" $$log | tail -n 20; \
+	  echo "FAIL $$file $$task ($$log)"; exit 1; \
+	fi

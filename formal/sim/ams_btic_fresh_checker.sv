@@ -1,0 +1,69 @@
+// BTIC freshness: a hit only hands out halfwords collected after the last flush
+module ams_btic_fresh_checker
+  import ams_pkg::*;
+  import ams_fetch_pkg::*;
+#(
+    parameter  int unsigned ENTRIES      = BTIC_ENTRIES_DEFAULT,
+    localparam int unsigned INDEX_W      = $clog2(ENTRIES),
+    localparam int unsigned FILL_W       = $clog2(BTIC_FILLS),
+    localparam int unsigned FILL_COUNT_W = $clog2(BTIC_FILLS + 1)
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    lookup_valid_i,
+    input logic                    lookup_hit_o,
+    input logic                    flush_any,
+    input logic                    open_now,
+    input logic                    retire_write,
+    input logic [     INDEX_W-1:0] retire_victim,
+    input logic [      FILL_W-1:0] fill_head_q,
+    input logic [FILL_COUNT_W-1:0] fill_count_q,
+    input logic [  BTIC_FILLS-1:0] fill_live_q,
+    input logic [  BTIC_FILLS-1:0] fill_hit,
+    input logic [     ENTRIES-1:0] entry_valid_q,
+    input logic [     ENTRIES-1:0] entry_hit
+);
+
+  // Shadow freshness, nothing stale before the first flush
+  logic [   ENTRIES-1:0] entry_fresh_q;
+  logic [BTIC_FILLS-1:0] fill_fresh_q;
+  logic [    FILL_W-1:0] open_slot;
+
+  assign open_slot = FILL_W'(32'(fill_head_q) + 32'(fill_count_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_fresh_q <= '1;
+      fill_fresh_q  <= '1;
+    end else if (flush_any) begin
+      entry_fresh_q <= '0;
+      fill_fresh_q  <= '0;
+    end else begin
+      if (retire_write) begin
+        entry_fresh_q[retire_victim] <= fill_fresh_q[fill_head_q];
+      end
+      if (open_now) begin
+        fill_fresh_q[open_slot] <= 1'b1;
+      end
+    end
+  end
+
+  hit_is_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_i && lookup_hit_o |-> |(entry_hit & entry_fresh_q) || |(fill_hit & fill_fresh_q));
+
+  stale_entry_never_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_i |-> (entry_hit & ~entry_fresh_q) == '0);
+
+  stale_fill_never_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_i |-> (fill_hit & ~fill_fresh_q) == '0);
+
+  valid_entry_is_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_valid_q & ~entry_fresh_q) == '0);
+
+  live_fill_is_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fill_live_q & ~fill_fresh_q) == '0);
+
+endmodule

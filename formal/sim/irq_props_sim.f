@@ -1,0 +1,5 @@
+-f rtl/irq/irq.f
+-f rtl/irq/irq_checkers.f
+formal/sim/ams_irq_latency_checker.sv
+formal/sim/ams_irq_latency_bind.sv
+dv/unit/irq/tb_irq.sv
