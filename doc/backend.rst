@@ -112,13 +112,13 @@ EX redirect (mispredict, ``jalr``)        its EX cycle                  3, or 4
                                                                         frozen
 WB redirect                               its WB cycle                  3
 slave write into ITCM                     the first unfrozen cycle      2
-                                          after it
+                                          after the write
 ========================================  ============================  =======
 
 The EX redirect is known one cycle after its anchor (the issue cycle), so
 that cycle is counted at once unless it is frozen. A slave write is anchored
-at its slot cycle but acted on in the first unfrozen cycle after it, which
-already counts, so it loads 2. Priority is WB, then EX,
+at its own cycle, but the count is loaded in the first unfrozen cycle after
+it, which already counts, so it loads 2. Priority is WB, then EX,
 then a new transfer, because a flushed group may have issued a transfer in
 the same cycle. The BTIC hit bit comes from the transfer's own fetch slot.
 Without frozen cycles this gives the target of a ``jal`` three cycles after
@@ -148,14 +148,17 @@ may have joined it in slot B. That partner is dropped in WB without
 committing or trapping and is fetched again, as is everything younger. A
 divide in that slot is abandoned.
 
-A slave write into ITCM (``slave_write_i``, tied low in ``ams_core`` until the
-slave port drives it) makes the hart refetch from its next commit point. The
-back end notes the write, usually in a frozen slot cycle, and in the first
-unfrozen cycle after it commits nothing, flushes WB, MEM and EX, drops a
-waiting divide, and redirects to the pc after the last commit, which
-``commit_pc_q`` keeps. The pc after each instruction in program flow, branch
-and ``jalr`` targets included, runs down pipe 0 beside the stage registers
-for this.
+A slave write into ITCM (``slave_write_i``, from the slave port) makes the
+hart refetch from its next commit point, as a WB redirect anchored at the
+cycle of the write. The write usually comes in a frozen slot cycle, so the
+redirect to the pc after the last commit (kept in ``commit_pc_q``) is set in
+that cycle, as the boot redirect is. In the first unfrozen cycle after it the
+back end commits nothing, flushes WB, MEM and EX and drops a waiting divide.
+That cycle already counts for the release rule, so the count starts at 2, and
+the first instruction of the new stream issues in the fourth cycle after the
+write when no other cycle is frozen. The pc after each instruction in program
+flow, branch and ``jalr`` targets included, runs down pipe 0 beside the stage
+registers for this.
 
 An EX redirect is raised by a ``jalr`` or by a branch whose outcome differs
 from ``pred_taken``. It kills slot B of its own group in EX, including that

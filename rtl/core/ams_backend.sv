@@ -71,6 +71,9 @@ module ams_backend
   logic            [31:0] wb_redirect_target;
   logic                   slave_pending_q;
   logic                   slave_refetch;
+  logic            [31:0] commit_pc_q;
+  logic                   commit_pc_we;
+  logic            [31:0] commit_pc;
 
   assign stage_en = !freeze_i;
 
@@ -80,13 +83,19 @@ module ams_backend
     if (start_i && !running_q) begin
       redirect_d = '{valid: 1'b1, target: boot_addr_i};
     end else if (stage_en) begin
-      if (wb_redirect) begin
+      if (wb_redirect && !slave_refetch) begin
         redirect_d = '{valid: 1'b1, target: wb_redirect_target};
       end else if (ex_redirect) begin
         redirect_d = '{valid: 1'b1, target: ex_redirect_target};
       end else begin
         redirect_d.valid = 1'b0;
       end
+    end
+    // A slave write into ITCM refetches from the next commit point. Its
+    // redirect goes out at once, from a frozen slot cycle too, so that the
+    // refetch is anchored at the write.
+    if (running_q && slave_write_i && !(stage_en && wb_redirect && !slave_refetch)) begin
+      redirect_d = '{valid: 1'b1, target: commit_pc};
     end
   end
 
@@ -102,8 +111,9 @@ module ams_backend
     end
   end
 
-  // A slave write into ITCM, usually in a slot cycle, is acted on in the
-  // first unfrozen cycle after it
+  // Behind a slave write into ITCM, usually in a frozen slot cycle, WB, MEM
+  // and EX are flushed without a commit in the first unfrozen cycle. That
+  // cycle already counts for the release, so the count starts at 2 there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slave_pending_q <= 1'b0;
@@ -616,9 +626,6 @@ module ams_backend
   logic         [15:0][31:0] csr_pmp_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic         [31:0]       commit_pc_q;
-  logic                      commit_pc_we;
-  logic         [31:0]       commit_pc;
 
   ams_wb_commit u_wb_commit (
       .hold_i             (freeze_i),
