@@ -36,6 +36,9 @@ rtl/core/ams_issue.sv
 rtl/core/ams_ex_bypass.sv
 rtl/core/ams_wb_commit.sv
 rtl/core/ams_backend.sv
+rtl/irq/ams_irq_pkg.sv
+rtl/irq/ams_irq_tree.sv
+rtl/irq/ams_irq.sv
 rtl/slave/ams_axi_slave_pkg.sv
 rtl/slave/ams_axi_slave_burst.sv
 rtl/slave/ams_axi_slave_read.sv

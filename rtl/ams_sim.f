@@ -18,6 +18,10 @@ rtl/core/ams_backend_checker.sv
 rtl/core/ams_backend_bind.sv
 rtl/core/ams_issue_checker.sv
 rtl/core/ams_issue_bind.sv
+rtl/irq/ams_irq_checker.sv
+rtl/irq/ams_irq_bind.sv
+rtl/irq/ams_irq_entry_checker.sv
+rtl/irq/ams_irq_entry_bind.sv
 rtl/slave/ams_axi_slave_checker.sv
 rtl/slave/ams_axi_slave_write_checker.sv
 rtl/slave/ams_axi_slave_read_checker.sv

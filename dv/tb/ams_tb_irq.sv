@@ -33,8 +33,9 @@ module ams_tb_irq #(
   int unsigned next_change;
   int unsigned error_count;
 
-  // +irq=CYCLE:SOURCE:LEVEL,... in the design's cycle numbering, and
-  // +irq_on for a program that needs the controller but no source
+  // +irq=CYCLE:SOURCE:LEVEL,... in the design's cycle numbering. The design
+  // always has the controller, so the model has it too unless +irq_off asks
+  // for the model without it.
   initial begin
     string text;
     string item;
@@ -43,7 +44,7 @@ module ams_tb_irq #(
     irq_o = '0;
     next_change = 0;
     error_count = 0;
-    controller_on = $test$plusargs("irq_on");
+    controller_on = !$test$plusargs("irq_off");
     text = "";
     void'($value$plusargs("irq=%s", text));
     start = 0;
@@ -69,6 +70,7 @@ module ams_tb_irq #(
     end
     schedule.sort(change) with (change.cycle);
     if (schedule.size() > 0) controller_on = 1'b1;
+    if ($test$plusargs("irq_on")) controller_on = 1'b1;
     if (controller_on) $display("ams_tb_irq: %0d line changes scheduled", schedule.size());
   end
 

@@ -3,7 +3,9 @@
 // order, branches and jumps to pipe 0 and memory ops to pipe 1. EX bypasses
 // operands from the MEM and WB stage registers and from last cycle's
 // write-back, resolves branches and jalr and starts memory ops, and WB
-// commits, writes registers, accesses CSRs and takes traps.
+// commits, writes registers, accesses CSRs and takes traps and interrupts.
+// An interrupt entry redirects fetch to the vector table entry, and fetch
+// reads the handler address from it on its own.
 module ams_backend
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -49,7 +51,31 @@ module ams_backend
     output logic                                btic_csr_we_o,
     output logic             [            31:0] btic_csr_wdata_o,
     input  logic             [            31:0] btic_csr_rdata_i,
-    input  logic                                slave_write_i
+    input  logic                                slave_write_i,
+    // Interrupt controller
+    output logic                                irq_csr_valid_o,
+    output logic             [            11:0] irq_csr_addr_o,
+    output logic                                irq_csr_write_o,
+    output logic             [            31:0] irq_csr_wdata_o,
+    input  logic             [            31:0] irq_csr_rdata_i = '0,
+    input  logic                                irq_csr_hit_i = 1'b0,
+    input  logic                                irq_req_i = 1'b0,
+    input  logic                                irq_chain_i = 1'b0,
+    input  logic             [            31:0] irq_vector_i = '0,
+    input  logic                                irq_wake_i = 1'b0,
+    output logic                                irq_take_o,
+    output logic                                irq_mret_o,
+    output logic                                irq_chain_take_o,
+    output logic                                irq_exception_o,
+    output logic                                slot_hold_o,
+    // Vector read: the redirect names a vector table entry, and fetch reports
+    // the handler address it read (mtvec when the entry is bad)
+    output logic                                fetch_vector_o,
+    output logic             [            31:0] fetch_trap_vector_o,
+    input  logic                                vector_done_i = 1'b0,
+    input  logic                                vector_fault_i = 1'b0,
+    input  logic                                vector_ecc_i = 1'b0,
+    input  logic             [            31:0] vector_target_i = '0
 );
 
   localparam int unsigned NUM_PIPES = 2;
@@ -68,7 +94,10 @@ module ams_backend
   logic                   ex_redirect;
   logic            [31:0] ex_redirect_target;
   logic                   wb_redirect;
+  logic                   wb_redirect_irq;
   logic            [31:0] wb_redirect_target;
+  logic                   redirect_vector_q;
+  logic                   redirect_vector_d;
   logic                   slave_pending_q;
   logic                   slave_refetch;
   logic            [31:0] commit_pc_q;
@@ -80,10 +109,15 @@ module ams_backend
   // The boot redirect is not held by a freeze, so cycle 0 never slips
   always_comb begin
     redirect_d = redirect_q;
+    redirect_vector_d = redirect_vector_q;
     if (start_i && !running_q) begin
       redirect_d = '{valid: 1'b1, target: boot_addr_i};
+      redirect_vector_d = 1'b0;
     end else if (stage_en) begin
-      if (wb_redirect && !slave_refetch) begin
+      redirect_vector_d = wb_redirect && wb_redirect_irq;
+      // An interrupt taken in the refetch cycle of a slave write goes out
+      // behind the refetch redirect, so the entry keeps its timing
+      if (wb_redirect && (!slave_refetch || wb_redirect_irq)) begin
         redirect_d = '{valid: 1'b1, target: wb_redirect_target};
       end else if (ex_redirect) begin
         redirect_d = '{valid: 1'b1, target: ex_redirect_target};
@@ -96,15 +130,18 @@ module ams_backend
     // refetch is anchored at the write.
     if (running_q && slave_write_i && !(stage_en && wb_redirect && !slave_refetch)) begin
       redirect_d = '{valid: 1'b1, target: commit_pc};
+      redirect_vector_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      redirect_q <= '0;
-      running_q  <= 1'b0;
+      redirect_q        <= '0;
+      redirect_vector_q <= 1'b0;
+      running_q         <= 1'b0;
     end else begin
-      redirect_q <= redirect_d;
+      redirect_q        <= redirect_d;
+      redirect_vector_q <= redirect_vector_d;
       if (start_i) begin
         running_q <= 1'b1;
       end
@@ -135,6 +172,7 @@ module ams_backend
   end
 
   assign fetch_redirect_o = redirect_q;
+  assign fetch_vector_o   = redirect_vector_q;
 
   // ---------------------------------------------------------------------------
   // ID
@@ -154,6 +192,8 @@ module ams_backend
   logic                                    issue_released;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                    div_busy;
+  logic                                    wfi_busy;
+  logic                                    wfi_wait;
   logic                                    ex_itcm_load;
   logic                                    ex_itcm_store;
 
@@ -219,12 +259,13 @@ module ams_backend
       .fetch_instr_i    (fetch_instr_i),
       .decoded_i        (id_decoded),
       .redirect_valid_i (redirect_q.valid),
-      .div_busy_i       (div_busy),
+      .div_busy_i       (div_busy || wfi_busy),
       .ex_itcm_load_i   (ex_itcm_load),
       .ex_itcm_store_i  (ex_itcm_store),
       .ex_redirect_i    (ex_redirect),
       .wb_redirect_i    (wb_redirect),
       .wb_anchor_early_i(slave_refetch),
+      .irq_entry_i      (wb_redirect_irq),
       .issue_o          (id_issue),
       .slot_a_pipe1_o   (slot_a_pipe1),
       .frozen_o         (issue_frozen),
@@ -508,11 +549,13 @@ module ams_backend
       wb_itcm_store_q  <= 1'b0;
     end else if (stage_en) begin
       mem_btic_hit_q   <= ex_btic_hit_q;
-      wb_btic_hit_q    <= mem_btic_hit_q;
       mem_next_pc_q    <= ex_next_pc;
-      wb_next_pc_q     <= mem_next_pc_q;
       mem_itcm_store_q <= ex_itcm_store;
-      wb_itcm_store_q  <= mem_itcm_store_q;
+      if (!wfi_wait) begin
+        wb_btic_hit_q   <= mem_btic_hit_q;
+        wb_next_pc_q    <= mem_next_pc_q;
+        wb_itcm_store_q <= mem_itcm_store_q;
+      end
     end
   end
 
@@ -588,10 +631,11 @@ module ams_backend
     end
   end
 
+  // A waiting wfi stays in WB, and issue is blocked behind it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_q <= '0;
-    end else if (stage_en) begin
+    end else if (stage_en && !wfi_wait) begin
       wb_q <= wb_d;
     end
   end
@@ -618,6 +662,16 @@ module ams_backend
   priv_e                     csr_priv;
   logic         [ 1:0]       retire_cnt;
   perf_events_t              perf_events;
+  logic                      csr_trap_interrupt;
+  logic                      wb_trap;
+  logic         [ 4:0]       wb_trap_cause;
+  logic         [31:0]       wb_trap_tval;
+  logic                      wb_ecc_uncorrectable;
+  logic                      csr_irq_enabled;
+  logic                      csr_mret_irq_enabled;
+  logic                      irq_slot_hold;
+  logic                      vector_fault;
+  logic         [31:0]       vector_entry_q;
 
   // Interrupts and the PMP are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -641,6 +695,18 @@ module ams_backend
       .div_done_i         (div_done),
       .div_result_i       (div_result),
       .ecc_corrected_i    (ecc_corrected_i),
+      .irq_req_i          (irq_req_i),
+      .irq_chain_i        (irq_chain_i),
+      .irq_vector_i       (irq_vector_i),
+      .irq_wake_i         (irq_wake_i),
+      .irq_csr_hit_i      (irq_csr_hit_i),
+      .irq_enabled_i      (csr_irq_enabled),
+      .mret_irq_enabled_i (csr_mret_irq_enabled),
+      .irq_take_o         (irq_take_o),
+      .irq_chain_take_o   (irq_chain_take_o),
+      .irq_exception_o    (irq_exception_o),
+      .irq_slot_hold_o    (irq_slot_hold),
+      .wfi_wait_o         (wfi_wait),
       .csr_valid_o        (csr_valid),
       .csr_op_o           (csr_op),
       .csr_addr_o         (csr_addr),
@@ -649,10 +715,11 @@ module ams_backend
       .csr_rdata_i        (csr_rdata),
       .csr_illegal_i      (csr_illegal),
       .csr_refetch_i      (csr_refetch),
-      .trap_o             (csr_trap),
-      .trap_cause_o       (csr_trap_cause),
+      .trap_o             (wb_trap),
+      .trap_interrupt_o   (csr_trap_interrupt),
+      .trap_cause_o       (wb_trap_cause),
       .trap_epc_o         (csr_trap_epc),
-      .trap_tval_o        (csr_trap_tval),
+      .trap_tval_o        (wb_trap_tval),
       .mret_o             (csr_mret),
       .mtvec_i            (csr_mtvec),
       .mepc_i             (csr_mepc),
@@ -663,6 +730,7 @@ module ams_backend
       .waddr_o            (regfile_waddr),
       .wdata_o            (regfile_wdata),
       .redirect_o         (wb_redirect),
+      .redirect_irq_o     (wb_redirect_irq),
       .redirect_target_o  (wb_redirect_target),
       .commit_pc_we_o     (commit_pc_we),
       .commit_pc_o        (commit_pc),
@@ -670,9 +738,52 @@ module ams_backend
       .btic_flush_o       (btic_flush_o),
       .div_wait_o         (div_wait),
       .div_flush_o        (div_flush),
-      .ecc_uncorrectable_o(ecc_uncorrectable_o),
+      .ecc_uncorrectable_o(wb_ecc_uncorrectable),
       .commit_trace_o     (commit_trace_o)
   );
+
+  // Interrupt entries. The vector read comes back in the third cycle after
+  // the redirect, long before anything can commit or trap again, so a bad
+  // entry reuses the trap inputs of the CSR file in that cycle.
+  assign vector_fault = stage_en && vector_done_i && vector_fault_i;
+
+  always_comb begin
+    csr_trap       = wb_trap;
+    csr_trap_cause = wb_trap_cause;
+    csr_trap_tval  = wb_trap_tval;
+    if (vector_fault) begin
+      csr_trap_cause = EXC_INSTR_ACCESS;
+      csr_trap_tval  = vector_entry_q;
+    end
+  end
+
+  assign ecc_uncorrectable_o = wb_ecc_uncorrectable || (vector_fault && vector_ecc_i);
+  assign irq_mret_o          = stage_en && csr_mret;
+  assign fetch_trap_vector_o = csr_mtvec;
+
+  // Vector table entry of the entry in progress, for mtval
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vector_entry_q <= '0;
+    end else if (stage_en && wb_redirect && wb_redirect_irq) begin
+      vector_entry_q <= wb_redirect_target;
+    end
+  end
+
+  // Slots are held off from the take to the handler's issue
+  logic [2:0] irq_window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_window_q <= '0;
+    end else if (stage_en && wb_redirect && wb_redirect_irq) begin
+      irq_window_q <= 3'(IRQ_ENTRY_CYCLES);
+    end else if (irq_window_q != '0) begin
+      irq_window_q <= irq_window_q - 1'b1;
+    end
+  end
+
+  assign slot_hold_o = irq_slot_hold || (irq_window_q != '0);
 
   // pc after the last commit; the boot address before the first
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -680,6 +791,8 @@ module ams_backend
       commit_pc_q <= '0;
     end else if (start_i && !running_q) begin
       commit_pc_q <= boot_addr_i;
+    end else if (stage_en && vector_done_i) begin
+      commit_pc_q <= vector_target_i;
     end else if (commit_pc_we) begin
       commit_pc_q <= commit_pc;
     end
@@ -707,16 +820,20 @@ module ams_backend
       .csr_illegal_o       (csr_illegal),
       .csr_refetch_o       (csr_refetch),
       .trap_i              (csr_trap),
-      .trap_interrupt_i    (1'b0),
+      .trap_interrupt_i    (csr_trap_interrupt),
       .trap_cause_i        (csr_trap_cause),
       .trap_epc_i          (csr_trap_epc),
       .trap_tval_i         (csr_trap_tval),
       .mret_i              (csr_mret),
+      .chain_i             (irq_chain_take_o),
+      .vector_fault_i      (vector_fault),
       .mtvec_o             (csr_mtvec),
       .mepc_o              (csr_mepc),
       .priv_o              (csr_priv),
       .data_priv_o         (csr_data_priv),
       .mstatus_mie_o       (csr_mstatus_mie),
+      .irq_enabled_o       (csr_irq_enabled),
+      .mret_irq_enabled_o  (csr_mret_irq_enabled),
       .pmp_cfg_o           (csr_pmp_cfg),
       .pmp_addr_o          (csr_pmp_addr),
       .retire_cnt_i        (retire_cnt),
@@ -730,8 +847,16 @@ module ams_backend
       .btic_index_o        (btic_csr_index_o),
       .btic_tag_we_o       (btic_csr_we_o),
       .btic_tag_wdata_o    (btic_csr_wdata_o),
-      .btic_tag_rdata_i    (btic_csr_rdata_i)
+      .btic_tag_rdata_i    (btic_csr_rdata_i),
+      .irq_csr_valid_o     (irq_csr_valid_o),
+      .irq_csr_wdata_o     (irq_csr_wdata_o),
+      .irq_csr_rdata_i     (irq_csr_rdata_i),
+      .irq_csr_hit_i       (irq_csr_hit_i),
+      .irq_pending_i       (irq_req_i)
   );
+
+  assign irq_csr_addr_o  = csr_addr;
+  assign irq_csr_write_o = csr_write;
 
   // Last cycle's write-back for the EX bypass
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -753,7 +878,7 @@ module ams_backend
     if (!rst_ni) begin
       div_entry_q <= '0;
     end else if (stage_en) begin
-      if (slave_refetch) begin
+      if (slave_refetch || irq_take_o) begin
         div_entry_q.valid <= 1'b0;
       end else if (div_wait) begin
         div_entry_q <= (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_DIV)) ? wb_q[1] : wb_q[0];
@@ -766,7 +891,8 @@ module ams_backend
   // A WB redirect drops a divide still in MEM, or one in WB behind the trap
   assign mem_div = (mem_q[0].valid && (mem_q[0].dec.cls == CLASS_DIV)) ||
       (mem_q[1].valid && (mem_q[1].dec.cls == CLASS_DIV));
-  assign div_abort = stage_en && ((wb_redirect && mem_div) || div_flush || slave_refetch);
+  assign div_abort = stage_en && ((wb_redirect && mem_div) || div_flush || slave_refetch
+                                  || (irq_take_o && div_entry_q.valid && !div_done));
 
   assign div_busy = (ex_q[0].valid && (ex_q[0].dec.cls == CLASS_DIV)) ||
       (ex_q[1].valid && (ex_q[1].dec.cls == CLASS_DIV)) ||
@@ -775,6 +901,13 @@ module ams_backend
       (wb_q[0].valid && (wb_q[0].dec.cls == CLASS_DIV)) ||
       (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_DIV)) || div_entry_q.valid;
 
-  assign sleep_o = 1'b0;
+  // wfi in EX, MEM or WB blocks issue
+  assign wfi_busy = ((ex_q[0].valid && (ex_q[0].dec.cls == CLASS_SYSTEM) &&
+      (ex_q[0].dec.sys_op == SYS_WFI)) ||
+      (mem_q[0].valid && (mem_q[0].dec.cls == CLASS_SYSTEM) &&
+      (mem_q[0].dec.sys_op == SYS_WFI)) ||
+      (wb_q[0].valid && (wb_q[0].dec.cls == CLASS_SYSTEM) && (wb_q[0].dec.sys_op == SYS_WFI)));
+
+  assign sleep_o = wfi_wait;
 
 endmodule

@@ -3,6 +3,13 @@ package ams_backend_pkg;
 
   import ams_pkg::*;
 
+  // mcause code of the external interrupt (with the interrupt bit set)
+  localparam logic [4:0] IRQ_CAUSE_EXTERNAL = 5'd11;
+
+  // Cycles from an interrupt take to its handler's issue: the redirect, the
+  // vector read in IF1 to IF3, and the handler's own fetch
+  localparam int unsigned IRQ_ENTRY_CYCLES = 7;
+
   // Exception carried down the pipe, taken in WB
   typedef struct packed {
     logic        valid;

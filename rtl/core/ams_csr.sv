@@ -36,11 +36,18 @@ module ams_csr
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic  [          31:0]       trap_tval_i,
     input  logic                         mret_i,
+    // Tail chain: the mret goes straight into an interrupt entry. Vector
+    // fault: a bad vector table entry turns the entry into an instruction
+    // access fault. Both write mcause and mtval from the trap inputs.
+    input  logic                         chain_i = 1'b0,
+    input  logic                         vector_fault_i = 1'b0,
     output logic  [          31:0]       mtvec_o,
     output logic  [          31:0]       mepc_o,
     output priv_e                        priv_o,
     output priv_e                        data_priv_o,
     output logic                         mstatus_mie_o,
+    output logic                         irq_enabled_o,
+    output logic                         mret_irq_enabled_o,
     output logic  [PmpEntries-1:0][ 7:0] pmp_cfg_o,
     output logic  [PmpEntries-1:0][31:0] pmp_addr_o,
 
@@ -60,7 +67,14 @@ module ams_csr
     output logic [BticIndexW-1:0] btic_index_o,
     output logic                  btic_tag_we_o,
     output logic [          31:0] btic_tag_wdata_o,
-    input  logic [          31:0] btic_tag_rdata_i = '0
+    input  logic [          31:0] btic_tag_rdata_i = '0,
+
+    // Interrupt controller CSRs (0xBC0 to 0xBDF) and its request for mip
+    output logic        irq_csr_valid_o,
+    output logic [31:0] irq_csr_wdata_o,
+    input  logic [31:0] irq_csr_rdata_i = '0,
+    input  logic        irq_csr_hit_i = 1'b0,
+    input  logic        irq_pending_i = 1'b0
 );
 
   localparam int unsigned PmpCfgCsrs = PmpEntries / 4;
@@ -69,6 +83,7 @@ module ams_csr
   localparam int unsigned CounterIndexW = 5;
 
   localparam int unsigned MieMeieBit = 11;
+  localparam int unsigned MipMeipBit = 11;
   localparam int unsigned McauseIntBit = 31;
   localparam int unsigned McauseCodeW = 5;
 
@@ -118,6 +133,7 @@ module ams_csr
   logic                            counter_high;
   logic  [CounterIndexW-1:0]       counter_index;
   logic  [             63:0]       counter_value;
+  logic                            irq_range;
 
   always_comb begin
     mstatus_value                     = '0;
@@ -132,6 +148,7 @@ module ams_csr
   assign counter_group = ((csr_addr_i[11:8] == 4'hB) || (csr_addr_i[11:8] == 4'hC))
                          && (csr_addr_i[6:5] == 2'b00);
   assign counter_high = csr_addr_i[7];
+  assign irq_range = csr_addr_i[11:5] == CSR_MIRQEN0[11:5];
   assign counter_index = csr_addr_i[CounterIndexW-1:0];
 
   always_comb begin
@@ -155,7 +172,7 @@ module ams_csr
       CSR_MSTATUSH:      read_value = '0;
       CSR_MISA:          read_value = MISA_VALUE;
       CSR_MIE:           read_value[MieMeieBit] = mie_meie_q;
-      CSR_MIP:           read_value = '0;
+      CSR_MIP:           read_value[MipMeipBit] = irq_pending_i;
       CSR_MTVEC:         read_value = {mtvec_base_q, 2'b00};
       CSR_MCOUNTEREN:    read_value = 32'(mcounteren_q);
       CSR_MCOUNTINHIBIT: read_value = 32'(mcountinhibit_q);
@@ -197,6 +214,9 @@ module ams_csr
               && (counter_index < CounterIndexW'(HpmFirst + HpmCount))) begin
             read_value = 32'(counter_index) - 32'(HpmFirst - 1);
           end
+        end else if (irq_range) begin
+          exists     = irq_csr_hit_i;
+          read_value = irq_csr_rdata_i;
         end else if (csr_addr_i[11:2] == CSR_PMPCFG0[11:2]) begin
           read_value = pmp_cfg_o[4*csr_addr_i[1:0]+:4];
         end else if (csr_addr_i[11:4] == CSR_PMPADDR0[11:4]) begin
@@ -256,11 +276,15 @@ module ams_csr
   logic [31:0] wdata;
   logic        trap_take;
   logic        mret_take;
+  logic        chain_take;
+  logic        fault_take;
 
-  assign trap_take = en_i && trap_i;
-  assign mret_take = en_i && mret_i && !trap_i;
-  assign csr_we    = en_i && csr_valid_i && csr_write_i && !illegal
-                     && !(trap_i && !trap_interrupt_i) && !mret_i;
+  assign trap_take  = en_i && trap_i;
+  assign chain_take = en_i && chain_i && !trap_i;
+  assign mret_take  = en_i && mret_i && !trap_i && !chain_i;
+  assign fault_take = en_i && vector_fault_i && !trap_i;
+  assign csr_we     = en_i && csr_valid_i && csr_write_i && !illegal
+                      && !(trap_i && !trap_interrupt_i) && !mret_i;
 
   always_comb begin
     unique case (csr_op_i)
@@ -300,6 +324,11 @@ module ams_csr
   assign btic_tag_we_o        = csr_we && (csr_addr_i == CSR_MBTICTAG);
   assign btic_tag_wdata_o     = wdata;
   assign btic_index_o         = mbticsel_q;
+
+  // The controller takes reads and writes like any CSR of the file
+  assign irq_csr_valid_o = en_i && csr_valid_i && !illegal && irq_range
+                           && !(trap_i && !trap_interrupt_i);
+  assign irq_csr_wdata_o = wdata;
 
   assign itcm_capture_clear_o = csr_we && (csr_addr_i == CSR_MITCMERR);
   assign dtcm_capture_clear_o = csr_we && (csr_addr_i == CSR_MDTCMERR);
@@ -368,6 +397,11 @@ module ams_csr
       mstatus_mpie_q <= written_mie;
       mstatus_mpp_q  <= priv_q;
       mstatus_mprv_q <= written_mprv;
+    end else if (chain_take) begin
+      // The mret and the entry after it: MPIE and MPP end as they were
+      priv_q         <= PRIV_M;
+      mstatus_mie_q  <= 1'b0;
+      mstatus_mprv_q <= (mstatus_mpp_q == PRIV_U) ? 1'b0 : mstatus_mprv_q;
     end else if (mret_take) begin
       priv_q         <= mstatus_mpp_q;
       mstatus_mie_q  <= mstatus_mpie_q;
@@ -400,7 +434,7 @@ module ams_csr
     if (!rst_ni) begin
       mcause_int_q  <= 1'b0;
       mcause_code_q <= '0;
-    end else if (trap_take) begin
+    end else if (trap_take || chain_take || fault_take) begin
       mcause_int_q  <= trap_interrupt_i;
       mcause_code_q <= trap_cause_i;
     end else if (we_mcause) begin
@@ -412,7 +446,7 @@ module ams_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mtval_q <= '0;
-    end else if (trap_take) begin
+    end else if (trap_take || chain_take || fault_take) begin
       mtval_q <= trap_tval_i;
     end else if (we_mtval) begin
       mtval_q <= wdata;
@@ -538,5 +572,9 @@ module ams_csr
   assign data_priv_o     = (mstatus_mprv_q && (priv_q == PRIV_M)) ? mstatus_mpp_q : priv_q;
   assign mstatus_mie_o   = mstatus_mie_q;
   assign arb_slot_mode_o = tcm_arb_slot_q;
+
+  // Interrupts may enter now, and an mret would return with them enabled
+  assign irq_enabled_o      = mie_meie_q && (mstatus_mie_q || (priv_q == PRIV_U));
+  assign mret_irq_enabled_o = mie_meie_q && (mstatus_mpie_q || (mstatus_mpp_q == PRIV_U));
 
 endmodule

@@ -4,7 +4,8 @@
 // release rule counts the unfrozen cycles after each redirect's anchor and
 // holds the first instruction of the new stream until K of them have passed.
 // A slave write into ITCM is anchored at its slot cycle but redirects in the
-// first cycle after it, which already counts.
+// first cycle after it, which already counts. An interrupt entry or tail
+// chain is a WB redirect whose handler issues seven cycles after it.
 module ams_issue
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -23,6 +24,8 @@ module ams_issue
     input  logic               wb_redirect_i,
     // Anchored at the last frozen cycle before this one
     input  logic               wb_anchor_early_i = 1'b0,
+    // The WB redirect enters an interrupt handler through the vector table
+    input  logic               irq_entry_i = 1'b0,
     output logic         [1:0] issue_o,
     output logic               slot_a_pipe1_o,
     output logic               frozen_o,
@@ -34,6 +37,7 @@ module ams_issue
 
   localparam logic [WAIT_W-1:0] K_START = WAIT_W'(3);
   localparam logic [WAIT_W-1:0] K_WB = WAIT_W'(3);
+  localparam logic [WAIT_W-1:0] K_IRQ = WAIT_W'(6);
   localparam logic [WAIT_W-1:0] K_EX = WAIT_W'(4);
   localparam logic [WAIT_W-1:0] K_BTIC_MISS = WAIT_W'(2);
   localparam logic [WAIT_W-1:0] K_BTIC_HIT = WAIT_W'(0);
@@ -149,7 +153,9 @@ module ams_issue
   // Release rule. The EX redirect is registered one cycle after its anchor,
   // so that cycle counts at once when it is unfrozen.
   always_comb begin
-    if (wb_redirect_i) begin
+    if (wb_redirect_i && irq_entry_i) begin
+      release_wait_d = K_IRQ;
+    end else if (wb_redirect_i) begin
       release_wait_d = wb_anchor_early_i ? K_WB - 1'b1 : K_WB;
     end else if (ex_redirect_i) begin
       release_wait_d = frozen_o ? K_EX : K_EX - 1'b1;

@@ -20,8 +20,8 @@ module ams_issue_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o[1] |-> issue_o[0])
   else $error("slot B issued without slot A");
 
-  // The longest wait is an EX redirect whose EX cycle was frozen
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_wait_q <= 3'd4)
+  // The longest wait is an interrupt entry's
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_wait_q <= 3'd6)
   else $error("release wait %0d out of range", release_wait_q);
 
   // A store's second frozen cycle always follows its first

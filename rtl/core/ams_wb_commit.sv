@@ -1,9 +1,11 @@
 // Commit and trap logic of WB. The older instruction of the stage commits
 // unless it carries an exception, the younger one commits when the older did
 // and it has none of its own, and the first exception in program order is
-// taken as a trap. Traps, mret, fence.i, stores into ITCM, refetching CSR
-// writes and slave writes into ITCM give a WB redirect, and a divide that
-// finishes commits alone through pipe 0's port.
+// taken as a trap. An interrupt taken in the same cycle wins over that
+// exception, and an mret may chain into the next handler. Traps, interrupt
+// entries, mret, fence.i, wfi, stores into ITCM, refetching CSR writes and
+// slave writes into ITCM give a WB redirect, and a divide that finishes
+// commits alone through pipe 0's port.
 module ams_wb_commit
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -24,6 +26,19 @@ module ams_wb_commit
     input logic div_done_i,
     input logic [31:0] div_result_i,
     input logic [1:0] ecc_corrected_i,
+    // Interrupt controller and the enables from the CSR file
+    input logic irq_req_i,
+    input logic irq_chain_i,
+    input logic [31:0] irq_vector_i,
+    input logic irq_wake_i,
+    input logic irq_csr_hit_i,
+    input logic irq_enabled_i,
+    input logic mret_irq_enabled_i,
+    output logic irq_take_o,
+    output logic irq_chain_take_o,
+    output logic irq_exception_o,
+    output logic irq_slot_hold_o,  // a take or chain is due, whether or not the cycle is frozen
+    output logic wfi_wait_o,
     // CSR file
     output logic csr_valid_o,
     output csr_op_e csr_op_o,
@@ -34,6 +49,7 @@ module ams_wb_commit
     input logic csr_illegal_i,
     input logic csr_refetch_i,
     output logic trap_o,
+    output logic trap_interrupt_o,
     output logic [4:0] trap_cause_o,
     output logic [31:0] trap_epc_o,
     output logic [31:0] trap_tval_o,
@@ -49,6 +65,7 @@ module ams_wb_commit
     output logic [1:0][31:0] wdata_o,
     // Redirect and flush
     output logic redirect_o,
+    output logic redirect_irq_o,  // the target is a vector table entry
     output logic [31:0] redirect_target_o,
     output logic commit_pc_we_o,
     output logic [31:0] commit_pc_o,
@@ -83,6 +100,15 @@ module ams_wb_commit
   logic                      store_refetch;
   logic                      store_older;
   logic         [ 1:0]       taken_miss;
+  logic                      exc_trap;
+  logic                      mret_in_wb;
+  logic                      wfi_in_wb;
+  logic                      irq_csr_write_in_wb;
+  logic                      take_ready;
+  logic                      chain_ready;
+  logic                      take;
+  logic                      chain;
+  logic                      wfi_commit;
 
   // A slave write makes WB refetch everything that has not committed
   assign hold = hold_i || slave_refetch_i;
@@ -139,6 +165,26 @@ module ams_wb_commit
   assign younger_pipe = !older_pipe;
   assign lane1_present = wb_i[younger_pipe].valid && wb_i[younger_pipe].slot_b;
 
+  // Interrupt decision. It looks at flops only and never at the freeze, so
+  // that the slot counter can hold off a slot in the take cycle itself.
+  assign mret_in_wb = wb_i[0].valid && !wb_i[0].exc.valid && (priv_i != PRIV_U)
+      && (wb_i[0].dec.cls == CLASS_SYSTEM) && (wb_i[0].dec.sys_op == SYS_MRET);
+  assign wfi_in_wb = wb_i[0].valid && !wb_i[0].exc.valid && (priv_i != PRIV_U)
+      && (wb_i[0].dec.cls == CLASS_SYSTEM) && (wb_i[0].dec.sys_op == SYS_WFI);
+  assign irq_csr_write_in_wb = wb_i[0].valid && !wb_i[0].exc.valid && (priv_i == PRIV_M)
+      && (wb_i[0].dec.cls == CLASS_CSR) && wb_i[0].dec.csr_write
+      && (wb_i[0].dec.csr_addr[11:5] == CSR_MIRQEN0[11:5]) && irq_csr_hit_i;
+
+  // An mret or a controller write that commits keeps the take out of its cycle
+  assign take_ready = irq_req_i && irq_enabled_i && !mret_in_wb && !irq_csr_write_in_wb;
+  assign chain_ready = mret_in_wb && mret_irq_enabled_i && irq_chain_i;
+  assign take = take_ready && !hold_i;
+  assign irq_slot_hold_o = take_ready || chain_ready;
+
+  // wfi waits in WB until an enabled source is pending
+  assign wfi_wait_o = wfi_in_wb && !irq_wake_i && !take_ready;
+  assign wfi_commit = wfi_in_wb && !wfi_wait_o;
+
   // A store into ITCM is found only after it issued, so a partner may have
   // joined it. The store redirects to the instruction after it, so that
   // partner is dropped here and fetched again.
@@ -151,7 +197,7 @@ module ams_wb_commit
       if (exc_valid[older_pipe]) begin
         pipe_trap[older_pipe] = 1'b1;
       end else begin
-        pipe_retire[older_pipe] = !is_div[older_pipe];
+        pipe_retire[older_pipe] = !is_div[older_pipe] && !(wfi_in_wb && !wfi_commit);
         if (lane1_present) begin
           if (exc_valid[younger_pipe]) begin
             pipe_trap[younger_pipe] = 1'b1;
@@ -165,8 +211,13 @@ module ams_wb_commit
       pipe_retire[0] = 1'b0;
       pipe_trap[0]   = 1'b0;
     end
+    // The interrupt wins over the exception, which then does not commit
+    if (take) begin
+      pipe_trap = '0;
+    end
   end
 
+  assign exc_trap = pipe_trap != '0;
   assign store_refetch = pipe_retire[1] && wb_itcm_store_i;
 
   // A divide in WB waits for the divider unless an older trap flushes it
@@ -175,7 +226,9 @@ module ams_wb_commit
     div_flush_o = 1'b0;
     for (int unsigned pipe = 0; pipe < 2; pipe++) begin
       if (!hold && wb_i[pipe].valid && is_div[pipe]) begin
-        if (store_older && pipe_retire[1] && wb_itcm_store_i && pipe == 0) begin
+        if (take) begin
+          div_flush_o = 1'b1;
+        end else if (store_older && pipe_retire[1] && wb_itcm_store_i && pipe == 0) begin
           div_flush_o = 1'b1;
         end else if ((pipe_trap != '0) && !pipe_trap[pipe]) begin
           div_flush_o = (pipe == 32'(younger_pipe));
@@ -189,27 +242,42 @@ module ams_wb_commit
 
   assign div_commit = !hold && div_done_i && div_entry_i.valid;
 
-  // Trap
+  // Trap. An interrupt saves the pc of the next instruction that did not
+  // commit, which is the pc after this cycle's commits.
   always_comb begin
-    trap_o              = pipe_trap != '0;
+    trap_o              = exc_trap || take;
+    trap_interrupt_o    = take || chain;
     trap_cause_o        = pipe_trap[1] ? exc[1].cause : exc[0].cause;
     trap_epc_o          = pipe_trap[1] ? wb_i[1].pc : wb_i[0].pc;
     trap_tval_o         = pipe_trap[1] ? exc[1].tval : exc[0].tval;
     ecc_uncorrectable_o = (pipe_trap[0] && exc[0].ecc) || (pipe_trap[1] && exc[1].ecc);
+    if (take || chain) begin
+      trap_cause_o = IRQ_CAUSE_EXTERNAL;
+      trap_epc_o   = commit_pc_o;
+      trap_tval_o  = 32'd0;
+    end
   end
+
+  assign irq_take_o = take;
+  assign irq_chain_take_o = chain;
+  assign irq_exception_o = exc_trap;
 
   // mret, fence.i and refetching CSR writes, all in pipe 0
   assign lane0_mret = pipe_retire[0] && (wb_i[0].dec.cls == CLASS_SYSTEM) &&
       (wb_i[0].dec.sys_op == SYS_MRET);
   assign lane0_refetch = pipe_retire[0] && ((wb_i[0].dec.cls == CLASS_FENCE_I) ||
-      ((wb_i[0].dec.cls == CLASS_CSR) && csr_refetch_i));
+      ((wb_i[0].dec.cls == CLASS_CSR) && csr_refetch_i) || wfi_commit);
   assign lane0_next_pc = wb_i[0].pc + instr_length(wb_i[0].dec.compressed);
   assign mret_o = lane0_mret;
+  assign chain = lane0_mret && chain_ready;
 
   always_comb begin
     redirect_o = trap_o || lane0_mret || lane0_refetch || store_refetch
                || (slave_refetch_i && !hold_i);
-    if (trap_o) begin
+    redirect_irq_o = take || chain;
+    if (take || chain) begin
+      redirect_target_o = irq_vector_i;
+    end else if (exc_trap) begin
       redirect_target_o = mtvec_i;
     end else if (lane0_mret) begin
       redirect_target_o = mepc_i;
@@ -225,11 +293,11 @@ module ams_wb_commit
   // Next pc after this cycle's commits, for a later slave refetch. A divide
   // that waits has not committed, and the pc before it already points at it.
   always_comb begin
-    commit_pc_we_o = !hold && (trap_o || div_commit || pipe_retire != '0);
+    commit_pc_we_o = !hold && (exc_trap || div_commit || pipe_retire != '0);
     commit_pc_o    = commit_pc_i;
     if (div_commit) begin
       commit_pc_o = div_entry_i.pc + 32'd4;
-    end else if (trap_o) begin
+    end else if (exc_trap) begin
       commit_pc_o = mtvec_i;
     end else if (lane0_mret) begin
       commit_pc_o = mepc_i;

@@ -3,7 +3,9 @@
 // cycle, as long as the queue, IF2 and IF3 together have room for what it
 // reads. IF2 takes the raw words and their syndromes, and IF3 corrects them,
 // predecodes them and registers the redirect of the first predicted-taken
-// transfer, whose target IF1 looks up in the BTIC before it reads.
+// transfer, whose target IF1 looks up in the BTIC before it reads. A vector
+// redirect reads one word of the interrupt vector table instead, and IF3
+// sends IF1 on to the handler address it holds.
 module ams_fetch
   import ams_pkg::*;
   import ams_fetch_pkg::*;
@@ -33,7 +35,14 @@ module ams_fetch
     // Execute check of the packets a hit supplied, answered a cycle later
     output logic                     [        BTIC_PACKETS-1:0] btic_check_valid_o,
     output packet_addr_t             [        BTIC_PACKETS-1:0] btic_check_addr_o,
-    input  logic                     [        BTIC_PACKETS-1:0] btic_check_fault_i
+    input  logic                     [        BTIC_PACKETS-1:0] btic_check_fault_i,
+    // Interrupt vector read, and where a bad vector entry goes instead
+    input  logic                                                redirect_vector_i = 1'b0,
+    input  logic                     [                    31:0] trap_vector_i = '0,
+    output logic                                                vector_done_o,
+    output logic                                                vector_fault_o,
+    output logic                                                vector_ecc_o,
+    output logic                     [                    31:0] vector_target_o
 );
 
   // The queue holds one packet more than the depth, so that a hit's three
@@ -53,6 +62,7 @@ module ams_fetch
   fetch_lane_t [        1:0] if2_lane_q;
   fetch_lane_t [        1:0] if3_lane_q;
   logic                      advance;
+  logic                      vector_go;
 
   assign advance     = !freeze_i;
   assign queue_flush = redirect_i.valid;
@@ -68,6 +78,7 @@ module ams_fetch
   logic         [HALFWORD_W-1:0] if1_lead_hw_q;
   logic                          if1_merge_q;
   logic                          if1_collect_q;  // stream feeds the open fill
+  logic                          if1_vector_q;  // vector table read still to go out
   logic         [           1:0] if1_start_q;
   packet_addr_t                  if1_addr_q;
 
@@ -79,6 +90,7 @@ module ams_fetch
   logic         [HALFWORD_W-1:0] if1_lead_hw;
   logic                          if1_merge;
   logic                          if1_collect;
+  logic                          if1_vector;
   fetch_lane_t  [           1:0] if1_lane;
   logic         [           1:0] if1_read;
   logic                          if1_room;
@@ -118,9 +130,11 @@ module ams_fetch
     if1_lead_hw = if1_lead_hw_q;
     if1_merge   = if1_merge_q;
     if1_collect = if1_collect_q;
+    if1_vector  = if1_vector_q;
     if (redirect_i.valid) begin
       if1_valid   = 1'b1;
-      if1_first   = 1'b1;
+      if1_first   = !redirect_vector_i;
+      if1_vector  = redirect_vector_i;
       if1_start   = redirect_i.target[2:1];
       if1_addr    = redirect_i.target[31:TCM_BYTE_OFFSET_W];
       if1_lead    = 1'b0;
@@ -150,10 +164,11 @@ module ams_fetch
     if1_lane[1].addr = if1_addr + 1'b1;
     for (int unsigned l = 0; l < 2; l++) begin
       if1_lane[l].fault   = if1_lane[l].addr[PACKET_AW-1:ITCM_WORD_AW] != ITCM_BASE[31:16];
-      if1_lane[l].live    = (l == 0) || if1_first;
+      if1_lane[l].live    = !if1_vector && ((l == 0) || if1_first);
       if1_lane[l].merge   = (l == 0) && if1_first && if1_merge;
       if1_lane[l].collect = if1_collect;
-      if1_read[l]         = if1_lane[l].live && !if1_lane[l].fault;
+      // The vector word is read and checked but never joins the stream
+      if1_read[l]         = (if1_lane[l].live || (if1_vector && (l == 0))) && !if1_lane[l].fault;
       if1_lane[l].read    = if1_read[l];
     end
   end
@@ -203,11 +218,13 @@ module ams_fetch
       if1_lead_hw_q <= '0;
       if1_merge_q   <= 1'b0;
       if1_collect_q <= 1'b0;
+      if1_vector_q  <= 1'b0;
       if1_start_q   <= '0;
       if1_addr_q    <= '0;
     end else if (advance) begin
       if (redirect_i.valid || if1_valid) begin
-        if1_active_q  <= 1'b1;
+        if1_active_q  <= !(if1_vector && if1_done);
+        if1_vector_q  <= if1_vector && !if1_done;
         if1_first_q   <= if1_first && !if1_done;
         if1_lookup_q  <= 1'b0;
         if1_lead_q    <= if1_lead;
@@ -230,6 +247,18 @@ module ams_fetch
         if1_start_q  <= btic_supply.transfer_target[2:1];
         if1_addr_q   <= btic_supply.transfer_target[31:TCM_BYTE_OFFSET_W];
       end
+      // Handler read after the vector word, a first read of both banks
+      if (vector_go) begin
+        if1_active_q  <= 1'b1;
+        if1_first_q   <= 1'b1;
+        if1_lookup_q  <= 1'b0;
+        if1_lead_q    <= 1'b0;
+        if1_merge_q   <= 1'b0;
+        if1_collect_q <= 1'b0;
+        if1_vector_q  <= 1'b0;
+        if1_start_q   <= vector_target_o[2:1];
+        if1_addr_q    <= vector_target_o[31:TCM_BYTE_OFFSET_W];
+      end
     end
   end
 
@@ -241,6 +270,7 @@ module ams_fetch
   logic [           1:0] if2_start_q;
   logic                  if2_lead_q;
   logic [HALFWORD_W-1:0] if2_lead_hw_q;
+  logic                  if2_vector_q;
   logic                  if2_kill;
 
   // A back end redirect or a lookahead redirect drops the packets now in IF1
@@ -254,6 +284,7 @@ module ams_fetch
       if2_start_q   <= '0;
       if2_lead_q    <= 1'b0;
       if2_lead_hw_q <= '0;
+      if2_vector_q  <= 1'b0;
     end else if (advance) begin
       for (int unsigned l = 0; l < 2; l++) begin
         if2_lane_q[l] <= if1_lane[l];
@@ -265,6 +296,7 @@ module ams_fetch
       if2_start_q   <= if1_start;
       if2_lead_q    <= if1_lead;
       if2_lead_hw_q <= if1_lead_hw;
+      if2_vector_q  <= if1_done && if1_vector;
     end
   end
 
@@ -327,6 +359,7 @@ module ams_fetch
   logic                                   if3_lead_q;
   logic [HALFWORD_W-1:0]                  if3_lead_hw_q;
   logic                                   if3_fresh_q;
+  logic                                   if3_vector_q;
   logic                                   if3_carry_valid_q;
   logic [HALFWORD_W-1:0]                  if3_carry_hw_q;
 
@@ -338,6 +371,7 @@ module ams_fetch
       if3_lead_q    <= 1'b0;
       if3_lead_hw_q <= '0;
       if3_fresh_q   <= 1'b0;
+      if3_vector_q  <= 1'b0;
     end else if (advance) begin
       if (!if3_hold) begin
         for (int unsigned l = 0; l < 2; l++) begin
@@ -349,6 +383,7 @@ module ams_fetch
         if3_lead_q    <= if2_lead_q;
         if3_lead_hw_q <= if2_lead_hw_q;
         if3_fresh_q   <= 1'b1;
+        if3_vector_q  <= if2_vector_q && !redirect_i.valid;
       end else begin
         if3_fresh_q <= 1'b0;
       end
@@ -408,6 +443,17 @@ module ams_fetch
       end
     end
   end
+
+  // Vector word: the handler address, or the trap vector when the entry lies
+  // outside ITCM or has an uncorrectable error
+  logic [31:1] if3_vector_word;
+
+  assign if3_vector_word = if3_start_q[1] ? if3_corrected[0][63:33] : if3_corrected[0][31:1];
+  assign vector_done_o   = if3_vector_q && if3_fresh_q && !redirect_i.valid;
+  assign vector_fault_o  = if3_lane_q[0].fault || if3_uncorrectable_flag[0];
+  assign vector_ecc_o    = !if3_lane_q[0].fault && if3_uncorrectable_flag[0];
+  assign vector_target_o = vector_fault_o ? trap_vector_i : {if3_vector_word, 1'b0};
+  assign vector_go       = vector_done_o && advance;
 
   // Lookahead decoder
   hw_mask_t [           1:0] if3_hw_valid;

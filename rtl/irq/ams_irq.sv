@@ -4,8 +4,9 @@
 // above the threshold enter a priority tree that picks eight-source group
 // winners in cycle 0 and the overall winner in cycle 1, so req_o and chain_o
 // come from flops in cycle 2 after comparing the winner with the current and
-// the saved level. A take, an mret or a write to any controller CSR empties the
-// tree, so a request computed from older state is never shown.
+// the saved level. A take, an mret, an exception entry or a write to any
+// controller CSR empties the tree, so a request computed from older state is
+// never shown.
 module ams_irq
   import ams_pkg::*;
   import ams_irq_pkg::*;
@@ -26,6 +27,7 @@ module ams_irq
     output logic [        3:0] req_prio_o,
     input  logic               take_i,
     input  logic               mret_i,
+    input  logic               exception_i,
     output logic               chain_o,
     output logic [        5:0] chain_id_o,
     input  logic               chain_take_i,
@@ -244,13 +246,15 @@ module ams_irq
       level_d = req_prio_o;
     end else if (mret_i) begin
       level_d = saved_q;
+    end else if (exception_i) begin
+      saved_d = level_q;
     end else if (level_write) begin
       level_d = csr_wdata_i[LEVEL_CURRENT_LSB+:IRQ_PRIO_W];
       saved_d = csr_wdata_i[LEVEL_SAVED_LSB+:IRQ_PRIO_W];
     end
   end
 
-  assign level_en = entry || mret_i || level_write;
+  assign level_en = entry || mret_i || exception_i || level_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,7 +278,7 @@ module ams_irq
   assign edge_clear       = NUM_IRQ'(entry_clear_wide | csr_pend_clear_wide);
 
   // Everything that changes the level or the programming empties the tree
-  assign flush_c0         = entry || mret_i || csr_write;
+  assign flush_c0         = entry || mret_i || exception_i || csr_write;
 
   // ---------------------------------------------------------------------------
   // Priority tree, cycle 0: group winners
@@ -285,6 +289,7 @@ module ams_irq
   irq_cand_t               group_win_c0[NUM_GROUPS];
   irq_cand_t               group_win_q [NUM_GROUPS];
   logic                    tree_live_q;
+  logic                    wake_c1_q;
   logic                    wake_q;
 
   for (genvar source = 0; source < NUM_IRQ; source++) begin : gen_request
@@ -319,10 +324,13 @@ module ams_irq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tree_live_q <= 1'b0;
+      wake_c1_q   <= 1'b0;
       wake_q      <= 1'b0;
     end else begin
       tree_live_q <= !flush_c0;
-      wake_q      <= |(enable_q & pend_c0);
+      // Two flops, so that wake_o has the latency of req_o
+      wake_c1_q   <= |(enable_q & pend_c0);
+      wake_q      <= wake_c1_q;
     end
   end
 

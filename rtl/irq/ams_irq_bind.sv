@@ -9,6 +9,7 @@ bind ams_irq ams_irq_checker #(
     .req_prio_o    (req_prio_o),
     .take_i        (take_i),
     .mret_i        (mret_i),
+    .exception_i   (exception_i),
     .chain_o       (chain_o),
     .chain_id_o    (chain_id_o),
     .chain_take_i  (chain_take_i),

@@ -11,6 +11,7 @@ module ams_irq_checker
     input logic [IRQ_PRIO_W-1:0] req_prio_o,
     input logic                  take_i,
     input logic                  mret_i,
+    input logic                  exception_i,
     input logic                  chain_o,
     input logic [  IRQ_ID_W-1:0] chain_id_o,
     input logic                  chain_take_i,
@@ -46,8 +47,12 @@ module ams_irq_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_i && mret_i))
   else $error("take and mret in one cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(csr_write && (take_i || mret_i)))
-  else $error("controller CSR write in a take or mret cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(csr_write && (take_i || mret_i || exception_i)))
+  else $error("controller CSR write in a take, mret or exception cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) exception_i |-> !take_i && !mret_i)
+  else $error("exception entry beside a take or an mret");
 
   // Requests agree with the current state
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -89,6 +94,13 @@ module ams_irq_checker
       saved_q
   ))
   else $error("mret did not restore the saved level");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) exception_i |=> saved_q == $past(
+      level_o
+  ) && $stable(
+      level_o
+  ))
+  else $error("exception entry did not save the level");
 
   // Edge pending bits are set by rising edges only
   assert property (@(posedge clk_i) disable iff (!rst_ni) (edge_pend_q & ~$past(

@@ -8,9 +8,6 @@ package ams_irq_pkg;
   localparam int unsigned IRQ_GROUP_SIZE = 8;
   localparam int unsigned IRQ_PRIO_PER_CSR = 8;
 
-  // Last entry taken, read only. Not in ams_pkg's CSR list yet.
-  localparam logic [11:0] CSR_MIRQID = 12'hBC9;
-
   // mirqlevel fields
   localparam int unsigned LEVEL_CURRENT_LSB = 0;
   localparam int unsigned LEVEL_SAVED_LSB = 4;

@@ -3,11 +3,9 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ams_pkg.sv"
 // Address decode helpers look only at the upper address bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ams_pkg.sv" -match "*'addr'*"
-// Parameters kept for units that are not built yet (BTIC, interrupt controller)
+// Parameters kept for units that are not built yet
 lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*BTIC_ENTRIES*"
-lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*NUM_IRQ*"
-// Inputs of units not built yet: interrupt controller, master port, debug
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'irq_i'*"
+// Inputs of units not built yet: master port, debug
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'m_axi_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'dbg_*"
 // The commit trace is a simulation-visible point that the testbench reads

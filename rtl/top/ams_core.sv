@@ -1,6 +1,8 @@
-// The hart: fetch unit and back end.
+// The hart: fetch unit, back end and interrupt controller.
 // Fetch runs ahead of issue into its queue, and the back end applies the
 // release rule, so the timing seen at commit follows the program alone.
+// Interrupts are taken at WB and enter through the vector table, which fetch
+// reads in the cycles the release rule waits anyway.
 module ams_core #(
   parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
   parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
@@ -12,6 +14,7 @@ module ams_core #(
   input  logic                           freeze_i,
   input  logic [31:0]                    boot_addr_i,
   input  logic [31:0]                    hart_id_i,
+  input  logic [NUM_IRQ-1:0]             irq_i,
 
   // ITCM
   output ams_pkg::itcm_fetch_req_t       itcm_fetch_req_o,
@@ -44,6 +47,9 @@ module ams_core #(
   // Slave write into ITCM, until the slave port drives it
   input  logic                           itcm_slave_write_i = 1'b0,
 
+  // Slots held off during an interrupt entry
+  output logic                           slot_hold_o,
+
   // Status and trace
   output logic                           sleep_o,
   output logic                           ecc_uncorrectable_o,
@@ -73,6 +79,64 @@ module ams_core #(
 
   assign pmp_fetch_btic_fault = '0;
 
+  // Interrupt controller and the vector read
+  logic                            backend_irq_csr_valid;
+  logic [11:0]                     backend_irq_csr_addr;
+  logic                            backend_irq_csr_write;
+  logic [31:0]                     backend_irq_csr_wdata;
+  logic [31:0]                     irq_backend_csr_rdata;
+  logic                            irq_backend_csr_hit;
+  logic                            irq_backend_req;
+  logic                            irq_backend_chain;
+  logic [31:0]                     irq_backend_vector;
+  logic                            irq_backend_wake;
+  logic                            backend_irq_take;
+  logic                            backend_irq_mret;
+  logic                            backend_irq_chain_take;
+  logic                            backend_irq_exception;
+  logic                            backend_fetch_vector;
+  logic [31:0]                     backend_fetch_trap_vector;
+  logic                            fetch_backend_vector_done;
+  logic                            fetch_backend_vector_fault;
+  logic                            fetch_backend_vector_ecc;
+  logic [31:0]                     fetch_backend_vector_target;
+
+  // Request details the back end does not need: the vector carries the source
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [5:0]                      irq_req_id;
+  logic [3:0]                      irq_req_prio;
+  logic [5:0]                      irq_chain_id;
+  logic [31:0]                     irq_chain_vector;
+  logic [3:0]                      irq_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ams_irq #(
+    .NUM_IRQ(NUM_IRQ)
+  ) u_irq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .irq_i         (irq_i),
+    .csr_valid_i   (backend_irq_csr_valid),
+    .csr_addr_i    (backend_irq_csr_addr),
+    .csr_write_i   (backend_irq_csr_write),
+    .csr_wdata_i   (backend_irq_csr_wdata),
+    .csr_rdata_o   (irq_backend_csr_rdata),
+    .csr_hit_o     (irq_backend_csr_hit),
+    .req_o         (irq_backend_req),
+    .req_id_o      (irq_req_id),
+    .req_prio_o    (irq_req_prio),
+    .take_i        (backend_irq_take),
+    .mret_i        (backend_irq_mret),
+    .exception_i   (backend_irq_exception),
+    .chain_o       (irq_backend_chain),
+    .chain_id_o    (irq_chain_id),
+    .chain_take_i  (backend_irq_chain_take),
+    .req_vector_o  (irq_backend_vector),
+    .chain_vector_o(irq_chain_vector),
+    .level_o       (irq_level),
+    .wake_o        (irq_backend_wake)
+  );
+
   ams_fetch #(
     .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
     .BTIC_ENTRIES     (BTIC_ENTRIES)
@@ -97,7 +161,13 @@ module ams_core #(
     .btic_csr_rdata_o (fetch_backend_btic_rdata),
     .btic_check_valid_o(fetch_pmp_btic_valid),
     .btic_check_addr_o(fetch_pmp_btic_addr),
-    .btic_check_fault_i(pmp_fetch_btic_fault)
+    .btic_check_fault_i(pmp_fetch_btic_fault),
+    .redirect_vector_i(backend_fetch_vector),
+    .trap_vector_i    (backend_fetch_trap_vector),
+    .vector_done_o    (fetch_backend_vector_done),
+    .vector_fault_o   (fetch_backend_vector_fault),
+    .vector_ecc_o     (fetch_backend_vector_ecc),
+    .vector_target_o  (fetch_backend_vector_target)
   );
 
   ams_backend #(
@@ -140,7 +210,28 @@ module ams_core #(
     .btic_csr_we_o       (backend_fetch_btic_we),
     .btic_csr_wdata_o    (backend_fetch_btic_wdata),
     .btic_csr_rdata_i    (fetch_backend_btic_rdata),
-    .slave_write_i       (itcm_slave_write_i)
+    .slave_write_i       (itcm_slave_write_i),
+    .irq_csr_valid_o     (backend_irq_csr_valid),
+    .irq_csr_addr_o      (backend_irq_csr_addr),
+    .irq_csr_write_o     (backend_irq_csr_write),
+    .irq_csr_wdata_o     (backend_irq_csr_wdata),
+    .irq_csr_rdata_i     (irq_backend_csr_rdata),
+    .irq_csr_hit_i       (irq_backend_csr_hit),
+    .irq_req_i           (irq_backend_req),
+    .irq_chain_i         (irq_backend_chain),
+    .irq_vector_i        (irq_backend_vector),
+    .irq_wake_i          (irq_backend_wake),
+    .irq_take_o          (backend_irq_take),
+    .irq_mret_o          (backend_irq_mret),
+    .irq_chain_take_o    (backend_irq_chain_take),
+    .irq_exception_o     (backend_irq_exception),
+    .slot_hold_o         (slot_hold_o),
+    .fetch_vector_o      (backend_fetch_vector),
+    .fetch_trap_vector_o (backend_fetch_trap_vector),
+    .vector_done_i       (fetch_backend_vector_done),
+    .vector_fault_i      (fetch_backend_vector_fault),
+    .vector_ecc_i        (fetch_backend_vector_ecc),
+    .vector_target_i     (fetch_backend_vector_target)
   );
 
 endmodule

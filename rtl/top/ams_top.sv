@@ -137,12 +137,14 @@ module ams_top #(
   logic       slot_now;
   logic       itcm_slave_write_pending;
   logic       itcm_slave_write_done;
+  logic       core_slot_hold;
 
   ams_slot_counter u_slot_counter (
     .clk_i               (clk_i),
     .rst_ni              (sys_rst_n),
     .slot_mode_i         (arb_slot_mode),
     .itcm_write_pending_i(itcm_slave_write_pending),
+    .hold_i              (core_slot_hold),
     .count_o             (slot_count),
     .slot_o              (slot_now)
   );
@@ -304,6 +306,7 @@ module ams_top #(
     .freeze_i             (slot_now),
     .boot_addr_i          (boot_addr_i),
     .hart_id_i            (hart_id_i),
+    .irq_i                (irq_i),
     .itcm_fetch_req_o     (itcm_fetch_req),
     .itcm_fetch_gnt_i     (itcm_fetch_gnt),
     .itcm_data_req_o      (itcm_data_req),
@@ -327,6 +330,7 @@ module ams_top #(
     .dtcm_capture_clear_o (dtcm_capture_clear),
     .ecc_corrected_i      (ecc_corrected_count),
     .itcm_slave_write_i   (itcm_slave_write_done),
+    .slot_hold_o          (core_slot_hold),
     .sleep_o              (sleep_o),
     .ecc_uncorrectable_o  (ecc_uncorrectable_o),
     .commit_trace_o       (commit_trace)

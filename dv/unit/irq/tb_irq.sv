@@ -34,6 +34,7 @@ module tb_irq_bench #(
   logic [        3:0] req_prio;
   logic               take;
   logic               mret;
+  logic               exception;
   logic               chain;
   logic [        5:0] chain_id;
   logic               chain_take;
@@ -59,6 +60,7 @@ module tb_irq_bench #(
       .req_prio_o    (req_prio),
       .take_i        (take),
       .mret_i        (mret),
+      .exception_i   (exception),
       .chain_o       (chain),
       .chain_id_o    (chain_id),
       .chain_take_i  (chain_take),
@@ -131,6 +133,7 @@ module tb_irq_bench #(
   typedef struct packed {
     logic        take;
     logic        mret;
+    logic        exception;
     logic        chain_take;
     logic        csr_valid;
     logic        csr_write;
@@ -146,6 +149,7 @@ module tb_irq_bench #(
   assign drive      = directed ? drive_directed : drive_random;
   assign take       = drive.take;
   assign mret       = drive.mret;
+  assign exception  = drive.exception;
   assign chain_take = drive.chain_take;
   assign csr_valid  = drive.csr_valid;
   assign csr_write  = drive.csr_write;
@@ -296,6 +300,8 @@ module tb_irq_bench #(
   int chains;
   int mrets_plain;
   int mrets_chain_refused;
+  int exceptions_thread;
+  int exceptions_handler;
   int csr_writes;
   int csr_reads_checked;
   int ties_shown;
@@ -353,8 +359,8 @@ module tb_irq_bench #(
         end
       end
       if (req_expected) requests_shown++;
-      if (wake !== history_1.any_pending) begin
-        fail($sformatf("wake_o %b, expected %b", wake, history_1.any_pending));
+      if (wake !== history_2.any_pending) begin
+        fail($sformatf("wake_o %b, expected %b", wake, history_2.any_pending));
       end
       if (level !== m_level) fail($sformatf("level_o %0d, expected %0d", level, m_level));
 
@@ -370,7 +376,7 @@ module tb_irq_bench #(
       // Decision of this cycle, shown two cycles later
       csr_write_hit = csr_valid && csr_write && hit_expected;
       model_winner(found, win_id, win_prio, contenders);
-      now.flush = take || chain_take || mret || csr_write_hit;
+      now.flush = take || chain_take || mret || exception || csr_write_hit;
       now.found = found;
       now.id = win_id;
       now.prio = win_prio;
@@ -393,6 +399,8 @@ module tb_irq_bench #(
         m_level = req_prio;
       end else if (mret) begin
         m_level = m_saved;
+      end else if (exception) begin
+        m_saved = m_level;
       end
 
       // Edge pending bits see the trigger mode before any write in this cycle
@@ -610,8 +618,30 @@ module tb_irq_bench #(
         acted = 1'b1;
       end
 
-      // Exception in thread code, possibly inside a critical section
+      // Exception in thread code, possibly inside a critical section. Its
+      // entry saves the level and its mret restores it.
       if (!acted && frames.size() == 0 && bench_random(1000) < 3) begin
+        next.exception = 1'b1;
+        exceptions_thread++;
+        frames.push_back(new_frame(mie, 1'b0));
+        mie   = 1'b0;
+        acted = 1'b1;
+      end
+
+      // Exception inside an interrupt handler (an ecall, say). The entry
+      // overwrites the saved level, so the handler keeps a copy of mirqlevel
+      // and writes it back before its own mret.
+      if (!acted && frames.size() != 0 && frames.size() < STACK_LIMIT
+          && frames[$].interrupt && frames[$].phase == FRAME_RUN && bench_random(1000) < 15) begin
+        frame_t frame;
+        frame = frames[$];
+        if (!frame.reenabled) begin
+          frame.level_copy = {24'd0, m_saved, m_level};
+          frame.reenabled  = 1'b1;
+        end
+        frames[$] = frame;
+        next.exception = 1'b1;
+        exceptions_handler++;
         frames.push_back(new_frame(mie, 1'b0));
         mie   = 1'b0;
         acted = 1'b1;
@@ -808,9 +838,10 @@ module tb_irq_bench #(
     @(posedge clk);
     #1ns;
     if (req !== 1'b0) fail("req_o in cycle 1");
-    if (wake !== 1'b1) fail("wake_o not set in cycle 1");
+    if (wake !== 1'b0) fail("wake_o set in cycle 1");
     @(posedge clk);
     #1ns;
+    if (wake !== 1'b1) fail("wake_o not set in cycle 2");
     if (req !== 1'b1 || req_id !== 6'(source) || req_prio !== 4'd5) begin
       fail($sformatf(
            "cycle 2: req_o %b id %0d prio %0d, expected source %0d prio 5",
@@ -1072,11 +1103,14 @@ module tb_irq_bench #(
              mrets_plain, mrets_chain_refused, ties_shown);
     $display("csr writes %0d, csr reads checked %0d, resets %0d, latencies measured %0d",
              csr_writes, csr_reads_checked, resets, latencies_measured);
+    $display("exceptions in thread code %0d, in handlers %0d", exceptions_thread,
+             exceptions_handler);
 
     // A run that never reached these cases proves nothing about them
     coverage_ok = takes >= 100 && takes_edge >= 20 && takes_level >= 20 && takes_nested >= 10
                   && chains >= 10 && mrets_chain_refused >= 5 && ties_shown >= 20
-                  && resets >= 1 && latencies_measured == 10;
+                  && resets >= 1 && latencies_measured == 10 && exceptions_thread >= 5
+                  && exceptions_handler >= 5;
     if (!coverage_ok) fail("random run did not reach its coverage minimum");
 
     if (errors == 0) begin
