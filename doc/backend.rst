@@ -15,8 +15,9 @@ file                 contents
                      redirect and cycle count
 ``ams_issue``        pairing, scoreboard, store rule, frozen cycles, release rule
 ``ams_ex_bypass``    operand select for one source register in EX
-``ams_wb_commit``    commit order, exceptions, trap and WB redirect, register
-                     write, counters, BTIC notices and commit trace
+``ams_wb_commit``    commit order, exceptions, interrupt take and tail chain,
+                     ``wfi``, trap and WB redirect, register write, counters,
+                     BTIC notices and commit trace
 ``ams_backend_pkg``  stage register types
 ===================  ============================================================
 
@@ -32,7 +33,8 @@ EX          bypass, two ALUs, branch and ``jalr`` resolve in pipe 0, address
             add and TCM request in pipe 1, multiplier operands, divider start
 MEM         load data from the load-store unit, store write, multiplier
             stage 1
-WB          multiplier stage 2, CSR access, commit, traps, register write
+WB          multiplier stage 2, CSR access, commit, traps and interrupts,
+            register write
 ==========  ==================================================================
 
 The EX, MEM and WB registers are held in pipe order, not slot order. Each
@@ -111,6 +113,7 @@ EX redirect (mispredict, ``jalr``)        its EX cycle                  3, or 4
                                                                         if EX is
                                                                         frozen
 WB redirect                               its WB cycle                  3
+interrupt entry or tail chain             its WB cycle                  6
 slave write into ITCM                     the first unfrozen cycle      2
                                           after the write
 ========================================  ============================  =======
@@ -122,8 +125,9 @@ it, which already counts, so it loads 2. Priority is WB, then EX,
 then a new transfer, because a flushed group may have issued a transfer in
 the same cycle. The BTIC hit bit comes from the transfer's own fetch slot.
 Without frozen cycles this gives the target of a ``jal`` three cycles after
-it, of a mispredict or ``jalr`` five cycles after it, and the trap handler
-four cycles after the WB cycle.
+it, of a mispredict or ``jalr`` five cycles after it, the trap handler
+four cycles after the WB cycle, and an interrupt handler seven cycles after
+the take, which leaves room for the vector table read.
 
 Frozen cycles
 -------------
@@ -140,7 +144,9 @@ Redirects and kills
 
 All redirects leave through one flop, ``fetch_redirect_o``. Its next value is
 chosen in this order: the boot redirect, a WB redirect, an EX redirect. In the
-cycle it is valid nothing issues.
+cycle it is valid nothing issues. The redirect of an interrupt entry or tail
+chain names the vector table entry and raises ``fetch_vector_o`` beside it,
+so that fetch reads the handler address first (see *Interrupts*).
 
 A store into ITCM is a WB redirect to the instruction after it. The load-store
 unit finds the ITCM address only in EX, after the store issued, so a partner
@@ -194,7 +200,53 @@ trap cycle.
 Instructions that issue alone are always in pipe 0, so the CSR port is driven
 from pipe 0's WB entry. ``mret``, ``fence.i``, a store into ITCM and a CSR
 write that ``ams_csr`` flags as refetching give a WB redirect to ``mepc`` or
-to the next instruction. ``fence`` and ``wfi`` retire as no-ops.
+to the next instruction. ``fence`` retires as a no-op, and ``wfi`` waits in WB
+(see *Interrupts*).
+
+Interrupts
+----------
+
+The controller ``ams_irq`` sits in ``ams_core`` beside the back end. The cycle
+rules of an entry are given in the interrupt controller page, and this section
+says where the back end implements them.
+
+``ams_wb_commit`` decides a take from flops only: the controller's ``req_o``,
+the enables from the CSR file (``mie.MEIE``, and ``mstatus.MIE`` or U-mode),
+and the WB stage registers, which say whether an mret or a legal write to a
+controller CSR is in WB. Neither the freeze nor the CSR file's legality check
+enters, so the same signal, ``slot_hold_o``, can hold off a slot in the take
+cycle itself. The take happens when that decision is true and the cycle is not
+frozen. It keeps the commits of the cycle, clears the trap of an instruction
+with an exception, and hands the CSR file an interrupt trap with
+``mepc`` taken from the pc after this cycle's commits (``commit_pc_o``). The
+redirect goes to the controller's vector address with ``fetch_vector_o``
+set, the release count is loaded with 6, and ``irq_window_q`` keeps
+``slot_hold_o`` high for the seven cycles after the take.
+
+An mret in WB chains when the CSR file says it would return with interrupts
+enabled and the controller shows ``chain_o``. The mret commits, and the CSR
+file gets ``mret_i`` and ``chain_i`` together, which leave ``mepc`` alone and
+write ``mcause`` and ``mtval`` as for an entry. The redirect, the release
+count and the slot hold are those of a take.
+
+Fetch reports the vector read in the third cycle after the redirect with
+``vector_done_i`` and the address it sends IF1 to, the handler or ``mtvec``.
+That address becomes ``commit_pc_q``, so a slave write that refetches after
+the entry finds the handler. A bad entry (``vector_fault_i``) reuses the CSR
+file's trap inputs in that cycle to write ``mcause`` 1 and the entry address to
+``mtval``, and an uncorrectable error pulses ``ecc_uncorrectable_o``.
+
+A ``wfi`` in EX, MEM or WB blocks issue like a divide. In WB it keeps the WB
+stage registers until ``wake_o`` is high or a take is due, and
+``sleep_o`` is high meanwhile. It then commits and redirects to the next
+instruction, unless the take replaces that redirect.
+
+The controller's CSRs, 0xBC0 to 0xBDF, are read and written through
+``ams_csr``. It marks an access illegal when the controller's ``csr_hit_o`` is
+low, computes the new value from the operation as for any CSR, and passes the
+committed access on. ``mip.MEIP`` reads ``req_o``. The controller also gets
+``mret_i`` for every mret and ``exception_i`` for every exception taken at
+WB.
 
 BTIC notices
 ------------
@@ -230,7 +282,9 @@ through pipe 0's port. Issue is blocked while a divide sits in EX, MEM, WB
 or the waiting register, so the next instruction issues in ``p + 19``. A
 divide ends its group. A divide killed in EX never starts, and one that a WB
 redirect flushes in MEM, or in WB behind a trapping older instruction, is
-dropped with ``abort_i``.
+dropped with ``abort_i``. An interrupt taken while a divide sits in MEM, WB or
+the waiting register drops it the same way, and ``mepc`` then points at the
+divide, which runs again after the mret.
 
 Start and cycle count
 ---------------------
@@ -278,3 +332,7 @@ with random fetch slots, slot cycles, redirects and ITCM accesses and
 compares every issue decision and pipe choice with a model that keeps
 absolute ready cycles per register and counts unfrozen cycles from the
 anchor, as the timing page states the rules.
+Its random redirects do not include the interrupt entry's count of 6. That
+count is checked in the hart by ``ams_irq_entry_checker``, which asserts that
+every handler issues seven cycles after its take or chain, and by the
+interrupt programs of the top-level suite.

@@ -197,6 +197,24 @@ Every packet read from ITCM with a non-zero syndrome is reported on
 address, the syndrome and the corrected data. Packets fetched on the wrong
 path are reported too, including reads that a redirect dropped in IF1 or IF2.
 
+Interrupt vector read
+---------------------
+
+A back end redirect with ``redirect_vector_i`` set names an entry of the
+interrupt vector table rather than an instruction. IF1 reads only the packet
+that holds the entry, from one bank, and marks the read so that it is checked
+and reported like any other but never enters the queue. IF1 then reads
+nothing until IF3 has the word. There the 32-bit entry is taken from the
+corrected packet (``target[2]`` picks the half), bit 0 is cleared, and the
+address is registered for IF1 as a first read of both banks, with no BTIC
+lookup. With the redirect valid in cycle ``t``, IF1 reads the entry in ``t``
+and the handler in ``t+3``, and the handler is offered in ``t+6``.
+
+When the entry lies outside ITCM or has an uncorrectable error, IF3 sends IF1
+to ``trap_vector_i`` (``mtvec``) instead, at the same time. In both cases IF3
+reports the outcome to the back end in its cycle on ``vector_done_o``,
+``vector_fault_o``, ``vector_ecc_o`` and ``vector_target_o``.
+
 BTIC
 ----
 

@@ -99,9 +99,10 @@ before         the line changes somewhere inside a clock cycle
 edge 1         the first synchronizer flop samples it
 cycle 0        the output flop holds it, the source is pending and can be
                read in ``mirqpend``
-cycle 1        ``wake_o`` is high (it reflects cycle 0)
+cycle 1        the group winners are compared
 cycle 2        ``req_o``, ``req_id_o``, ``req_prio_o`` and ``req_vector_o``
-               show the source, and the back end may take it at WB
+               show the source, ``wake_o`` is high, and the back end may
+               take it at WB
 =============  ============================================================
 
 So a line that rises 3 ns after clock edge 10 is sampled at edge 11, cycle 0
@@ -111,9 +112,9 @@ starts at edge 12, and ``req_o`` is high from edge 14 on. The architecture's
 Events that change what requests
 --------------------------------
 
-An entry, an mret and any write to a controller CSR change the level or the
-programming that the request in flight was computed from. Each of them empties
-the tree. ``req_o`` and ``chain_o`` are then low in the two cycles after the
+An entry, an mret, an exception entry and any write to a controller CSR
+change the level or the programming that the request in flight was computed
+from. Each of them empties the tree. ``req_o`` and ``chain_o`` are then low in the two cycles after the
 event, and in the third cycle they show the answer computed from the new state.
 This way the controller never offers a source that the level, the threshold or
 an enable already excludes, and an interrupt that is just being taken is never
@@ -135,6 +136,11 @@ mret.
 
 ``mret_i`` copies the saved level back into the current level and leaves the
 saved field as it is. ``level_o`` shows the current level.
+
+Exceptions save the level too. ``exception_i`` is raised in the cycle an
+exception is taken at WB, and it copies the current level into the saved
+field, much as the trap copies ``mstatus.MIE`` into MPIE. The current level
+stays, and the exception handler's mret restores it.
 
 Nesting
 -------
@@ -175,13 +181,13 @@ source B has priority 9:
 Without the restore, A's mret would leave the level at 5 and the thread would
 block every source up to priority 5.
 
-The controller restores the level on every ``mret_i`` it is given, and it
-cannot tell an interrupt handler's mret from an exception handler's. When an
-exception handler that runs inside an interrupt handler (an ``ecall`` there,
-say) returns, and the back end reports that mret too, the level drops to the
-saved field. Such an exception handler writes ``mirqlevel`` with the current
-level in both fields before its mret, and the interrupt handler restores its
-own copy as above.
+An exception inside an interrupt handler (an ``ecall`` there, say) is
+handled the same way. Its entry saves the handler's level, so the exception
+handler's mret returns to the handler at the handler's level. The saved field
+then no longer holds the level the handler interrupted, just as ``mepc`` and
+MPIE no longer hold the handler's own values, so a handler that raises
+exceptions keeps ``mirqlevel`` on its stack together with ``mepc`` and
+``mstatus`` and writes it back before its mret, as in the example above.
 
 Tail chaining
 -------------
@@ -215,6 +221,80 @@ always carry the same source, because the request and the chain candidate come
 from the same tree, and only ``req_o`` and ``chain_o`` differ. With ``mirqvec``
 = 0x8000_0400, source 13's entry sits at 0x8000_0434.
 
+Entry in the pipeline
+---------------------
+
+The hart takes the request at WB in the cycle ``req_o`` shows it, cycle 2 of
+the entry, when ``mie.MEIE`` is set and either ``mstatus.MIE`` is set or the
+hart runs in U-mode, unless an mret or a write to a controller CSR commits in
+that cycle. The instructions in WB commit, except one that carries an
+exception, which loses to the interrupt and does not commit. Everything
+younger is flushed, a store in MEM does not write, and a running divide is
+abandoned and runs again after the mret. ``mepc`` gets the pc of the next
+instruction in program order that did not commit, ``mcause`` 0x8000_000B and
+``mtval`` 0, and ``mstatus`` changes as for a trap. A CSR write that commits in
+the take cycle (to ``mstatus``, say) is applied first.
+
+Counted from the take cycle ``w``:
+
+========  ==================================================================
+cycle     what happens
+========  ==================================================================
+w         take at WB, the redirect to the vector table entry is registered
+w+1       IF1 reads the packet that holds the entry (one bank)
+w+2       IF2
+w+3       IF3 corrects the word, picks the handler address (bit 0 cleared)
+          and registers it for IF1
+w+4       IF1 reads the handler's packet and the next one, as for any
+          redirect, so the handler may start at any halfword
+w+5, w+6  IF2 and IF3
+w+7       the handler's first instruction issues (cycle 9 of the entry)
+w+8       it is in EX (cycle 10)
+========  ==================================================================
+
+The release rule sees the entry as a stream start anchored at ``w`` that
+waits for six unfrozen cycles.
+
+An uncorrectable error in the entry's word, or an entry outside ITCM, turns
+the entry into an instruction access fault. IF3 then sends IF1 to ``mtvec``,
+and in ``w+3`` ``mcause`` becomes 1 and ``mtval`` the entry's address, while
+``mepc`` keeps the interrupted pc. An uncorrectable error also pulses
+``ecc_uncorrectable_o`` in ``w+3``. The exception handler issues in ``w+7`` all
+the same. The level, ``mirqid`` and the edge pending bit change as for a good
+entry.
+
+An mret that commits in WB cycle ``w`` chains when it would return with
+interrupts enabled (MPIE set, or MPP is U), ``chain_o`` is high and
+``mie.MEIE`` is set. ``mepc`` and the saved level stay. ``mstatus`` ends as an
+mret followed by an entry leaves it: MIE clear, MPIE and MPP as they were in
+the handler, and MPRV cleared when MPP is U. ``mcause`` is 0x8000_000B,
+``mtval`` 0, and the vector read follows as for an entry, so the new handler
+issues in ``w+7``.
+
+``wfi`` issues alone, and nothing younger issues while it is in EX, MEM or WB.
+It waits in WB while ``wake_o`` is low, with ``sleep_o`` high, and commits in
+the first cycle in which ``wake_o`` is high. If the interrupt can be taken, it
+is taken in that cycle. Otherwise ``wfi`` redirects to the next instruction
+like a refetching CSR write. A line whose cycle 0 is ``c`` therefore ends a
+waiting ``wfi`` in ``c+2``. In U-mode ``wfi`` is an illegal instruction.
+
+Slot cycles
+~~~~~~~~~~~
+
+The slot counter's count 15 freezes the hart in slot mode, and in strict mode
+while the slave port holds an ITCM write. A slot that falls in the take cycle
+``w`` or in any of ``w+1`` to ``w+7`` is held off: the count runs on,
+``mslotcnt`` reads it unchanged, and the slot happens in ``w+8``, the first
+cycle after the handler's issue. The same holds for a chain, counted from the
+mret's WB cycle. Eight cycles hold at most one slot. A slot in cycle 0 or 1 of
+the entry is not held. It freezes the pipeline, but the controller runs on and
+the take still comes in cycle 2.
+
+To hold off a slot in the take cycle itself, the back end decides the take
+from flops only (the request, the enables, the WB stage registers and the
+controller's decode of the CSR address in WB) and passes it to the slot
+counter in the same cycle.
+
 Rules for the back end
 ----------------------
 
@@ -226,9 +306,13 @@ Rules for the back end
 * Neither is raised in a cycle in which a write to a controller CSR commits.
   Such a write redirects from WB anyway, and taking a request in the same cycle
   could enter a source that the write has just disabled or masked.
+* ``exception_i`` is never high together with ``take_i`` or ``mret_i``. A
+  bad vector table entry is not reported on it, because its entry has
+  already saved the level.
 * ``wake_o`` is high when any enabled source is pending, whatever its priority,
-  the threshold and the levels, one cycle after the pending bit shows. A
-  ``wfi`` leaves on it, and the entry then follows the ordinary request rule.
+  the threshold and the levels, two cycles after the pending bit shows, which
+  is the latency of ``req_o``. A ``wfi`` leaves on it, and the entry then
+  follows the ordinary request rule.
 
 The bound checker ``ams_irq_checker`` asserts these rules, and also that every
 request shown agrees with the current level, threshold and enables, that both
@@ -254,6 +338,7 @@ port                dir     width  meaning
 ``req_vector_o``    out     32     address of its vector table entry
 ``take_i``          in      1      the back end takes the request at WB
 ``mret_i``          in      1      an mret commits
+``exception_i``     in      1      an exception is taken at WB
 ``chain_o``         out     1      a tail chain is possible
 ``chain_id_o``      out     6      its source
 ``chain_vector_o``  out     32     address of its vector table entry
@@ -273,6 +358,13 @@ within the cycle, order ties, and step the threshold, the level and the saved
 level around a source's priority. The random part toggles the lines (pulses
 shorter than a cycle included), programs the CSRs, and drives a small pipeline
 stand-in with takes, nested handlers that save and restore ``mirqlevel``,
-exception handlers inside critical sections, mrets and chains, with hart
-resets in mid-traffic. A run fails when it did not reach a minimum number of
-takes, chains, nested entries and ties.
+exceptions in thread code (inside critical sections too) and inside handlers,
+mrets and chains, with hart resets in mid-traffic. A run fails when it did not
+reach a minimum number of takes, chains, nested entries, ties and exceptions
+in both places.
+
+In the hart, ``ams_irq_entry_checker`` (bound into ``ams_core`` for
+simulation) asserts that the handler issues exactly seven cycles after every
+take and chain, that none of these cycles is frozen, and that the vector read
+ends in the third cycle. The interrupt programs in ``dv/tests/cases/irq`` run
+on the top-level testbench against the reference model.
