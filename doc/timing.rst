@@ -177,8 +177,11 @@ the next instruction in program order that did not commit.
 Cycles 3 to 5 read the handler's address from the vector table in ITCM
 through IF1 to IF3, cycles 6 to 8 fetch the handler, and its first
 instruction issues in cycle 9 and is in EX in cycle 10. Counted from the take
-cycle ``w``, the handler issues in ``w+7``, with no frozen cycles in between
-(a slot that falls inside the entry is taken in the first cycle after it).
+cycle ``w``, the handler issues in ``w+7``, with no frozen cycles in between.
+A slot that falls in cycles ``w`` to ``w+7`` of an entry or a chain is held
+and happens in cycle ``w+8`` instead, and the slot counter counts on
+undisturbed. Slots in cycles 0 and 1 of an entry freeze the hart as usual,
+and the take still happens in cycle 2.
 
 ``wfi`` issues alone and no younger instruction issues while it is in EX,
 MEM or WB. It waits in WB until the controller signals a source that is
