@@ -384,9 +384,11 @@ wrong instruction), writes ``mbtictag`` with and without the lock, reads
 ``mbtictag`` against the table, and raises slave writes in slot cycles. Half
 of the redirects go to eight recurring targets, so that transfers come back
 and hit, and one of them starts a chain of jumps that, with the back end
-stalled, opens every fill. Hits on fills that a redirect cut short are
-counted and excused from the hit timing check (see *Limits*). The run fails
-if any cover point was not hit. The same testbench builds under Verilator.
+stalled, opens every fill. In one phase the execute check faults every
+packet a hit supplies, and the target of every hit must then come with an
+instruction access fault. Hits on fills that a redirect cut short are counted
+and excused from the hit timing check (see *Limits*). The run fails if any
+cover point was not hit. The same testbench builds under Verilator.
 
 ``ams_fetch_checker`` asserts the queue, budget and lookup rules, among them
 that a lookup only runs with IF3 empty and that a miss with every fill in use

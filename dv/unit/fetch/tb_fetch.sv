@@ -40,6 +40,7 @@ module tb_fetch #(
   logic            [            31:0] csr_rdata;
   logic            [BTIC_PACKETS-1:0] check_valid;
   packet_addr_t    [BTIC_PACKETS-1:0] check_addr;
+  logic            [BTIC_PACKETS-1:0] check_fault;
 
   ams_fetch #(
       .FETCH_QUEUE_DEPTH(QUEUE_DEPTH),
@@ -65,7 +66,7 @@ module tb_fetch #(
       .btic_csr_rdata_o  (csr_rdata),
       .btic_check_valid_o(check_valid),
       .btic_check_addr_o (check_addr),
-      .btic_check_fault_i('0)
+      .btic_check_fault_i(check_fault)
   );
 
   initial begin
@@ -215,6 +216,7 @@ module tb_fetch #(
     COV_BTIC_CSR_WRITE,
     COV_BTIC_CSR_READ,
     COV_BTIC_HIT_AFTER_FLUSH,
+    COV_BTIC_EXECUTE_FAULT,
     COV_COUNT
   } cover_e;
 
@@ -239,6 +241,7 @@ module tb_fetch #(
     int            slave_per_mille;     // slot cycles with a slave write into ITCM
     int            lock_percent;        // mbtictag writes that lock their entry
     int            chain_percent;       // redirects to the chain of short jumps
+    bit            deny_hits;           // the execute check faults every packet a hit supplies
   } phase_t;
 
   int            errors;
@@ -313,6 +316,10 @@ module tb_fetch #(
   longint last_flush_ucycle;
   int btic_hits;
   bit hit_short[$];  // per resolved hit, in order: less than 16 bytes, no transfer
+  bit hit_empty[$];  // per resolved hit: it supplied no halfword
+  bit stream_empty;
+  bit deny_pending;  // the target of this hit stream must come faulted
+  logic [31:0] deny_target;
   bit hit_used_now;
   bit stream_short;
   int short_hits;
@@ -364,6 +371,8 @@ module tb_fetch #(
     foreach (ecc_due[b, i]) ecc_due[b][i] = 0;
     foreach (table_entries[e]) table_entries[e] = '{valid: 0, lock: 0, tag: '0};
     hit_short              = {};
+    hit_empty              = {};
+    deny_pending           = 0;
     hit_used_now           = 0;
     table_pointer          = 0;
     flights                = {};
@@ -436,9 +445,27 @@ module tb_fetch #(
 
   // Hits resolve in program order, possibly in the cycle their transfer issues
   function automatic bit next_hit_short();
-    if (hit_short.size() > 0) return hit_short.pop_front();
+    if (hit_short.size() > 0) begin
+      stream_empty = hit_empty.pop_front();
+      return hit_short.pop_front();
+    end
     hit_used_now = 1;
+    stream_empty = u_dut.u_btic.hit_line.count == '0;
     return current_hit_short();
+  endfunction
+
+  // With the execute check faulting every packet a hit supplies, the target
+  // of a hit stream comes with an instruction access fault of its own
+  function automatic expect_t expect_now(logic [31:0] pc);
+    expect_t result;
+    result = expect_at(pc);
+    if (deny_pending && pc == deny_target && !result.fault) begin
+      result.fault       = 1;
+      result.fault_upper = 0;
+      result.fault_ecc   = 0;
+      cover_hits[COV_BTIC_EXECUTE_FAULT]++;
+    end
+    return result;
   endfunction
 
   function automatic void open_stream(int kind, logic [31:0] target);
@@ -521,6 +548,7 @@ module tb_fetch #(
   task automatic btic_back_end(bit frozen, bit redirect_now);
     notice      = '0;
     slave_flush = 1'b0;
+    check_fault = phase.deny_hits ? check_valid : '0;
     csr_we      = 1'b0;
     csr_wdata   = '0;
     csr_index   = INDEX_W'(rng.below(BTIC_ENTRIES));
@@ -741,7 +769,7 @@ module tb_fetch #(
       // Offered slots against the expected stream
       if (!exp_active && id_instr[0].valid) fail("instruction offered before any redirect");
       if (exp_active && !halted && !redirect_now) begin
-        expected0 = expect_at(exp_pc);
+        expected0 = expect_now(exp_pc);
         if (id_instr[0].valid) begin
           check_slot(0, id_instr[0], expected0, exp_pc);
           if (id_instr[1].valid && !expected0.fault && !expected0.taken) begin
@@ -773,7 +801,7 @@ module tb_fetch #(
 
       // Instructions taken
       for (int s = 0; s < take; s++) begin
-        expect_t expected = expect_at(exp_pc);
+        expect_t expected = expect_now(exp_pc);
         taken_total++;
         if (in_itcm_tb(exp_pc)) word_used[exp_pc[15:3]] = 1;
         if (expected.is32 && in_itcm_tb(exp_pc + 2)) word_used[(exp_pc+2)>>3&13'h1FFF] = 1;
@@ -803,8 +831,11 @@ module tb_fetch #(
           // A fill that a redirect cut short still makes a hit, with fewer
           // bytes. The target then comes by the miss bound instead.
           stream_short = 0;
+          stream_empty = 1;
           if (hit) stream_short = next_hit_short();
           if (stream_short) short_hits++;
+          deny_pending = phase.deny_hits && hit && !stream_empty;
+          deny_target  = exp_pc;
           break;
         end
       end
@@ -816,7 +847,9 @@ module tb_fetch #(
 
       // New stream from the back end
       if (redirect_now) begin
-        hit_short = {};
+        hit_short    = {};
+        hit_empty    = {};
+        deny_pending = 0;
         redirects_total++;
         exp_active = 1;
         exp_pc     = redirect_target;
@@ -853,7 +886,10 @@ module tb_fetch #(
       if (u_dut.queue_count >= QUEUE_DEPTH) last_full = ucycle;
       if (u_dut.btic_hit_take) begin
         cover_hits[COV_BTIC_HIT]++;
-        if (!hit_used_now) hit_short.push_back(current_hit_short());
+        if (!hit_used_now) begin
+          hit_short.push_back(current_hit_short());
+          hit_empty.push_back(u_dut.u_btic.hit_line.count == '0);
+        end
       end
       hit_used_now = 0;
       if (u_dut.btic_miss_take) cover_hits[COV_BTIC_MISS]++;
@@ -978,7 +1014,8 @@ module tb_fetch #(
         csr_percent: 0,
         slave_per_mille: 0,
         lock_percent: 0,
-        chain_percent: 0
+        chain_percent: 0,
+        deny_hits: 0
     };
     phase = idle;
     repeat (cycles) begin
@@ -1028,6 +1065,7 @@ module tb_fetch #(
     itcm_odd_rdata  = '0;
     notice          = '0;
     slave_flush     = 1'b0;
+    check_fault     = '0;
     csr_index       = '0;
     csr_we          = 1'b0;
     csr_wdata       = '0;
@@ -1038,31 +1076,35 @@ module tb_fetch #(
     phases.push_back('{name: "strict", cycles: cycles, mode: CONSUME_MAX, steal_percent: 0,
                      slots: 0, redirect_per_mille: 20, stall_per_mille: 20, strict: 1,
                      flush_percent: 5, csr_percent: 5, slave_per_mille: 0, lock_percent: 70,
-                     chain_percent: 5});
+                     chain_percent: 5, deny_hits: 0});
     phases.push_back('{name: "lost-reads", cycles: cycles, mode: CONSUME_MAX, steal_percent: 10,
                      slots: 1, redirect_per_mille: 20, stall_per_mille: 20, strict: 0,
                      flush_percent: 5, csr_percent: 5, slave_per_mille: 100, lock_percent: 70,
-                     chain_percent: 5});
+                     chain_percent: 5, deny_hits: 0});
     phases.push_back('{name: "random", cycles: cycles, mode: CONSUME_RANDOM, steal_percent: 15,
                      slots: 1, redirect_per_mille: 30, stall_per_mille: 10, strict: 0,
                      flush_percent: 5, csr_percent: 10, slave_per_mille: 100, lock_percent: 70,
-                     chain_percent: 5});
+                     chain_percent: 5, deny_hits: 0});
     phases.push_back('{name: "redirect-all", cycles: cycles / 20, mode: CONSUME_RANDOM,
                      steal_percent: 10, slots: 1, redirect_per_mille: 1000, stall_per_mille: 0,
                      strict: 0, flush_percent: 50, csr_percent: 10, slave_per_mille: 300,
-                     lock_percent: 70, chain_percent: 5});
+                     lock_percent: 70, chain_percent: 5, deny_hits: 0});
     phases.push_back('{name: "redirect-half", cycles: cycles / 3, mode: CONSUME_RANDOM,
                      steal_percent: 10, slots: 1, redirect_per_mille: 300, stall_per_mille: 0,
                      strict: 0, flush_percent: 20, csr_percent: 10, slave_per_mille: 100,
-                     lock_percent: 70, chain_percent: 5});
+                     lock_percent: 70, chain_percent: 5, deny_hits: 0});
     phases.push_back('{name: "locks", cycles: cycles / 3, mode: CONSUME_MAX, steal_percent: 5,
                      slots: 1, redirect_per_mille: 100, stall_per_mille: 20, strict: 0,
                      flush_percent: 2, csr_percent: 60, slave_per_mille: 20, lock_percent: 97,
-                     chain_percent: 5});
+                     chain_percent: 5, deny_hits: 0});
     phases.push_back('{name: "fills", cycles: cycles / 3, mode: CONSUME_MAX, steal_percent: 0,
                      slots: 0, redirect_per_mille: 30, stall_per_mille: 150, strict: 1,
                      flush_percent: 60, csr_percent: 5, slave_per_mille: 0, lock_percent: 10,
-                     chain_percent: 60});
+                     chain_percent: 60, deny_hits: 0});
+    phases.push_back('{name: "deny-hits", cycles: cycles / 3, mode: CONSUME_MAX,
+                     steal_percent: 5, slots: 1, redirect_per_mille: 20, stall_per_mille: 20,
+                     strict: 0, flush_percent: 5, csr_percent: 5, slave_per_mille: 20,
+                     lock_percent: 70, chain_percent: 5, deny_hits: 1});
     foreach (phases[p]) run_phase(phases[p]);
 
     // Reset in mid-traffic, then idle and a strict run again
@@ -1071,7 +1113,7 @@ module tb_fetch #(
     run_phase('{name: "after-reset", cycles: cycles / 2, mode: CONSUME_MAX, steal_percent: 0,
               slots: 0, redirect_per_mille: 20, stall_per_mille: 30, strict: 1,
               flush_percent: 5, csr_percent: 5, slave_per_mille: 0, lock_percent: 70,
-              chain_percent: 5});
+              chain_percent: 5, deny_hits: 0});
 
     // Summary
     $display("taken %0d instructions, %0d lookahead transfers, %0d redirects, %0d reads lost",
