@@ -649,8 +649,9 @@ access's data privilege is M, and the other ``prot`` bits are 0. A store
 drives its data in the byte lanes of the aligned 32-bit word with the
 matching ``wstrb``. A SLVERR or DECERR response raises a precise load or store
 access fault with ``mtval`` the address, and a load that faults writes no
-register. A TCM load or store that is younger than a peripheral access waits
-in ID until that access has left WB.
+register. From the cycle the access reaches WB until its response arrives
+the whole hart is frozen, so no younger load or store can write a TCM before
+the access is known to have succeeded. *Timing* gives the cost.
 
 Slave port
 ~~~~~~~~~~

@@ -161,6 +161,21 @@ CSRs: ``mstatus``, ``mstatush``, ``mie``, ``pmpcfg0`` to ``pmpcfg3``,
 ``0x7C0`` to ``0x7FF`` and ``0xBC0`` to ``0xBFF``. The new stream starts at the
 trap vector, at ``mepc`` for ``mret``, and at the next instruction otherwise.
 
+Peripheral accesses
+-------------------
+
+A load or store to peripheral space makes no TCM access and takes the same
+path through EX and MEM as any other. In its WB cycle ``w`` it is presented on
+the master port (``arvalid``, or ``awvalid`` with ``wvalid``), unless an older
+instruction of its pair traps. The hart is frozen from ``w`` until the cycle
+``r`` in which the response is taken (``rvalid`` with ``rready``, or
+``bvalid`` with ``bready``). The access commits in ``r``, and cycles ``w`` to
+``r-1`` are frozen cycles for the release rule. With a bus that accepts the
+address at once and answers ``N`` cycles later, a peripheral access therefore
+costs ``N`` cycles more than a TCM access, and an interrupt that arrives
+meanwhile is taken once the access has committed. A misaligned peripheral
+access traps without a bus access.
+
 Interrupts
 ----------
 
