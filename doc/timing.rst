@@ -170,10 +170,12 @@ the master port (``arvalid``, or ``awvalid`` with ``wvalid``), unless an older
 instruction of its pair traps. The hart is frozen from ``w`` until the cycle
 ``r`` in which the response is taken (``rvalid`` with ``rready``, or
 ``bvalid`` with ``bready``). The access commits in ``r``, and cycles ``w`` to
-``r-1`` are frozen cycles for the release rule. With a bus that accepts the
+``r-1`` are frozen cycles for the release rule, and an older instruction in
+WB beside the access commits in ``r`` with it. With a bus that accepts the
 address at once and answers ``N`` cycles later, a peripheral access therefore
-costs ``N`` cycles more than a TCM access, and an interrupt that arrives
-meanwhile is taken once the access has committed. A misaligned peripheral
+costs ``N`` cycles more than a TCM access. An interrupt whose take would fall
+in ``w`` to ``r-1`` is taken in ``r``, after the access commits, so its
+handler issues in ``r+7``. A misaligned peripheral
 access traps without a bus access.
 
 Interrupts
