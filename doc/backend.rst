@@ -19,6 +19,9 @@ file                 contents
                      ``wfi``, trap and WB redirect, register write, counters,
                      BTIC notices and commit trace
 ``ams_backend_pkg``  stage register types
+``ams_debug``        halt, resume and step state, debug CSRs, register access
+                     port and breakpoint comparators (``rtl/debug``, see
+                     *Debug*)
 ===================  ============================================================
 
 Stages
@@ -192,6 +195,13 @@ WB          illegal CSR access, ``mret`` or ``wfi`` in U-mode, ``ecall``,
             ``ebreak``
 ==========  =================================================================
 
+A breakpoint comparator that matches in ID replaces the instruction the same
+way as an access fault, before the fault is looked at. The exception entry
+carries a ``debug`` bit for the two stops that enter debug mode instead of
+trapping: an ``ebreak`` with ``dcsr.ebreakm`` or ``ebreaku`` set, found in
+WB, and a comparator with the debug action. Such an instruction stops like
+one with an exception, but the CSR file sees no trap.
+
 An instruction carries at most one of them, since faulting and illegal
 instructions do nothing else, so the priority order of the timing page holds.
 A trap caused by an uncorrectable error raises ``ecc_uncorrectable_o`` in the
@@ -247,6 +257,28 @@ low, computes the new value from the operation as for any CSR, and passes the
 committed access on. ``mip.MEIP`` reads ``req_o``. The controller also gets
 ``mret_i`` for every mret and ``exception_i`` for every exception taken at
 WB.
+
+Debug
+-----
+
+``ams_debug`` sits beside the CSR file, and *Debug* gives the rules seen from
+outside. ``ams_wb_commit`` takes a debug entry in an unfrozen cycle, outside a
+slave refetch, for one of two reasons. The first is a pending halt (the
+registered request, or the end of a step), which is decided from flops and
+waits while an ``mret`` is in WB or ``irq_window_q`` runs. The second is a
+stop with the ``debug`` bit. An entry keeps the commits of the cycle like an
+interrupt take, drops a trap, abandons a divide and redirects to the pc after
+the commits, which becomes ``dpc``. A pending halt blocks the interrupt take
+in the same cycle, so ``slot_hold_o`` stays low then.
+
+While the hart is halted ``ams_issue`` gets ``debug_hold_i``, and during a
+step ``single_i`` keeps slot B back and ``debug_hold_i`` rises once slot A has
+issued. A resume is a WB redirect to ``dpc`` that also writes ``dpc`` into
+``commit_pc_q``, so a slave refetch right after it finds the right place.
+
+The register access port takes read port 0 and write port 0 of the register
+file and the CSR port while the hart is halted, selected by a flop of
+``ams_debug``, so no instruction path sees the muxes switch.
 
 BTIC notices
 ------------

@@ -597,13 +597,15 @@ for its registers.
        ``mirqpriok``
    * - ``mbpaddr0`` to ``mbpaddr3``
      - 0x7E0 to 0x7E3
-     - breakpoint comparators (debug)
+     - breakpoint comparators, bits 31:1 a halfword address, bit 0 reads 0
    * - ``mbpctrl``
      - 0x7E4
-     - breakpoint enables and actions (debug)
-   * - ``tselect``, ``dcsr``, ``dpc``, ``dscratch0``
-     - 0x7A0, 0x7B0 to 0x7B2
-     - debug
+     - bits 3:0 enable of comparators 3 to 0, bits 7:4 their action (0
+       breakpoint exception with ``mtval`` = pc, 1 debug mode with cause 2)
+   * - ``dcsr``, ``dpc``, ``dscratch0``
+     - 0x7B0 to 0x7B2
+     - debug mode only (illegal otherwise), see *Debug*. ``tselect`` (0x7A0)
+       is not implemented.
 
 All of these are reset by the hart reset. A source requests an interrupt when
 it is enabled and pending and its priority is above both the threshold and the

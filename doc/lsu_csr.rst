@@ -147,6 +147,16 @@ an unsupported one). ``csr_refetch_o`` is raised for a legal write to
 pulses the matching capture clear in the WB cycle itself, so the TCM clears
 the capture at the end of that cycle.
 
+The debug CSRs (``dcsr``, ``dpc``, ``dscratch0``) and the breakpoint
+comparators (``mbpaddr0`` to ``3``, ``mbpctrl``) live in ``ams_debug``. As
+for the interrupt controller, the file decodes their ranges (0x7B0 to 0x7BF
+and 0x7E0 to 0x7EF), takes ``debug_csr_hit_i`` as the existence flag and
+``debug_csr_rdata_i`` as the value, and passes a legal write on with
+``debug_csr_we_o``. The debug unit reports the three debug CSRs only while
+the hart is halted. The privilege is a register of its own. Debug entry sets
+it to M and a resume to ``dcsr.prv``, and neither can meet a trap or an
+``mret`` in the same cycle.
+
 Trap entry and ``mret`` are applied on top of a write of the same cycle. An
 exception belongs to the instruction in WB, so its write is dropped. An
 interrupt (``trap_interrupt_i``) lets the instruction complete, so its write

@@ -35,6 +35,8 @@ rtl/core/ams_backend_pkg.sv
 rtl/core/ams_issue.sv
 rtl/core/ams_ex_bypass.sv
 rtl/core/ams_wb_commit.sv
+rtl/debug/ams_debug_breakpoint.sv
+rtl/debug/ams_debug.sv
 rtl/core/ams_backend.sv
 rtl/irq/ams_irq_pkg.sv
 rtl/irq/ams_irq_tree.sv

@@ -18,6 +18,8 @@ rtl/core/ams_backend_checker.sv
 rtl/core/ams_backend_bind.sv
 rtl/core/ams_issue_checker.sv
 rtl/core/ams_issue_bind.sv
+rtl/debug/ams_debug_checker.sv
+rtl/debug/ams_debug_bind.sv
 rtl/irq/ams_irq_checker.sv
 rtl/irq/ams_irq_bind.sv
 rtl/irq/ams_irq_entry_checker.sv

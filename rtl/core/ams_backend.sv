@@ -5,7 +5,9 @@
 // write-back, resolves branches and jalr and starts memory ops, and WB
 // commits, writes registers, accesses CSRs and takes traps and interrupts.
 // An interrupt entry redirects fetch to the vector table entry, and fetch
-// reads the handler address from it on its own.
+// reads the handler address from it on its own. Debug halts are taken in WB
+// as well, and the register access port uses the register file and the CSR
+// file while the hart is halted.
 module ams_backend
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -75,7 +77,20 @@ module ams_backend
     input  logic                                vector_done_i = 1'b0,
     input  logic                                vector_fault_i = 1'b0,
     input  logic                                vector_ecc_i = 1'b0,
-    input  logic             [            31:0] vector_target_i = '0
+    input  logic             [            31:0] vector_target_i = '0,
+    // Debug
+    input  logic                                dbg_halt_req_i = 1'b0,
+    input  logic                                dbg_resume_req_i = 1'b0,
+    output logic                                dbg_halted_o,
+    output logic                                dbg_havereset_o,
+    input  logic                                dbg_ackhavereset_i = 1'b0,
+    input  logic                                dbg_reg_req_i = 1'b0,
+    input  logic                                dbg_reg_we_i = 1'b0,
+    input  logic             [            15:0] dbg_reg_regno_i = '0,
+    input  logic             [            31:0] dbg_reg_wdata_i = '0,
+    output logic             [            31:0] dbg_reg_rdata_o,
+    output logic                                dbg_reg_done_o,
+    output logic                                dbg_reg_error_o
 );
 
   localparam int unsigned NUM_PIPES = 2;
@@ -196,6 +211,9 @@ module ams_backend
   logic                                    wfi_wait;
   logic                                    ex_itcm_load;
   logic                                    ex_itcm_store;
+  logic      [ISSUE_WIDTH-1:0][      31:0] id_pc;
+  logic      [ISSUE_WIDTH-1:0]             bp_match;
+  logic      [ISSUE_WIDTH-1:0]             bp_debug;
 
   for (genvar slot = 0; slot < ISSUE_WIDTH; slot++) begin : gen_decode
     ams_decoder u_decoder (
@@ -203,12 +221,36 @@ module ams_backend
         .decoded_o(decoded_raw[slot])
     );
 
-    // An instruction access fault replaces the decode, so the instruction
-    // issues alone and does nothing before it traps in WB
+    assign id_pc[slot] = fetch_instr_i[slot].pc;
+
+    // A breakpoint match or an instruction access fault replaces the decode,
+    // so the instruction issues alone and does nothing before it traps or
+    // enters debug mode in WB. The match comes first.
     always_comb begin
       id_decoded[slot] = decoded_raw[slot];
       id_exc[slot]     = '0;
-      if (fetch_instr_i[slot].fault) begin
+      if (bp_match[slot]) begin
+        id_decoded[slot] = '0;
+        id_decoded[slot].cls = CLASS_ILLEGAL;
+        id_decoded[slot].compressed = fetch_instr_i[slot].compressed;
+        if (bp_debug[slot]) begin
+          id_exc[slot] = '{
+              valid: 1'b1,
+              cause: 5'(DEBUG_CAUSE_TRIGGER),
+              tval: 32'd0,
+              ecc: 1'b0,
+              debug: 1'b1
+          };
+        end else begin
+          id_exc[slot] = '{
+              valid: 1'b1,
+              cause: EXC_BREAKPOINT,
+              tval: fetch_instr_i[slot].pc,
+              ecc: 1'b0,
+              debug: 1'b0
+          };
+        end
+      end else if (fetch_instr_i[slot].fault) begin
         id_decoded[slot] = '0;
         id_decoded[slot].cls = CLASS_ILLEGAL;
         id_decoded[slot].compressed = fetch_instr_i[slot].compressed;
@@ -221,19 +263,20 @@ module ams_backend
             fetch_instr_i[slot].pc + 32'd2
             :
             fetch_instr_i[slot].pc,
-            ecc: fetch_instr_i[slot].fault_ecc
+            ecc: fetch_instr_i[slot].fault_ecc,
+            debug: 1'b0
         };
       end else if (decoded_raw[slot].cls == CLASS_ILLEGAL) begin
         id_exc[slot] = '{
             valid: 1'b1,
             cause: EXC_ILLEGAL,
             tval: fetch_instr_i[slot].instr,
-            ecc: 1'b0
+            ecc: 1'b0,
+            debug: 1'b0
         };
       end
     end
 
-    assign regfile_raddr[2*slot]   = id_decoded[slot].rs1;
     assign regfile_raddr[2*slot+1] = id_decoded[slot].rs2;
 
     always_comb begin
@@ -251,6 +294,16 @@ module ams_backend
     end
   end
 
+  // The register port reads through slot A's first port while the hart is
+  // halted and nothing issues
+  logic              debug_gpr_read;
+  logic [REG_AW-1:0] debug_gpr_addr;
+  logic              debug_issue_hold;
+  logic              debug_issue_single;
+
+  assign regfile_raddr[0] = debug_gpr_read ? debug_gpr_addr : id_decoded[0].rs1;
+  assign regfile_raddr[2] = id_decoded[1].rs1;
+
   ams_issue u_issue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -266,6 +319,8 @@ module ams_backend
       .wb_redirect_i    (wb_redirect),
       .wb_anchor_early_i(slave_refetch),
       .irq_entry_i      (wb_redirect_irq),
+      .debug_hold_i     (debug_issue_hold),
+      .single_i         (debug_issue_single),
       .issue_o          (id_issue),
       .slot_a_pipe1_o   (slot_a_pipe1),
       .frozen_o         (issue_frozen),
@@ -587,14 +642,16 @@ module ams_backend
               :
               EXC_LOAD_MISALIGNED,
               tval: ex_mem_addr,
-              ecc: 1'b0
+              ecc: 1'b0,
+              debug: 1'b0
           };
         end else if (lsu_ex_valid && lsu_fault) begin
           mem_d[pipe].exc = '{
               valid: 1'b1,
               cause: (ex_q[pipe].dec.cls == CLASS_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS,
               tval: ex_mem_addr,
-              ecc: 1'b0
+              ecc: 1'b0,
+              debug: 1'b0
           };
         end
       end
@@ -626,7 +683,8 @@ module ams_backend
           valid: 1'b1,
           cause: (mem_q[1].dec.cls == CLASS_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS,
           tval: mem_q[1].mem_addr,
-          ecc: 1'b1
+          ecc: 1'b1,
+          debug: 1'b0
       };
     end
   end
@@ -672,6 +730,42 @@ module ams_backend
   logic                      irq_slot_hold;
   logic                      vector_fault;
   logic         [31:0]       vector_entry_q;
+  logic                      irq_entry_busy;
+
+  // CSR access of the instruction in WB, before the register port's
+  logic                      wb_csr_valid;
+  csr_op_e                   wb_csr_op;
+  logic         [11:0]       wb_csr_addr;
+  logic         [31:0]       wb_csr_operand;
+  logic                      wb_csr_write;
+
+  // Register writes of WB, before the register port's
+  logic         [ 1:0]       commit_we;
+  logic         [ 1:0][ 4:0] commit_waddr;
+  logic         [ 1:0][31:0] commit_wdata;
+
+  // Debug
+  logic                      debug_halt_pending;
+  logic         [ 2:0]       debug_halt_cause;
+  logic                      debug_resume_ready;
+  logic                      debug_enter;
+  logic         [ 2:0]       debug_cause;
+  logic                      debug_resume;
+  priv_e                     debug_resume_priv;
+  logic         [31:0]       debug_dpc;
+  logic                      debug_ebreakm;
+  logic                      debug_ebreaku;
+  logic                      debug_irq_block;
+  logic                      debug_csr_hit;
+  logic         [31:0]       debug_csr_rdata;
+  logic                      debug_csr_we;
+  logic         [31:0]       debug_csr_wdata;
+  logic                      debug_reg_csr_valid;
+  logic         [11:0]       debug_reg_csr_addr;
+  logic                      debug_reg_csr_write;
+  logic         [31:0]       debug_reg_csr_wdata;
+  logic                      debug_gpr_we;
+  logic         [31:0]       debug_gpr_wdata;
 
   // Interrupts and the PMP are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -682,64 +776,75 @@ module ams_backend
 
 
   ams_wb_commit u_wb_commit (
-      .hold_i             (freeze_i),
-      .cycle_i            (cycle_q),
-      .wb_i               (wb_q),
-      .wb_btic_hit_i      (wb_btic_hit_q),
-      .wb_next_pc_i       (wb_next_pc_q),
-      .wb_itcm_store_i    (wb_itcm_store_q),
-      .slave_refetch_i    (slave_refetch),
-      .commit_pc_i        (commit_pc_q),
-      .mul_result_i       (mul_result_wb),
-      .div_entry_i        (div_entry_q),
-      .div_done_i         (div_done),
-      .div_result_i       (div_result),
-      .ecc_corrected_i    (ecc_corrected_i),
-      .irq_req_i          (irq_req_i),
-      .irq_chain_i        (irq_chain_i),
-      .irq_vector_i       (irq_vector_i),
-      .irq_wake_i         (irq_wake_i),
-      .irq_csr_hit_i      (irq_csr_hit_i),
-      .irq_enabled_i      (csr_irq_enabled),
-      .mret_irq_enabled_i (csr_mret_irq_enabled),
-      .irq_take_o         (irq_take_o),
-      .irq_chain_take_o   (irq_chain_take_o),
-      .irq_exception_o    (irq_exception_o),
-      .irq_slot_hold_o    (irq_slot_hold),
-      .wfi_wait_o         (wfi_wait),
-      .csr_valid_o        (csr_valid),
-      .csr_op_o           (csr_op),
-      .csr_addr_o         (csr_addr),
-      .csr_operand_o      (csr_operand),
-      .csr_write_o        (csr_write),
-      .csr_rdata_i        (csr_rdata),
-      .csr_illegal_i      (csr_illegal),
-      .csr_refetch_i      (csr_refetch),
-      .trap_o             (wb_trap),
-      .trap_interrupt_o   (csr_trap_interrupt),
-      .trap_cause_o       (wb_trap_cause),
-      .trap_epc_o         (csr_trap_epc),
-      .trap_tval_o        (wb_trap_tval),
-      .mret_o             (csr_mret),
-      .mtvec_i            (csr_mtvec),
-      .mepc_i             (csr_mepc),
-      .priv_i             (csr_priv),
-      .retire_cnt_o       (retire_cnt),
-      .events_o           (perf_events),
-      .we_o               (regfile_we),
-      .waddr_o            (regfile_waddr),
-      .wdata_o            (regfile_wdata),
-      .redirect_o         (wb_redirect),
-      .redirect_irq_o     (wb_redirect_irq),
-      .redirect_target_o  (wb_redirect_target),
-      .commit_pc_we_o     (commit_pc_we),
-      .commit_pc_o        (commit_pc),
-      .btic_commit_o      (btic_commit_o),
-      .btic_flush_o       (btic_flush_o),
-      .div_wait_o         (div_wait),
-      .div_flush_o        (div_flush),
-      .ecc_uncorrectable_o(wb_ecc_uncorrectable),
-      .commit_trace_o     (commit_trace_o)
+      .hold_i              (freeze_i),
+      .cycle_i             (cycle_q),
+      .wb_i                (wb_q),
+      .wb_btic_hit_i       (wb_btic_hit_q),
+      .wb_next_pc_i        (wb_next_pc_q),
+      .wb_itcm_store_i     (wb_itcm_store_q),
+      .slave_refetch_i     (slave_refetch),
+      .commit_pc_i         (commit_pc_q),
+      .mul_result_i        (mul_result_wb),
+      .div_entry_i         (div_entry_q),
+      .div_done_i          (div_done),
+      .div_result_i        (div_result),
+      .ecc_corrected_i     (ecc_corrected_i),
+      .irq_req_i           (irq_req_i),
+      .irq_chain_i         (irq_chain_i),
+      .irq_vector_i        (irq_vector_i),
+      .irq_wake_i          (irq_wake_i),
+      .irq_csr_hit_i       (irq_csr_hit_i),
+      .irq_enabled_i       (csr_irq_enabled),
+      .mret_irq_enabled_i  (csr_mret_irq_enabled),
+      .irq_take_o          (irq_take_o),
+      .irq_chain_take_o    (irq_chain_take_o),
+      .irq_exception_o     (irq_exception_o),
+      .irq_slot_hold_o     (irq_slot_hold),
+      .wfi_wait_o          (wfi_wait),
+      .irq_entry_busy_i    (irq_entry_busy),
+      .debug_halt_pending_i(debug_halt_pending),
+      .debug_halt_cause_i  (debug_halt_cause),
+      .debug_resume_ready_i(debug_resume_ready),
+      .debug_dpc_i         (debug_dpc),
+      .debug_ebreakm_i     (debug_ebreakm),
+      .debug_ebreaku_i     (debug_ebreaku),
+      .debug_irq_block_i   (debug_irq_block),
+      .debug_enter_o       (debug_enter),
+      .debug_cause_o       (debug_cause),
+      .debug_resume_o      (debug_resume),
+      .csr_valid_o         (wb_csr_valid),
+      .csr_op_o            (wb_csr_op),
+      .csr_addr_o          (wb_csr_addr),
+      .csr_operand_o       (wb_csr_operand),
+      .csr_write_o         (wb_csr_write),
+      .csr_rdata_i         (csr_rdata),
+      .csr_illegal_i       (csr_illegal),
+      .csr_refetch_i       (csr_refetch),
+      .trap_o              (wb_trap),
+      .trap_interrupt_o    (csr_trap_interrupt),
+      .trap_cause_o        (wb_trap_cause),
+      .trap_epc_o          (csr_trap_epc),
+      .trap_tval_o         (wb_trap_tval),
+      .mret_o              (csr_mret),
+      .mtvec_i             (csr_mtvec),
+      .mepc_i              (csr_mepc),
+      .priv_i              (csr_priv),
+      .retire_cnt_o        (retire_cnt),
+      .events_o            (perf_events),
+      .we_o                (commit_we),
+      .waddr_o             (commit_waddr),
+      .wdata_o             (commit_wdata),
+      .redirect_o          (wb_redirect),
+      .redirect_irq_o      (wb_redirect_irq),
+      .redirect_target_o   (wb_redirect_target),
+      .commit_pc_we_o      (commit_pc_we),
+      .commit_pc_o         (commit_pc),
+      .btic_commit_o       (btic_commit_o),
+      .btic_flush_o        (btic_flush_o),
+      .div_wait_o          (div_wait),
+      .div_flush_o         (div_flush),
+      .ecc_uncorrectable_o (wb_ecc_uncorrectable),
+      .commit_trace_o      (commit_trace_o)
   );
 
   // Interrupt entries. The vector read comes back in the third cycle after
@@ -784,6 +889,96 @@ module ams_backend
   end
 
   assign slot_hold_o = irq_slot_hold || (irq_window_q != '0);
+  assign irq_entry_busy = irq_window_q != '0;
+
+  // ---------------------------------------------------------------------------
+  // Debug
+  // ---------------------------------------------------------------------------
+
+  ams_debug u_debug (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .en_i             (stage_en),
+      .run_i            (running_q),
+      .halt_req_i       (dbg_halt_req_i),
+      .resume_req_i     (dbg_resume_req_i),
+      .halted_o         (dbg_halted_o),
+      .havereset_o      (dbg_havereset_o),
+      .ackhavereset_i   (dbg_ackhavereset_i),
+      .reg_req_i        (dbg_reg_req_i),
+      .reg_we_i         (dbg_reg_we_i),
+      .reg_regno_i      (dbg_reg_regno_i),
+      .reg_wdata_i      (dbg_reg_wdata_i),
+      .reg_rdata_o      (dbg_reg_rdata_o),
+      .reg_done_o       (dbg_reg_done_o),
+      .reg_error_o      (dbg_reg_error_o),
+      .halt_pending_o   (debug_halt_pending),
+      .halt_cause_o     (debug_halt_cause),
+      .resume_ready_o   (debug_resume_ready),
+      .enter_i          (debug_enter),
+      .enter_cause_i    (debug_cause),
+      .enter_pc_i       (commit_pc),
+      .resume_i         (debug_resume),
+      .priv_i           (csr_priv),
+      .resume_priv_o    (debug_resume_priv),
+      .dpc_o            (debug_dpc),
+      .ebreakm_o        (debug_ebreakm),
+      .ebreaku_o        (debug_ebreaku),
+      .irq_block_o      (debug_irq_block),
+      .issue_hold_o     (debug_issue_hold),
+      .issue_single_o   (debug_issue_single),
+      .issue_i          (id_issue[0]),
+      .issue_drop_i     (wb_redirect || ex_redirect),
+      .refetch_i        (slave_refetch),
+      .commit_i         (commit_pc_we),
+      .csr_addr_i       (csr_addr),
+      .csr_hit_o        (debug_csr_hit),
+      .csr_rdata_o      (debug_csr_rdata),
+      .csr_we_i         (debug_csr_we),
+      .csr_wdata_i      (debug_csr_wdata),
+      .reg_csr_valid_o  (debug_reg_csr_valid),
+      .reg_csr_addr_o   (debug_reg_csr_addr),
+      .reg_csr_write_o  (debug_reg_csr_write),
+      .reg_csr_wdata_o  (debug_reg_csr_wdata),
+      .reg_csr_rdata_i  (csr_rdata),
+      .reg_csr_illegal_i(csr_illegal),
+      .reg_gpr_read_o   (debug_gpr_read),
+      .reg_gpr_addr_o   (debug_gpr_addr),
+      .reg_gpr_rdata_i  (regfile_rdata[0]),
+      .reg_gpr_we_o     (debug_gpr_we),
+      .reg_gpr_wdata_o  (debug_gpr_wdata),
+      .id_pc_i          (id_pc),
+      .bp_match_o       (bp_match),
+      .bp_debug_o       (bp_debug)
+  );
+
+  // The register port takes the CSR port and write port 0. WB is empty
+  // while the hart is halted, so neither is in use then.
+  always_comb begin
+    csr_valid   = wb_csr_valid;
+    csr_op      = wb_csr_op;
+    csr_addr    = wb_csr_addr;
+    csr_operand = wb_csr_operand;
+    csr_write   = wb_csr_write;
+    if (debug_gpr_read) begin
+      csr_valid   = debug_reg_csr_valid;
+      csr_op      = debug_reg_csr_write ? CSR_OP_RW : CSR_OP_RS;
+      csr_addr    = debug_reg_csr_addr;
+      csr_operand = debug_reg_csr_write ? debug_reg_csr_wdata : 32'd0;
+      csr_write   = debug_reg_csr_write;
+    end
+  end
+
+  always_comb begin
+    regfile_we    = commit_we;
+    regfile_waddr = commit_waddr;
+    regfile_wdata = commit_wdata;
+    if (debug_gpr_we) begin
+      regfile_we[0]    = 1'b1;
+      regfile_waddr[0] = debug_gpr_addr;
+      regfile_wdata[0] = debug_gpr_wdata;
+    end
+  end
 
   // pc after the last commit; the boot address before the first
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -827,6 +1022,13 @@ module ams_backend
       .mret_i              (csr_mret),
       .chain_i             (irq_chain_take_o),
       .vector_fault_i      (vector_fault),
+      .debug_enter_i       (debug_enter),
+      .debug_resume_i      (debug_resume),
+      .debug_resume_priv_i (debug_resume_priv),
+      .debug_csr_hit_i     (debug_csr_hit),
+      .debug_csr_rdata_i   (debug_csr_rdata),
+      .debug_csr_we_o      (debug_csr_we),
+      .debug_csr_wdata_o   (debug_csr_wdata),
       .mtvec_o             (csr_mtvec),
       .mepc_o              (csr_mepc),
       .priv_o              (csr_priv),
@@ -878,7 +1080,7 @@ module ams_backend
     if (!rst_ni) begin
       div_entry_q <= '0;
     end else if (stage_en) begin
-      if (slave_refetch || irq_take_o) begin
+      if (slave_refetch || irq_take_o || debug_enter) begin
         div_entry_q.valid <= 1'b0;
       end else if (div_wait) begin
         div_entry_q <= (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_DIV)) ? wb_q[1] : wb_q[0];
@@ -892,7 +1094,8 @@ module ams_backend
   assign mem_div = (mem_q[0].valid && (mem_q[0].dec.cls == CLASS_DIV)) ||
       (mem_q[1].valid && (mem_q[1].dec.cls == CLASS_DIV));
   assign div_abort = stage_en && ((wb_redirect && mem_div) || div_flush || slave_refetch
-                                  || (irq_take_o && div_entry_q.valid && !div_done));
+                                  || ((irq_take_o || debug_enter) && div_entry_q.valid
+                                      && !div_done));
 
   assign div_busy = (ex_q[0].valid && (ex_q[0].dec.cls == CLASS_DIV)) ||
       (ex_q[1].valid && (ex_q[1].dec.cls == CLASS_DIV)) ||

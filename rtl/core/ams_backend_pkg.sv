@@ -10,12 +10,20 @@ package ams_backend_pkg;
   // vector read in IF1 to IF3, and the handler's own fetch
   localparam int unsigned IRQ_ENTRY_CYCLES = 7;
 
-  // Exception carried down the pipe, taken in WB
+  // dcsr.cause codes of a debug entry
+  localparam logic [2:0] DEBUG_CAUSE_EBREAK = 3'd1;
+  localparam logic [2:0] DEBUG_CAUSE_TRIGGER = 3'd2;
+  localparam logic [2:0] DEBUG_CAUSE_HALTREQ = 3'd3;
+  localparam logic [2:0] DEBUG_CAUSE_STEP = 3'd4;
+
+  // Exception carried down the pipe, taken in WB. With debug set it enters
+  // debug mode instead, and cause holds the dcsr.cause code.
   typedef struct packed {
     logic        valid;
     logic [4:0]  cause;
     logic [31:0] tval;
     logic        ecc;    // uncorrectable TCM error behind it
+    logic        debug;
   } exc_t;
 
   // Instruction in EX

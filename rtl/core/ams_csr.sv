@@ -2,7 +2,9 @@
 // A CSR instruction in WB reads through one flat address decode that also
 // yields the illegal and refetch flags in the same cycle, and its write is
 // applied at the end of that cycle together with any trap entry or mret.
-// Counters and PMP registers sit in their own submodules.
+// Counters and PMP registers sit in their own submodules. The debug CSRs
+// and the breakpoint comparators live in the debug unit, which says whether
+// an address exists and supplies its value, as the interrupt controller does.
 module ams_csr
   import ams_pkg::*;
 #(
@@ -41,6 +43,10 @@ module ams_csr
     // access fault. Both write mcause and mtval from the trap inputs.
     input  logic                         chain_i = 1'b0,
     input  logic                         vector_fault_i = 1'b0,
+    // Debug entry runs the hart in M-mode, and resume restores dcsr.prv
+    input  logic                         debug_enter_i = 1'b0,
+    input  logic                         debug_resume_i = 1'b0,
+    input  priv_e                        debug_resume_priv_i = PRIV_M,
     output logic  [          31:0]       mtvec_o,
     output logic  [          31:0]       mepc_o,
     output priv_e                        priv_o,
@@ -74,7 +80,13 @@ module ams_csr
     output logic [31:0] irq_csr_wdata_o,
     input  logic [31:0] irq_csr_rdata_i = '0,
     input  logic        irq_csr_hit_i = 1'b0,
-    input  logic        irq_pending_i = 1'b0
+    input  logic        irq_pending_i = 1'b0,
+
+    // Debug CSRs (dcsr, dpc, dscratch0) and breakpoint comparators
+    input  logic        debug_csr_hit_i = 1'b0,
+    input  logic [31:0] debug_csr_rdata_i = '0,
+    output logic        debug_csr_we_o,
+    output logic [31:0] debug_csr_wdata_o
 );
 
   localparam int unsigned PmpCfgCsrs = PmpEntries / 4;
@@ -134,6 +146,7 @@ module ams_csr
   logic  [CounterIndexW-1:0]       counter_index;
   logic  [             63:0]       counter_value;
   logic                            irq_range;
+  logic                            debug_range;
 
   always_comb begin
     mstatus_value                     = '0;
@@ -149,6 +162,8 @@ module ams_csr
                          && (csr_addr_i[6:5] == 2'b00);
   assign counter_high = csr_addr_i[7];
   assign irq_range = csr_addr_i[11:5] == CSR_MIRQEN0[11:5];
+  assign debug_range = (csr_addr_i[11:4] == CSR_DCSR[11:4]) ||
+      (csr_addr_i[11:4] == CSR_MBPADDR0[11:4]);
   assign counter_index = csr_addr_i[CounterIndexW-1:0];
 
   always_comb begin
@@ -217,6 +232,9 @@ module ams_csr
         end else if (irq_range) begin
           exists     = irq_csr_hit_i;
           read_value = irq_csr_rdata_i;
+        end else if (debug_range) begin
+          exists     = debug_csr_hit_i;
+          read_value = debug_csr_rdata_i;
         end else if (csr_addr_i[11:2] == CSR_PMPCFG0[11:2]) begin
           read_value = pmp_cfg_o[4*csr_addr_i[1:0]+:4];
         end else if (csr_addr_i[11:4] == CSR_PMPADDR0[11:4]) begin
@@ -279,9 +297,9 @@ module ams_csr
   logic        chain_take;
   logic        fault_take;
 
-  assign trap_take  = en_i && trap_i;
+  assign trap_take = en_i && trap_i;
   assign chain_take = en_i && chain_i && !trap_i;
-  assign mret_take  = en_i && mret_i && !trap_i && !chain_i;
+  assign mret_take = en_i && mret_i && !trap_i && !chain_i;
   assign fault_take = en_i && vector_fault_i && !trap_i;
   assign csr_we     = en_i && csr_valid_i && csr_write_i && !illegal
                       && !(trap_i && !trap_interrupt_i) && !mret_i;
@@ -311,24 +329,27 @@ module ams_csr
   logic [  HpmCount-1:0][1:0] we_hpm;
   logic                       we_machine_counter;
 
-  assign we_mstatus           = csr_we && (csr_addr_i == CSR_MSTATUS);
-  assign we_mie               = csr_we && (csr_addr_i == CSR_MIE);
-  assign we_mtvec             = csr_we && (csr_addr_i == CSR_MTVEC);
-  assign we_mcounteren        = csr_we && (csr_addr_i == CSR_MCOUNTEREN);
-  assign we_mcountinhibit     = csr_we && (csr_addr_i == CSR_MCOUNTINHIBIT);
-  assign we_mscratch          = csr_we && (csr_addr_i == CSR_MSCRATCH);
-  assign we_mepc              = csr_we && (csr_addr_i == CSR_MEPC);
-  assign we_mcause            = csr_we && (csr_addr_i == CSR_MCAUSE);
-  assign we_mtval             = csr_we && (csr_addr_i == CSR_MTVAL);
-  assign we_mtcmarb           = csr_we && (csr_addr_i == CSR_MTCMARB);
-  assign btic_tag_we_o        = csr_we && (csr_addr_i == CSR_MBTICTAG);
-  assign btic_tag_wdata_o     = wdata;
-  assign btic_index_o         = mbticsel_q;
+  assign we_mstatus = csr_we && (csr_addr_i == CSR_MSTATUS);
+  assign we_mie = csr_we && (csr_addr_i == CSR_MIE);
+  assign we_mtvec = csr_we && (csr_addr_i == CSR_MTVEC);
+  assign we_mcounteren = csr_we && (csr_addr_i == CSR_MCOUNTEREN);
+  assign we_mcountinhibit = csr_we && (csr_addr_i == CSR_MCOUNTINHIBIT);
+  assign we_mscratch = csr_we && (csr_addr_i == CSR_MSCRATCH);
+  assign we_mepc = csr_we && (csr_addr_i == CSR_MEPC);
+  assign we_mcause = csr_we && (csr_addr_i == CSR_MCAUSE);
+  assign we_mtval = csr_we && (csr_addr_i == CSR_MTVAL);
+  assign we_mtcmarb = csr_we && (csr_addr_i == CSR_MTCMARB);
+  assign btic_tag_we_o = csr_we && (csr_addr_i == CSR_MBTICTAG);
+  assign btic_tag_wdata_o = wdata;
+  assign btic_index_o = mbticsel_q;
 
   // The controller takes reads and writes like any CSR of the file
   assign irq_csr_valid_o = en_i && csr_valid_i && !illegal && irq_range
                            && !(trap_i && !trap_interrupt_i);
   assign irq_csr_wdata_o = wdata;
+
+  assign debug_csr_we_o = csr_we && debug_range;
+  assign debug_csr_wdata_o = wdata;
 
   assign itcm_capture_clear_o = csr_we && (csr_addr_i == CSR_MITCMERR);
   assign dtcm_capture_clear_o = csr_we && (csr_addr_i == CSR_MDTCMERR);
@@ -384,26 +405,38 @@ module ams_csr
     end
   end
 
+  // Debug entry never meets a trap or an mret: WB holds back a halt behind an
+  // mret, and traps are dropped in the entry cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      priv_q         <= PRIV_M;
+      priv_q <= PRIV_M;
+    end else if (en_i && debug_enter_i) begin
+      priv_q <= PRIV_M;
+    end else if (en_i && debug_resume_i) begin
+      priv_q <= debug_resume_priv_i;
+    end else if (trap_take || chain_take) begin
+      priv_q <= PRIV_M;
+    end else if (mret_take) begin
+      priv_q <= mstatus_mpp_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       mstatus_mie_q  <= 1'b0;
       mstatus_mpie_q <= 1'b0;
       mstatus_mpp_q  <= PRIV_M;
       mstatus_mprv_q <= 1'b0;
     end else if (trap_take) begin
-      priv_q         <= PRIV_M;
       mstatus_mie_q  <= 1'b0;
       mstatus_mpie_q <= written_mie;
       mstatus_mpp_q  <= priv_q;
       mstatus_mprv_q <= written_mprv;
     end else if (chain_take) begin
       // The mret and the entry after it: MPIE and MPP end as they were
-      priv_q         <= PRIV_M;
       mstatus_mie_q  <= 1'b0;
       mstatus_mprv_q <= (mstatus_mpp_q == PRIV_U) ? 1'b0 : mstatus_mprv_q;
     end else if (mret_take) begin
-      priv_q         <= mstatus_mpp_q;
       mstatus_mie_q  <= mstatus_mpie_q;
       mstatus_mpie_q <= 1'b1;
       mstatus_mpp_q  <= PRIV_U;
@@ -566,12 +599,12 @@ module ams_csr
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign mtvec_o         = {mtvec_base_q, 2'b00};
-  assign mepc_o          = {mepc_q, 1'b0};
-  assign priv_o          = priv_q;
-  assign data_priv_o     = (mstatus_mprv_q && (priv_q == PRIV_M)) ? mstatus_mpp_q : priv_q;
-  assign mstatus_mie_o   = mstatus_mie_q;
-  assign arb_slot_mode_o = tcm_arb_slot_q;
+  assign mtvec_o            = {mtvec_base_q, 2'b00};
+  assign mepc_o             = {mepc_q, 1'b0};
+  assign priv_o             = priv_q;
+  assign data_priv_o        = (mstatus_mprv_q && (priv_q == PRIV_M)) ? mstatus_mpp_q : priv_q;
+  assign mstatus_mie_o      = mstatus_mie_q;
+  assign arb_slot_mode_o    = tcm_arb_slot_q;
 
   // Interrupts may enter now, and an mret would return with them enabled
   assign irq_enabled_o      = mie_meie_q && (mstatus_mie_q || (priv_q == PRIV_U));

@@ -5,7 +5,9 @@
 // holds the first instruction of the new stream until K of them have passed.
 // A slave write into ITCM is anchored at its slot cycle but redirects in the
 // first cycle after it, which already counts. An interrupt entry or tail
-// chain is a WB redirect whose handler issues seven cycles after it.
+// chain is a WB redirect whose handler issues seven cycles after it. Debug
+// holds issue while the hart is halted and lets one instruction through for a
+// single step.
 module ams_issue
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -26,6 +28,10 @@ module ams_issue
     input  logic               wb_anchor_early_i = 1'b0,
     // The WB redirect enters an interrupt handler through the vector table
     input  logic               irq_entry_i = 1'b0,
+    // Halted, or a single step whose instruction has issued
+    input  logic               debug_hold_i = 1'b0,
+    // Single step: slot A alone
+    input  logic               single_i = 1'b0,
     output logic         [1:0] issue_o,
     output logic               slot_a_pipe1_o,
     output logic               frozen_o,
@@ -85,7 +91,8 @@ module ams_issue
   end
 
   // Slot A
-  assign issue_allowed = state_en && !redirect_valid_i && released_o && !frozen_o && !div_busy_i;
+  assign issue_allowed = state_en && !redirect_valid_i && released_o && !frozen_o && !div_busy_i &&
+      !debug_hold_i;
 
   assign issue_a = issue_allowed && fetch_instr_i[0].valid && ready[0] &&
       !(mem_op[0] && store_issued_q);
@@ -113,7 +120,7 @@ module ams_issue
       (decoded_i[1].rs2_en && (decoded_i[1].rs2 == decoded_i[0].rd)) ||
       (decoded_i[1].rd_en && (decoded_i[1].rd == decoded_i[0].rd)));
 
-  assign issue_b = issue_a && fetch_instr_i[1].valid && !slot_a_ends_group && !pair_conflict &&
+  assign issue_b = issue_a && !single_i && fetch_instr_i[1].valid && !slot_a_ends_group && !pair_conflict &&
       !pair_dependent && ready[1] && !(mem_op[1] && store_issued_q);
 
   assign issue_o = {issue_b, issue_a};

@@ -5,7 +5,9 @@
 // exception, and an mret may chain into the next handler. Traps, interrupt
 // entries, mret, fence.i, wfi, stores into ITCM, refetching CSR writes and
 // slave writes into ITCM give a WB redirect, and a divide that finishes
-// commits alone through pipe 0's port.
+// commits alone through pipe 0's port. Debug entry is taken here too, from a
+// halt request, the end of a step, an ebreak or a breakpoint comparator, and
+// so is the resume that leaves debug mode.
 module ams_wb_commit
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -39,6 +41,18 @@ module ams_wb_commit
     output logic irq_exception_o,
     output logic irq_slot_hold_o,  // a take or chain is due, whether or not the cycle is frozen
     output logic wfi_wait_o,
+    input logic irq_entry_busy_i,  // from an interrupt take to its handler's issue
+    // Debug
+    input logic debug_halt_pending_i,
+    input logic [2:0] debug_halt_cause_i,
+    input logic debug_resume_ready_i,
+    input logic [31:0] debug_dpc_i,
+    input logic debug_ebreakm_i,
+    input logic debug_ebreaku_i,
+    input logic debug_irq_block_i,
+    output logic debug_enter_o,
+    output logic [2:0] debug_cause_o,
+    output logic debug_resume_o,
     // CSR file
     output logic csr_valid_o,
     output csr_op_e csr_op_o,
@@ -83,7 +97,14 @@ module ams_wb_commit
   logic                      older_pipe;
   logic                      younger_pipe;
   logic                      lane1_present;
+  logic         [ 1:0]       pipe_stop;
+  logic         [ 1:0]       pipe_debug;
   logic         [ 1:0]       pipe_trap;
+  logic                      halt_ready;
+  logic                      halt;
+  logic                      debug_stop;
+  logic                      debug_flush;
+  logic                      resume;
   logic         [ 1:0]       pipe_retire;
   logic                      div_commit;
   logic         [ 1:0][31:0] pipe_wdata;
@@ -127,7 +148,13 @@ module ams_wb_commit
       exc[pipe] = wb_i[pipe].exc;
       if (!wb_i[pipe].exc.valid) begin
         if ((pipe == 0) && (wb_i[pipe].dec.cls == CLASS_CSR) && csr_illegal_i) begin
-          exc[pipe] = '{valid: 1'b1, cause: EXC_ILLEGAL, tval: wb_i[pipe].instr, ecc: 1'b0};
+          exc[pipe] = '{
+              valid: 1'b1,
+              cause: EXC_ILLEGAL,
+              tval: wb_i[pipe].instr,
+              ecc: 1'b0,
+              debug: 1'b0
+          };
         end else if (wb_i[pipe].dec.cls == CLASS_SYSTEM) begin
           unique case (wb_i[pipe].dec.sys_op)
             SYS_ECALL: begin
@@ -135,11 +162,29 @@ module ams_wb_commit
                   valid: 1'b1,
                   cause: (priv_i == PRIV_U) ? EXC_ECALL_U : EXC_ECALL_M,
                   tval: 32'd0,
-                  ecc: 1'b0
+                  ecc: 1'b0,
+                  debug: 1'b0
               };
             end
             SYS_EBREAK: begin
-              exc[pipe] = '{valid: 1'b1, cause: EXC_BREAKPOINT, tval: wb_i[pipe].pc, ecc: 1'b0};
+              if (((priv_i == PRIV_M) && debug_ebreakm_i) || ((priv_i == PRIV_U) && debug_ebreaku_i))
+              begin
+                exc[pipe] = '{
+                    valid: 1'b1,
+                    cause: 5'(DEBUG_CAUSE_EBREAK),
+                    tval: 32'd0,
+                    ecc: 1'b0,
+                    debug: 1'b1
+                };
+              end else begin
+                exc[pipe] = '{
+                    valid: 1'b1,
+                    cause: EXC_BREAKPOINT,
+                    tval: wb_i[pipe].pc,
+                    ecc: 1'b0,
+                    debug: 1'b0
+                };
+              end
             end
             default: begin
               // mret and wfi are illegal in U-mode
@@ -148,7 +193,8 @@ module ams_wb_commit
                     valid: 1'b1,
                     cause: EXC_ILLEGAL,
                     tval: wb_i[pipe].instr,
-                    ecc: 1'b0
+                    ecc: 1'b0,
+                    debug: 1'b0
                 };
               end
             end
@@ -175,14 +221,22 @@ module ams_wb_commit
       && (wb_i[0].dec.cls == CLASS_CSR) && wb_i[0].dec.csr_write
       && (wb_i[0].dec.csr_addr[11:5] == CSR_MIRQEN0[11:5]) && irq_csr_hit_i;
 
+  // A halt request comes before interrupts. It waits for an mret to commit,
+  // so that dcsr.prv gets the privilege the mret returns to, and for an
+  // interrupt entry to reach its handler.
+  assign halt_ready = debug_halt_pending_i && !mret_in_wb && !irq_entry_busy_i;
+  assign halt = halt_ready && !hold;
+
   // An mret or a controller write that commits keeps the take out of its cycle
-  assign take_ready = irq_req_i && irq_enabled_i && !mret_in_wb && !irq_csr_write_in_wb;
-  assign chain_ready = mret_in_wb && mret_irq_enabled_i && irq_chain_i;
+  assign take_ready = irq_req_i && irq_enabled_i && !mret_in_wb && !irq_csr_write_in_wb
+      && !debug_irq_block_i && !halt_ready;
+  assign chain_ready = mret_in_wb && mret_irq_enabled_i && irq_chain_i && !debug_irq_block_i;
   assign take = take_ready && !hold_i;
   assign irq_slot_hold_o = take_ready || chain_ready;
 
-  // wfi waits in WB until an enabled source is pending
-  assign wfi_wait_o = wfi_in_wb && !irq_wake_i && !take_ready;
+  // wfi waits in WB until an enabled source is pending, but not in a step or
+  // behind a halt request
+  assign wfi_wait_o = wfi_in_wb && !irq_wake_i && !take_ready && !halt_ready && !debug_irq_block_i;
   assign wfi_commit = wfi_in_wb && !wfi_wait_o;
 
   // A store into ITCM is found only after it issued, so a partner may have
@@ -191,16 +245,16 @@ module ams_wb_commit
   assign store_older = older_pipe && lane1_present;
 
   always_comb begin
-    pipe_trap   = '0;
+    pipe_stop   = '0;
     pipe_retire = '0;
     if (!hold && wb_i[older_pipe].valid) begin
       if (exc_valid[older_pipe]) begin
-        pipe_trap[older_pipe] = 1'b1;
+        pipe_stop[older_pipe] = 1'b1;
       end else begin
         pipe_retire[older_pipe] = !is_div[older_pipe] && !(wfi_in_wb && !wfi_commit);
         if (lane1_present) begin
           if (exc_valid[younger_pipe]) begin
-            pipe_trap[younger_pipe] = 1'b1;
+            pipe_stop[younger_pipe] = 1'b1;
           end else begin
             pipe_retire[younger_pipe] = !is_div[younger_pipe];
           end
@@ -209,15 +263,35 @@ module ams_wb_commit
     end
     if (pipe_retire[1] && wb_itcm_store_i && store_older) begin
       pipe_retire[0] = 1'b0;
-      pipe_trap[0]   = 1'b0;
-    end
-    // The interrupt wins over the exception, which then does not commit
-    if (take) begin
-      pipe_trap = '0;
+      pipe_stop[0]   = 1'b0;
     end
   end
 
+  // The interrupt wins over the exception, which then does not commit, and
+  // so does a halt. An ebreak or a breakpoint that enters debug mode stops
+  // like an exception but does not trap.
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_debug_stop
+    assign pipe_debug[pipe] = pipe_stop[pipe] && exc[pipe].debug;
+  end
+
+  assign debug_stop = (pipe_debug != '0) && !take;
+  assign pipe_trap = (take || halt) ? '0 : (pipe_stop & ~pipe_debug);
   assign exc_trap = pipe_trap != '0;
+
+  // Debug entry saves the pc after this cycle's commits in dpc. The stopping
+  // instruction's own cause outranks the halt request and the step.
+  assign debug_enter_o = halt || debug_stop;
+  assign debug_flush = debug_enter_o;
+
+  always_comb begin
+    debug_cause_o = debug_halt_cause_i;
+    if (debug_stop) begin
+      debug_cause_o = pipe_debug[1] ? exc[1].cause[2:0] : exc[0].cause[2:0];
+    end
+  end
+
+  assign resume = debug_resume_ready_i && !hold;
+  assign debug_resume_o = resume;
   assign store_refetch = pipe_retire[1] && wb_itcm_store_i;
 
   // A divide in WB waits for the divider unless an older trap flushes it
@@ -226,7 +300,7 @@ module ams_wb_commit
     div_flush_o = 1'b0;
     for (int unsigned pipe = 0; pipe < 2; pipe++) begin
       if (!hold && wb_i[pipe].valid && is_div[pipe]) begin
-        if (take) begin
+        if (take || debug_flush) begin
           div_flush_o = 1'b1;
         end else if (store_older && pipe_retire[1] && wb_itcm_store_i && pipe == 0) begin
           div_flush_o = 1'b1;
@@ -273,10 +347,14 @@ module ams_wb_commit
 
   always_comb begin
     redirect_o = trap_o || lane0_mret || lane0_refetch || store_refetch
-               || (slave_refetch_i && !hold_i);
+               || (slave_refetch_i && !hold_i) || debug_enter_o || resume;
     redirect_irq_o = take || chain;
     if (take || chain) begin
       redirect_target_o = irq_vector_i;
+    end else if (debug_enter_o) begin
+      redirect_target_o = commit_pc_o;
+    end else if (resume) begin
+      redirect_target_o = debug_dpc_i;
     end else if (exc_trap) begin
       redirect_target_o = mtvec_i;
     end else if (lane0_mret) begin
@@ -293,9 +371,11 @@ module ams_wb_commit
   // Next pc after this cycle's commits, for a later slave refetch. A divide
   // that waits has not committed, and the pc before it already points at it.
   always_comb begin
-    commit_pc_we_o = !hold && (exc_trap || div_commit || pipe_retire != '0);
+    commit_pc_we_o = !hold && (exc_trap || div_commit || pipe_retire != '0 || resume);
     commit_pc_o    = commit_pc_i;
-    if (div_commit) begin
+    if (resume) begin
+      commit_pc_o = debug_dpc_i;
+    end else if (div_commit) begin
       commit_pc_o = div_entry_i.pc + 32'd4;
     end else if (exc_trap) begin
       commit_pc_o = mtvec_i;

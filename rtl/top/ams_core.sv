@@ -2,7 +2,8 @@
 // Fetch runs ahead of issue into its queue, and the back end applies the
 // release rule, so the timing seen at commit follows the program alone.
 // Interrupts are taken at WB and enter through the vector table, which fetch
-// reads in the cycles the release rule waits anyway.
+// reads in the cycles the release rule waits anyway. Debug halts and resumes
+// are taken at WB as well.
 module ams_core #(
   parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
   parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
@@ -49,6 +50,20 @@ module ams_core #(
 
   // Slots held off during an interrupt entry
   output logic                           slot_hold_o,
+
+  // Debug
+  input  logic                           dbg_halt_req_i,
+  input  logic                           dbg_resume_req_i,
+  output logic                           dbg_halted_o,
+  output logic                           dbg_havereset_o,
+  input  logic                           dbg_ackhavereset_i,
+  input  logic                           dbg_reg_req_i,
+  input  logic                           dbg_reg_we_i,
+  input  logic [15:0]                    dbg_reg_regno_i,
+  input  logic [31:0]                    dbg_reg_wdata_i,
+  output logic [31:0]                    dbg_reg_rdata_o,
+  output logic                           dbg_reg_done_o,
+  output logic                           dbg_reg_error_o,
 
   // Status and trace
   output logic                           sleep_o,
@@ -231,7 +246,19 @@ module ams_core #(
     .vector_done_i       (fetch_backend_vector_done),
     .vector_fault_i      (fetch_backend_vector_fault),
     .vector_ecc_i        (fetch_backend_vector_ecc),
-    .vector_target_i     (fetch_backend_vector_target)
+    .vector_target_i     (fetch_backend_vector_target),
+    .dbg_halt_req_i      (dbg_halt_req_i),
+    .dbg_resume_req_i    (dbg_resume_req_i),
+    .dbg_halted_o        (dbg_halted_o),
+    .dbg_havereset_o     (dbg_havereset_o),
+    .dbg_ackhavereset_i  (dbg_ackhavereset_i),
+    .dbg_reg_req_i       (dbg_reg_req_i),
+    .dbg_reg_we_i        (dbg_reg_we_i),
+    .dbg_reg_regno_i     (dbg_reg_regno_i),
+    .dbg_reg_wdata_i     (dbg_reg_wdata_i),
+    .dbg_reg_rdata_o     (dbg_reg_rdata_o),
+    .dbg_reg_done_o      (dbg_reg_done_o),
+    .dbg_reg_error_o     (dbg_reg_error_o)
   );
 
 endmodule

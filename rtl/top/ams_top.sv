@@ -289,6 +289,7 @@ module ams_top #(
 
   // Hart
   logic          tcm_ready;
+  logic          dbg_halted;
   logic [1:0]    ecc_corrected_count;
   commit_trace_t commit_trace;
 
@@ -331,6 +332,18 @@ module ams_top #(
     .ecc_corrected_i      (ecc_corrected_count),
     .itcm_slave_write_i   (itcm_slave_write_done),
     .slot_hold_o          (core_slot_hold),
+    .dbg_halt_req_i       (dbg_halt_req_i),
+    .dbg_resume_req_i     (dbg_resume_req_i),
+    .dbg_halted_o         (dbg_halted),
+    .dbg_havereset_o      (dbg_havereset_o),
+    .dbg_ackhavereset_i   (dbg_ackhavereset_i),
+    .dbg_reg_req_i        (dbg_reg_req_i),
+    .dbg_reg_we_i         (dbg_reg_we_i),
+    .dbg_reg_regno_i      (dbg_reg_regno_i),
+    .dbg_reg_wdata_i      (dbg_reg_wdata_i),
+    .dbg_reg_rdata_o      (dbg_reg_rdata_o),
+    .dbg_reg_done_o       (dbg_reg_done_o),
+    .dbg_reg_error_o      (dbg_reg_error_o),
     .sleep_o              (sleep_o),
     .ecc_uncorrectable_o  (ecc_uncorrectable_o),
     .commit_trace_o       (commit_trace)
@@ -362,12 +375,8 @@ module ams_top #(
   assign m_axi_arprot_o  = '0;
   assign m_axi_rready_o  = 1'b1;
 
-  // Debug not built yet: the hart never halts
-  assign dbg_halted_o    = 1'b0;
-  assign dbg_running_o   = hart_rst_n && !hart_block;
-  assign dbg_havereset_o = 1'b0;
-  assign dbg_reg_rdata_o = '0;
-  assign dbg_reg_done_o  = 1'b0;
-  assign dbg_reg_error_o = 1'b0;
+  // Debug status: the halted flag lives in the hart's reset domain
+  assign dbg_halted_o  = dbg_halted;
+  assign dbg_running_o = hart_rst_n && !hart_block && !dbg_halted;
 
 endmodule

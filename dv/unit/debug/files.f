@@ -1,0 +1,2 @@
+-f rtl/ams_sim.f
+dv/unit/debug/tb_debug.sv
