@@ -2,9 +2,17 @@
 // inverse Park and space-vector PWM
 #include "foc.h"
 
-// Quarter-wave sine in Q15 at 256 points a turn, filled by foc_init. It is
-// writable data, so it lives in DTCM and its loads freeze nothing.
-int16_t foc_sine[FOC_SINE_SIZE];
+// The hart predicts forward branches not taken, so rare cases (saturation,
+// duty limits) go behind unlikely branches and land out of line
+#define foc_unlikely(condition) __builtin_expect(!!(condition), 0)
+
+// Sine in Q15 at 256 points a turn, filled by foc_init. A quarter turn and
+// one more point are repeated past the end, so the cosine and the upper
+// interpolation point are loads at fixed offsets from the sine's entry and no
+// index is wrapped. It is writable data, so it lives in DTCM and its loads
+// freeze nothing.
+#define FOC_COSINE_OFFSET (FOC_SINE_SIZE / 4)
+int16_t foc_sine[FOC_SINE_SIZE + FOC_COSINE_OFFSET + 1];
 
 // Sector number from the three sign bits of the reference voltages
 int8_t foc_sector_map[8] = {0, 2, 6, 1, 4, 3, 5, 0};
@@ -34,6 +42,8 @@ void foc_init(foc_state_t *state) {
     value = quarter_sine(z);
     foc_sine[k] = (int16_t)((quadrant & 2) ? -value : value);
   }
+  for (int k = FOC_SINE_SIZE; k < FOC_SINE_SIZE + FOC_COSINE_OFFSET + 1; k++)
+    foc_sine[k] = foc_sine[k - FOC_SINE_SIZE];
 
   state->pi_d.kp = 2800;
   state->pi_d.ki = 410;
@@ -47,12 +57,10 @@ void foc_init(foc_state_t *state) {
 
 // Interpolated sine of an angle in 1/65536 of a turn
 static int32_t sine_of(uint32_t angle) {
-  uint32_t index = (angle >> 8) & (FOC_SINE_SIZE - 1);
+  const int16_t *entry = &foc_sine[(angle >> 8) & (FOC_SINE_SIZE - 1)];
   int32_t fraction = angle & 0xff;
-  int32_t low = foc_sine[index];
-  int32_t high = foc_sine[(index + 1) & (FOC_SINE_SIZE - 1)];
 
-  return low + (((high - low) * fraction) >> 8);
+  return entry[0] + (((entry[1] - entry[0]) * fraction) >> 8);
 }
 
 // Fixed inputs: a rotating current vector and a stepped torque reference
@@ -67,43 +75,106 @@ void foc_make_input(int step, foc_input_t *in) {
   in->iq_ref = 6000 + step * 1900;
 }
 
-static int32_t saturate(int32_t value, int32_t limit) {
+// Whether value lies outside -limit to limit, by one unsigned compare
+static inline uint32_t outside(int32_t value, int32_t limit) {
+  return (uint32_t)value + (uint32_t)limit > 2 * (uint32_t)limit;
+}
+
+static inline int32_t saturate(int32_t value, int32_t limit) {
   if (value > limit) return limit;
   if (value < -limit) return -limit;
   return value;
 }
 
-static int32_t pi_update(foc_pi_t *pi, int32_t reference, int32_t measured) {
-  int32_t error = reference - measured;
-  int32_t proportional = (pi->kp * error) >> 12;
+// Branch-free maximum and minimum. The differences of the phase voltages
+// stay far inside 32 bits, so the sign of a - b orders them.
+static inline int32_t max_of(int32_t a, int32_t b) {
+  int32_t difference = a - b;
 
-  pi->integral = saturate(pi->integral + ((pi->ki * error) >> 12), pi->limit);
-  return saturate(proportional + pi->integral, pi->limit);
+  return a - (difference & (difference >> 31));
 }
 
-static int32_t duty_of(int32_t voltage) {
-  int32_t duty = FOC_PWM_PERIOD / 2 + ((voltage * (FOC_PWM_PERIOD / 2)) >> 15);
+static inline int32_t min_of(int32_t a, int32_t b) {
+  int32_t difference = a - b;
 
+  return b + (difference & (difference >> 31));
+}
+
+static inline int32_t duty_of(int32_t voltage) {
+  return FOC_PWM_PERIOD / 2 + ((voltage * (FOC_PWM_PERIOD / 2)) >> 15);
+}
+
+static inline int32_t limit_duty(int32_t duty) {
   if (duty < 0) return 0;
   if (duty > FOC_PWM_PERIOD) return FOC_PWM_PERIOD;
   return duty;
 }
 
+// The hart predicts forward branches not taken, and the limits are rarely
+// reached. So the common path assumes that no integral, voltage or duty is
+// limited, one unlikely branch per group tests that, and the out-of-line
+// path redoes the group with every limit applied. The d and q loops sit in
+// one basic block, so the compiler can interleave them.
 void foc_step(foc_state_t *state, const foc_input_t *in, foc_output_t *out) {
-  int32_t sine = sine_of(in->angle);
-  int32_t cosine = sine_of(in->angle + 16384);
+  // Inputs and controller state
+  uint32_t angle = in->angle;
+  int32_t current_a = in->current_a;
+  int32_t current_b = in->current_b;
+  int32_t id_ref = in->id_ref;
+  int32_t iq_ref = in->iq_ref;
+  int32_t kp_d = state->pi_d.kp;
+  int32_t ki_d = state->pi_d.ki;
+  int32_t integral_d = state->pi_d.integral;
+  int32_t limit_d = state->pi_d.limit;
+  int32_t kp_q = state->pi_q.kp;
+  int32_t ki_q = state->pi_q.ki;
+  int32_t integral_q = state->pi_q.integral;
+  int32_t limit_q = state->pi_q.limit;
+
+  // Sine and cosine share the table entry and the fraction
+  const int16_t *entry = &foc_sine[(angle >> 8) & (FOC_SINE_SIZE - 1)];
+  int32_t fraction = angle & 0xff;
+  int32_t sine_low = entry[0];
+  int32_t sine_high = entry[1];
+  int32_t cosine_low = entry[FOC_COSINE_OFFSET];
+  int32_t cosine_high = entry[FOC_COSINE_OFFSET + 1];
+  int32_t sine = sine_low + (((sine_high - sine_low) * fraction) >> 8);
+  int32_t cosine = cosine_low + (((cosine_high - cosine_low) * fraction) >> 8);
 
   // Clarke
-  int32_t alpha = in->current_a;
-  int32_t beta = ((in->current_a + 2 * in->current_b) * FOC_INV_SQRT3) >> 15;
+  int32_t alpha = current_a;
+  int32_t beta = ((current_a + 2 * current_b) * FOC_INV_SQRT3) >> 15;
 
   // Park
   int32_t id = (alpha * cosine + beta * sine) >> 15;
   int32_t iq = (beta * cosine - alpha * sine) >> 15;
 
+  out->id = id;
+  out->iq = iq;
+
   // Current loops
-  int32_t vd = pi_update(&state->pi_d, in->id_ref, id);
-  int32_t vq = pi_update(&state->pi_q, in->iq_ref, iq);
+  int32_t error_d = id_ref - id;
+  int32_t error_q = iq_ref - iq;
+  int32_t proportional_d = (kp_d * error_d) >> 12;
+  int32_t proportional_q = (kp_q * error_q) >> 12;
+  int32_t sum_d = integral_d + ((ki_d * error_d) >> 12);
+  int32_t sum_q = integral_q + ((ki_q * error_q) >> 12);
+  int32_t vd = proportional_d + sum_d;
+  int32_t vq = proportional_q + sum_q;
+
+  integral_d = sum_d;
+  integral_q = sum_q;
+  if (foc_unlikely(outside(sum_d, limit_d) | outside(sum_q, limit_q) | outside(vd, limit_d) |
+                   outside(vq, limit_q))) {
+    integral_d = saturate(sum_d, limit_d);
+    integral_q = saturate(sum_q, limit_q);
+    vd = saturate(proportional_d + integral_d, limit_d);
+    vq = saturate(proportional_q + integral_q, limit_q);
+  }
+  state->pi_d.integral = integral_d;
+  state->pi_q.integral = integral_q;
+  out->vd = vd;
+  out->vq = vq;
 
   // Inverse Park
   int32_t v_alpha = (vd * cosine - vq * sine) >> 15;
@@ -118,20 +189,23 @@ void foc_step(foc_state_t *state, const foc_input_t *in, foc_output_t *out) {
   int sign_bits = (v_beta > 0) | (((scaled_alpha - v_beta) > 0) << 1) | (((-scaled_alpha - v_beta) > 0) << 2);
 
   // Min-max injection centres the three duty cycles
-  int32_t high = va > vb ? va : vb;
-  int32_t low = va < vb ? va : vb;
-  int32_t offset;
+  int32_t high = max_of(max_of(va, vb), vc);
+  int32_t low = min_of(min_of(va, vb), vc);
+  int32_t offset = -((high + low) >> 1);
+  int32_t duty_a = duty_of(va + offset);
+  int32_t duty_b = duty_of(vb + offset);
+  int32_t duty_c = duty_of(vc + offset);
 
-  if (vc > high) high = vc;
-  if (vc < low) low = vc;
-  offset = -((high + low) >> 1);
-
-  out->id = id;
-  out->iq = iq;
-  out->vd = vd;
-  out->vq = vq;
-  out->duty_a = duty_of(va + offset);
-  out->duty_b = duty_of(vb + offset);
-  out->duty_c = duty_of(vc + offset);
+  out->duty_a = duty_a;
+  out->duty_b = duty_b;
+  out->duty_c = duty_c;
   out->sector = foc_sector_map[sign_bits];
+
+  // Duties are stored first and stored again when one is limited
+  if (foc_unlikely(((uint32_t)duty_a > FOC_PWM_PERIOD) | ((uint32_t)duty_b > FOC_PWM_PERIOD) |
+                   ((uint32_t)duty_c > FOC_PWM_PERIOD))) {
+    out->duty_a = limit_duty(duty_a);
+    out->duty_b = limit_duty(duty_b);
+    out->duty_c = limit_duty(duty_c);
+  }
 }
