@@ -1,24 +1,26 @@
-# Formal proofs at small sizes: make formal
-# Each proof is one task of a .sby file, run from the repository root into
-# $(BUILD_DIR)/formal/<file>_<task>. A task passes only when the prover
-# returns PASS, so a failed, undecided or unreached result fails the target.
+# Formal proofs at small sizes
 
 BUILD_DIR ?= build
 SIM ?= tools/sim
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 
+# Longest first, so that make -j2 keeps both cores busy
 FORMAL_PROOFS := \
+  fetch_order:calm_btic_bmc \
+  fetch_order:miss_bmc \
+  fetch_order:btic_bmc \
+  fetch_order:calm_bmc \
+  fetch_order:miss_cover \
+  fetch_order:btic_cover \
+  fetch_order:calm_cover \
+  fetch_order:calm_btic_cover \
   tcm:itcm \
   tcm:dtcm \
   btic:prove \
   btic:cover \
   irq:prove \
-  irq:cover \
-  fetch_order:miss_bmc \
-  fetch_order:miss_cover \
-  fetch_order:btic_bmc \
-  fetch_order:btic_cover
+  irq:cover
 
 FORMAL_TARGETS := $(foreach p,$(FORMAL_PROOFS),formal-$(subst :,-,$(p)))
 
@@ -53,7 +55,8 @@ formal-tools:
 	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
 	done
 
-# formal-<file>-<task> runs task <task> of formal/<dir>/<file>.sby
+# formal-<file>-<task> runs one task of formal/*/<file>.sby. Only PASS counts,
+# so a failed, undecided or unreached result fails the target.
 $(FORMAL_TARGETS): formal-%: formal-tools
 	@mkdir -p $(FORMAL_DIR)
 	@file=$(firstword $(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \

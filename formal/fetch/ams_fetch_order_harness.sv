@@ -10,7 +10,8 @@ module ams_fetch_order_harness
     parameter int unsigned FETCH_QUEUE_DEPTH = 2,
     parameter int unsigned BTIC_ENTRIES      = 4,
     parameter bit          SMALL_DATA        = 1'b1,
-    parameter bit          COVER_HIT         = 1'b0
+    parameter bit          COVER_HIT         = 1'b0,
+    parameter bit          CALM              = 1'b0
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
@@ -183,6 +184,18 @@ module ams_fetch_order_harness
       no_issue_on_redirect_or_freeze :
       assume (!(redirect.valid || freeze_i) || id_issue_cnt_i == 2'd0);
       grant_needs_request : assume (!itcm_gnt_i || itcm_req.req);
+    end
+  end
+
+  // Calm back end: every read granted, no slot cycle, and ID takes every
+  // offered instruction, so that a deeper bound fits the time limit
+  if (CALM) begin : gen_calm
+    always_comb begin
+      if (rst_ni) begin
+        calm_grant : assume (itcm_gnt_i == itcm_req.req);
+        calm_no_freeze : assume (!freeze_i);
+        calm_issue : assume (redirect.valid || id_issue_cnt_i == slots_valid);
+      end
     end
   end
 

@@ -1,7 +1,7 @@
 rtl/pkg/ams_pkg.sv
 rtl/tcm/ams_secded_pkg.sv
-rtl/tcm/ams_secded_enc.sv
 formal/common/ams_secded_free.sv
+rtl/pmp/ams_pmp.sv
 rtl/fetch/ams_fetch_pkg.sv
 rtl/fetch/ams_fetch_predecode.sv
 rtl/fetch/ams_fetch_queue.sv

@@ -1,18 +1,5 @@
-rtl/pkg/ams_pkg.sv
-rtl/tcm/ams_secded_pkg.sv
-rtl/tcm/ams_secded_syndrome.sv
-rtl/tcm/ams_secded_correct.sv
-rtl/fetch/ams_fetch_pkg.sv
-rtl/fetch/ams_fetch_predecode.sv
-rtl/fetch/ams_fetch_queue.sv
-rtl/fetch/ams_fetch_aligner.sv
-rtl/fetch/ams_btic.sv
-rtl/fetch/ams_fetch.sv
-rtl/fetch/ams_fetch_checker.sv
-rtl/fetch/ams_fetch_bind.sv
+-f dv/unit/fetch/fetch_sim.f
 formal/sim/ams_fetch_order_checker.sv
 formal/sim/ams_fetch_order_bind.sv
 formal/sim/ams_btic_fresh_checker.sv
 formal/sim/ams_btic_fresh_bind.sv
-dv/unit/fetch/tb_fetch_pkg.sv
-dv/unit/fetch/tb_fetch.sv
