@@ -49,6 +49,7 @@ typedef struct {
 
 void foc_init(foc_state_t *state);
 void foc_make_input(int step, foc_input_t *in);
-void foc_step(foc_state_t *state, const foc_input_t *in, foc_output_t *out);
+void foc_step(foc_state_t *restrict state, const foc_input_t *restrict in,
+              foc_output_t *restrict out);
 
 #endif

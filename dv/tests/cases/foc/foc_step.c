@@ -2,8 +2,8 @@
 // inverse Park and space-vector PWM
 #include "foc.h"
 
-// The hart predicts forward branches not taken, so rare cases (saturation,
-// duty limits) go behind unlikely branches and land out of line
+// The hart predicts forward branches not taken, so the compiler must place
+// the rare case out of line
 #define foc_unlikely(condition) __builtin_expect(!!(condition), 0)
 
 // Sine in Q15 at 256 points a turn, filled by foc_init. A quarter turn and
@@ -75,19 +75,14 @@ void foc_make_input(int step, foc_input_t *in) {
   in->iq_ref = 6000 + step * 1900;
 }
 
-// Whether value lies outside -limit to limit, by one unsigned compare
-static inline uint32_t outside(int32_t value, int32_t limit) {
-  return (uint32_t)value + (uint32_t)limit > 2 * (uint32_t)limit;
+// Negative exactly when value lies outside -limit to limit. ORed over a
+// group, one sign test covers every limit in it.
+static inline int32_t outside(int32_t value, int32_t limit) {
+  return (value + limit) | (limit - value);
 }
 
-static inline int32_t saturate(int32_t value, int32_t limit) {
-  if (value > limit) return limit;
-  if (value < -limit) return -limit;
-  return value;
-}
-
-// Branch-free maximum and minimum. The differences of the phase voltages
-// stay far inside 32 bits, so the sign of a - b orders them.
+// Branch-free maximum and minimum. The values compared stay within a few
+// times 2^15, so a - b cannot overflow and its sign orders a and b.
 static inline int32_t max_of(int32_t a, int32_t b) {
   int32_t difference = a - b;
 
@@ -100,22 +95,25 @@ static inline int32_t min_of(int32_t a, int32_t b) {
   return b + (difference & (difference >> 31));
 }
 
+static inline int32_t saturate(int32_t value, int32_t limit) {
+  return max_of(min_of(value, limit), -limit);
+}
+
 static inline int32_t duty_of(int32_t voltage) {
   return FOC_PWM_PERIOD / 2 + ((voltage * (FOC_PWM_PERIOD / 2)) >> 15);
 }
 
 static inline int32_t limit_duty(int32_t duty) {
-  if (duty < 0) return 0;
-  if (duty > FOC_PWM_PERIOD) return FOC_PWM_PERIOD;
-  return duty;
+  return min_of(max_of(duty, 0), FOC_PWM_PERIOD);
 }
 
-// The hart predicts forward branches not taken, and the limits are rarely
-// reached. So the common path assumes that no integral, voltage or duty is
-// limited, one unlikely branch per group tests that, and the out-of-line
-// path redoes the group with every limit applied. The d and q loops sit in
-// one basic block, so the compiler can interleave them.
-void foc_step(foc_state_t *state, const foc_input_t *in, foc_output_t *out) {
+// The limits are rarely reached, so the common path assumes that no
+// integral, voltage or duty is limited and one unlikely branch a group checks
+// that. The out-of-line path redoes the group with every limit applied and
+// stores again. Without branches inside a group, the compiler can interleave
+// the d and q loops.
+void foc_step(foc_state_t *restrict state, const foc_input_t *restrict in,
+              foc_output_t *restrict out) {
   // Inputs and controller state
   uint32_t angle = in->angle;
   int32_t current_a = in->current_a;
@@ -162,19 +160,21 @@ void foc_step(foc_state_t *state, const foc_input_t *in, foc_output_t *out) {
   int32_t vd = proportional_d + sum_d;
   int32_t vq = proportional_q + sum_q;
 
-  integral_d = sum_d;
-  integral_q = sum_q;
-  if (foc_unlikely(outside(sum_d, limit_d) | outside(sum_q, limit_q) | outside(vd, limit_d) |
-                   outside(vq, limit_q))) {
+  state->pi_d.integral = sum_d;
+  state->pi_q.integral = sum_q;
+  out->vd = vd;
+  out->vq = vq;
+  if (foc_unlikely((outside(sum_d, limit_d) | outside(sum_q, limit_q) | outside(vd, limit_d) |
+                    outside(vq, limit_q)) < 0)) {
     integral_d = saturate(sum_d, limit_d);
     integral_q = saturate(sum_q, limit_q);
     vd = saturate(proportional_d + integral_d, limit_d);
     vq = saturate(proportional_q + integral_q, limit_q);
+    state->pi_d.integral = integral_d;
+    state->pi_q.integral = integral_q;
+    out->vd = vd;
+    out->vq = vq;
   }
-  state->pi_d.integral = integral_d;
-  state->pi_q.integral = integral_q;
-  out->vd = vd;
-  out->vq = vq;
 
   // Inverse Park
   int32_t v_alpha = (vd * cosine - vq * sine) >> 15;
@@ -201,9 +201,8 @@ void foc_step(foc_state_t *state, const foc_input_t *in, foc_output_t *out) {
   out->duty_c = duty_c;
   out->sector = foc_sector_map[sign_bits];
 
-  // Duties are stored first and stored again when one is limited
-  if (foc_unlikely(((uint32_t)duty_a > FOC_PWM_PERIOD) | ((uint32_t)duty_b > FOC_PWM_PERIOD) |
-                   ((uint32_t)duty_c > FOC_PWM_PERIOD))) {
+  if (foc_unlikely((duty_a | (FOC_PWM_PERIOD - duty_a) | duty_b | (FOC_PWM_PERIOD - duty_b) |
+                    duty_c | (FOC_PWM_PERIOD - duty_c)) < 0)) {
     out->duty_a = limit_duty(duty_a);
     out->duty_b = limit_duty(duty_b);
     out->duty_c = limit_duty(duty_c);
