@@ -221,6 +221,36 @@ them. The instructions counted are those of the step (the
 ``minstret`` read that opens the window is taken off), and the cycles run from
 the opening ``mcycle`` read to the closing one.
 
+Coding rules for the FOC step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every branch in the step costs what the static rule of ``doc/timing.rst``
+says, so we write the step for that rule, as firmware for this hart would be
+written. The algorithm, the Q formats and every output are those of the plain
+version, and only the code shape changes.
+
+* The common case falls through. A limit is rarely reached, so each group
+  (the two integrals and the two voltages, then the three duties) is checked
+  by one sign test behind ``__builtin_expect``. The value
+  ``(v + limit) | (limit - v)``, ORed over the group, is negative when any
+  value is out of range. The
+  limited case lies out of line after the return, redoes the group with every
+  limit applied and stores its values again.
+* No branch sits inside a group, so the compiler can interleave the d and q
+  loops. Minimum and maximum (the min-max injection, and the limits on the
+  out-of-line path) are branch-free, from the sign of a difference.
+* Helpers are ``static inline``, so the return is the only ``jalr`` in the
+  step.
+* The sine table repeats a quarter turn and one more point past its end, so
+  the sine, the cosine and both interpolation points are four loads at fixed
+  offsets from one address, with no index wrapped.
+* The pointer arguments are ``restrict``, so loads and stores of different
+  structures may pass each other.
+
+With the fixed inputs the q loop reaches its limit in the last three steps,
+which therefore run the out-of-line path and take about 30 cycles more.
+The duties never reach 0 or 2000 with these gains and limits.
+
 The ISA programs (``dv/tests/cases/isa/``) and the random programs come with
 the model, and ``test-top`` runs them as well.
 
@@ -255,10 +285,11 @@ target                  result
 ``make test-top``       59 passed, 0 failed, and ``hart_start_offset`` failing
                         as listed: cycle 0 comes 3 cycles after the first edge
                         that sees the core reset release, not 1
-``make ipc``            2906 instructions in 2917 cycles over 16 steps, IPC
-                        0.996, below the 1.25 target. The steps hold 91
-                        BTIC misses (2 cycles each) and 132 mispredicts or
-                        ``jalr`` (4 cycles each), about 44 cycles a step
+``make ipc``            2725 instructions in 2088 cycles over 16 steps, IPC
+                        1.305, above the 1.25 target. The steps hold 2 BTIC
+                        misses and 19 mispredicts or ``jalr``, which are the
+                        16 returns and the branch of the 3 steps that reach
+                        a limit
 ``make tb-verilator``   builds, and the timing programs run in it
 ======================  =========================================================
 
