@@ -109,9 +109,15 @@ counted from the reset cycle.
      - pass
    * - no BTIC hit from an entry or fill older than the last flush
      - ``hit_is_fresh``, ``stale_entry_never_hits``,
-       ``stale_fill_never_hits``
-     - same names in ``ams_btic_fresh_checker``
+       ``stale_fill_never_hits`` in ``ams_btic_props``
+     - ``hit_is_fresh`` in ``ams_btic_checker``
      - unbounded
+     - pass
+   * - no halfword read before the last flush reaches a live BTIC fill
+     - ``collected_lane0_fresh``, ``collected_lane1_fresh`` in the fetch
+       harness
+     - none (see below)
+     - bounded
      - pass
    * - interrupt request on flops in cycle 2, synchronizer of two cycles
      - ``request_in_cycle_two``, ``sync_two_cycles``,
@@ -153,9 +159,9 @@ Fetch order
 
 ``formal/fetch/ams_fetch_order_harness.sv`` drives ``ams_fetch`` as the back
 end and the ITCM would, with free redirects, grants, freezes, issue counts,
-BTIC notices, slave flushes and CSR writes. Its only assumptions are those of
-the back end's contract: ID takes at most the valid slots, nothing while a
-redirect or freeze is valid, and a grant comes only with a request.
+BTIC notices, slave flushes and CSR writes. Its assumptions in every task are
+those of the back end's contract: ID takes at most the valid slots, nothing
+while a redirect or freeze is valid, and a grant comes only with a request.
 
 A reference pc is set by every redirect and moves on by every instruction ID
 takes, to the instruction's predicted target when it is marked predicted
@@ -180,13 +186,15 @@ time limit:
   which is outside ITCM and faults;
 * the check bits are free, so corrected and uncorrectable packets still occur.
 
-Four tasks run the harness. The ``miss`` tasks replace the BTIC with a
-stand-in that never hits and lets the prover choose whether a fill is free.
-The ``calm`` tasks also grant every read, raise no freeze and let ID take
-every offered instruction, which buys one or two more cycles.
+The harness runs in four configurations, each as a bounded task and a cover
+task. The ``miss`` configurations replace the BTIC with a stand-in that never
+hits and lets the prover choose whether a fill is free. The ``calm`` ones also
+grant every read, raise no freeze and let ID take every offered instruction,
+which buys one or two more cycles. The two with ``ams_btic`` add the
+freshness check described under *BTIC freshness*.
 
 ==============  ============  =========================  ======
-task            BTIC          back end and ITCM          bound
+configuration   BTIC          back end and ITCM          bound
 ==============  ============  =========================  ======
 ``miss``        never hits    free                       8
 ``btic``        ``ams_btic``  free                       7
@@ -215,11 +223,18 @@ takes its fill's bit when the fill retires into it. Every hit must come from
 an entry or fill whose bit is set. The helpers ``valid_entry_is_fresh`` and
 ``live_fill_is_fresh`` make the proof inductive.
 
-This is a proof of ``ams_btic`` alone. That a fill opened after a flush
-collects only packets read after it rests on the fetch unit, where a lookup
-waits for IF3 to empty and a back end redirect empties IF2 and IF3. The
-fetch order proof above does not track read times, so that part is checked by
-the fetch testbench only.
+This proof covers ``ams_btic`` alone, where "collected" means handed to the
+BTIC. The ``btic`` and ``calm_btic`` fetch tasks close the gap to the ITCM
+read. The harness marks a lane in IF2, IF3 or the collection register stale
+when a flush comes in or after the cycle of its read, and asserts that no
+stale lane is collected into a live fill. This needs two assumptions that hold
+in the hart: the back end refetches in the cycle after every flush, and a
+slave write owns ITCM in its cycle, so no fetch read is granted beside it.
+The check holds within the bounds of both tasks. The first collection after a
+flush is reached in cycle 8, so it is inside the 9-cycle bound of
+``calm_btic`` only. There is no simulator form of this check. The fetch
+testbench changes the code at every flush and compares every offered
+instruction with the current image, which catches a stale hit directly.
 
 Interrupt entry
 ---------------
@@ -234,8 +249,8 @@ controller CSR write empties the tree in cycle 0 or 1.
 The rest of the 10-cycle entry lies in the hart: the take in WB in cycle 2,
 the vector read in cycles 3 to 5 and the handler's issue in cycle 9, seven
 cycles after the take. ``formal/irq/ams_irq_entry_props.sv`` holds it in the
-prover's form, bound into ``ams_core`` on the same signals as the interrupt
-entry checker of the RTL, which holds it as concurrent assertions. The tasks
+prover's form, bound into ``ams_core`` on the same signals as
+``ams_irq_entry_checker``, which holds it as concurrent assertions. The tasks
 of ``formal/irq/core.sby`` read and elaborate the whole hart at the small
 sizes, but they are not run and not part of ``make formal``. A bounded check
 from reset would have to boot the hart, enable the interrupt and reach WB

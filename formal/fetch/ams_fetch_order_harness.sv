@@ -11,7 +11,8 @@ module ams_fetch_order_harness
     parameter int unsigned BTIC_ENTRIES      = 4,
     parameter bit          SMALL_DATA        = 1'b1,
     parameter bit          COVER_HIT         = 1'b0,
-    parameter bit          CALM              = 1'b0
+    parameter bit          CALM              = 1'b0,
+    parameter bit          CHECK_FRESH       = 1'b0
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
@@ -274,6 +275,64 @@ module ams_fetch_order_harness
         upper_half_from_itcm :
         assert (id_instr[s].compressed || !upper_tracked[s]
                                        || id_instr[s].instr[31:16] == upper_expected[s]);
+      end
+    end
+  end
+
+  // BTIC freshness through the read path. A lane is stale once a flush comes
+  // in or after its read cycle, and no stale halfword may reach a live fill.
+  // The back end refetches in the cycle after every flush, and a slave write
+  // owns ITCM in its cycle, as in the hart.
+  if (CHECK_FRESH) begin : gen_fresh
+    logic       flush_now;
+    logic       flush_q;
+    logic [1:0] if2_stale_q;
+    logic [1:0] if3_stale_q;
+    logic [1:0] collect_stale_q;
+    logic       flushed_q;
+
+    assign flush_now = u_fetch.u_btic.flush_any;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flush_q         <= 1'b0;
+        if2_stale_q     <= '0;
+        if3_stale_q     <= '0;
+        collect_stale_q <= '0;
+        flushed_q       <= 1'b0;
+      end else begin
+        flush_q   <= flush_now;
+        flushed_q <= flushed_q || flush_now;
+        if (!freeze_i) begin
+          if2_stale_q     <= {2{flush_now}};
+          collect_stale_q <= if3_stale_q | {2{flush_now}};
+          if (!u_fetch.if3_hold) begin
+            if3_stale_q <= if2_stale_q | {2{flush_now}};
+          end else begin
+            if3_stale_q <= if3_stale_q | {2{flush_now}};
+          end
+        end else begin
+          if2_stale_q     <= if2_stale_q | {2{flush_now}};
+          if3_stale_q     <= if3_stale_q | {2{flush_now}};
+          collect_stale_q <= collect_stale_q | {2{flush_now}};
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        refetch_after_flush : assume (!flush_q || redirect.valid);
+        slave_write_owns_itcm : assume (!slave_flush_i || !itcm_gnt_i);
+      end
+      if (started && rst_ni && u_fetch.u_btic.collect_now && !flush_now) begin
+        collected_lane0_fresh : assert (!u_fetch.collect_valid_q[0] || !collect_stale_q[0]);
+        collected_lane1_fresh : assert (!u_fetch.collect_valid_q[1] || !collect_stale_q[1]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (started && rst_ni) begin
+        cover_collect_after_flush : cover (flushed_q && u_fetch.u_btic.collect_now);
       end
     end
   end

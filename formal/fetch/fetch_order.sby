@@ -38,9 +38,9 @@ calm_btic_cover: smtbmc yices
 
 [script]
 miss: read_slang -f formal/fetch/fetch_miss.f --top ams_fetch_order_harness
-btic: read_slang -f formal/fetch/fetch_btic.f --top ams_fetch_order_harness -G COVER_HIT=1
+btic: read_slang -f formal/fetch/fetch_btic.f --top ams_fetch_order_harness -G COVER_HIT=1 -G CHECK_FRESH=1
 calm: read_slang -f formal/fetch/fetch_miss.f --top ams_fetch_order_harness -G CALM=1
-calm_btic: read_slang -f formal/fetch/fetch_btic.f --top ams_fetch_order_harness -G CALM=1 -G COVER_HIT=1
+calm_btic: read_slang -f formal/fetch/fetch_btic.f --top ams_fetch_order_harness -G CALM=1 -G COVER_HIT=1 -G CHECK_FRESH=1
 prep -top ams_fetch_order_harness
 
 [files]
