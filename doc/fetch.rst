@@ -283,8 +283,12 @@ in a packet's first IF3 cycle, whether or not the queue has room for the
 packet then, and writes them into the fill a cycle later. Taking them when the
 queue takes the packet would put the fill behind the late issue count. A hit
 on the youngest fill sees the halfwords that arrive in the same cycle. The
-fill writes its entry once its transfer has committed and it is closed, and a
-redirect closes it. A miss that finds all four fills in use
+fill writes its entry once its transfer has committed and it is closed. A
+redirect closes it in the cycle it reaches fetch, one cycle after the back end
+discards, so the packet IF3 held in the discard cycle still reaches a fill
+whose transfer has committed. Such a fill does not write its entry when an
+``mbtictag`` write to its victim came in between, because that write is
+younger. A miss that finds all four fills in use
 waits in IF1 until the oldest one has written its entry.
 
 The back end sends three notices (``btic_notice_t``):

@@ -92,6 +92,7 @@ module ams_btic
   logic [ENTRIES-1:0]    entry_hit;
   logic [BTIC_FILLS-1:0] fill_hit;
   logic [BTIC_FILLS-1:0] fill_superseded_q;  // a younger fill took the same victim
+  logic [BTIC_FILLS-1:0] fill_overwritten_q;  // an mbtictag write to the victim came after it
 
   always_comb begin
     entry_masked = '0;
@@ -299,9 +300,10 @@ module ams_btic
     open_after      = fill_open_q;
     committed_after = fill_committed_q;
     if (collect_now && collect_close) open_after[fill_youngest] = 1'b0;
-    // A redirect ends the stream. Closing at the discard lets a committed
-    // fill write its entry ahead of an mbtictag write in the same cycle.
-    if (en_i && (stream_end_i || notice_i.discard)) open_after = '0;
+    // A redirect ends the stream. The fill closes when it reaches fetch, a
+    // cycle after the discard, so that the packet IF3 held in the discard
+    // cycle still reaches a fill whose transfer has committed.
+    if (en_i && stream_end_i) open_after = '0;
     if (commit_now) committed_after[commit_slot] = 1'b1;
   end
 
@@ -356,12 +358,13 @@ module ams_btic
   // Fill contents
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_superseded_q <= '0;
-      fill_has_victim_q <= '0;
-      fill_victim_q     <= '0;
-      fill_pointer_q    <= '0;
-      fill_target_q     <= '0;
-      fill_line_q       <= '0;
+      fill_superseded_q  <= '0;
+      fill_overwritten_q <= '0;
+      fill_has_victim_q  <= '0;
+      fill_victim_q      <= '0;
+      fill_pointer_q     <= '0;
+      fill_target_q      <= '0;
+      fill_line_q        <= '0;
     end else if (en_i) begin
       if (collect_now) begin
         fill_line_q[fill_youngest] <= collect_line;
@@ -369,6 +372,15 @@ module ams_btic
       // Fills that survive a discard have no younger fill left
       if (discard_now) begin
         fill_superseded_q <= '0;
+      end
+      // A committed fill that still collects when mbtictag writes its victim
+      // must not write the entry later, because the CSR write is younger
+      if (csr_we_i) begin
+        for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
+          if (fill_live_q[f] && fill_has_victim_q[f] && fill_victim_q[f] == csr_index_i) begin
+            fill_overwritten_q[f] <= 1'b1;
+          end
+        end
       end
       if (open_now) begin
         logic [FILL_W-1:0] slot;
@@ -379,12 +391,13 @@ module ams_btic
             fill_superseded_q[f] <= 1'b1;
           end
         end
-        fill_superseded_q[slot] <= 1'b0;
-        fill_has_victim_q[slot] <= miss_has_victim;
-        fill_victim_q[slot]     <= miss_victim;
-        fill_pointer_q[slot]    <= pointer_q;
-        fill_target_q[slot]     <= lookup_target_i;
-        fill_line_q[slot]       <= '0;
+        fill_superseded_q[slot]  <= 1'b0;
+        fill_overwritten_q[slot] <= 1'b0;
+        fill_has_victim_q[slot]  <= miss_has_victim;
+        fill_victim_q[slot]      <= miss_victim;
+        fill_pointer_q[slot]     <= pointer_q;
+        fill_target_q[slot]      <= lookup_target_i;
+        fill_line_q[slot]        <= '0;
       end
     end
   end
@@ -428,8 +441,8 @@ module ams_btic
   logic               csr_write;
 
   assign retire_victim = fill_victim_q[fill_head_q];
-  assign retire_write  = retire_now && fill_has_victim_q[fill_head_q];
-  assign csr_write     = en_i && csr_we_i;
+  assign retire_write  = retire_now && fill_has_victim_q[fill_head_q] && !fill_overwritten_q[fill_head_q];
+  assign csr_write = en_i && csr_we_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
