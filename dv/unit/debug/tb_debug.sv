@@ -7,6 +7,8 @@ module tb_debug;
   localparam logic [31:0] HANDLER_ADDR = ITCM_BASE + 32'h80;
   localparam logic [31:0] EBREAK_ADDR = ITCM_BASE + 32'h40;
   localparam logic [31:0] DIVIDE_ADDR = ITCM_BASE + 32'h60;
+  localparam logic [31:0] VECTOR_BASE = ITCM_BASE + 32'h100;
+  localparam logic [31:0] IRQ_HANDLER_ADDR = ITCM_BASE + 32'h180;
 
   // Latencies the debug description gives, counted from the cycle in which
   // the debug module raises the request
@@ -18,26 +20,27 @@ module tb_debug;
 
   localparam logic [15:0] REGNO_GPR = 16'h1000;
 
-  logic               clk;
-  logic               rst_n;
-  logic               core_rst_n;
-  logic               halt_req;
-  logic               resume_req;
-  logic               halted;
-  logic               running;
-  logic               havereset;
-  logic               ackhavereset;
-  logic               reg_req;
-  logic               reg_we;
-  logic        [15:0] reg_regno;
-  logic        [31:0] reg_wdata;
-  logic        [31:0] reg_rdata;
-  logic               reg_done;
-  logic               reg_error;
+  logic                              clk;
+  logic        [NUM_IRQ_DEFAULT-1:0] irq;
+  logic                              rst_n;
+  logic                              core_rst_n;
+  logic                              halt_req;
+  logic                              resume_req;
+  logic                              halted;
+  logic                              running;
+  logic                              havereset;
+  logic                              ackhavereset;
+  logic                              reg_req;
+  logic                              reg_we;
+  logic        [               15:0] reg_regno;
+  logic        [               31:0] reg_wdata;
+  logic        [               31:0] reg_rdata;
+  logic                              reg_done;
+  logic                              reg_error;
 
-  int unsigned        cycle;
-  int unsigned        errors;
-  int unsigned        checks;
+  int unsigned                       cycle;
+  int unsigned                       errors;
+  int unsigned                       checks;
 
   ams_top dut (
       .clk_i              (clk),
@@ -45,7 +48,7 @@ module tb_debug;
       .core_rst_ni        (core_rst_n),
       .boot_addr_i        (BOOT_ADDR),
       .hart_id_i          (32'd0),
-      .irq_i              ('0),
+      .irq_i              (irq),
       .m_axi_awvalid_o    (),
       .m_axi_awready_i    ('0),
       .m_axi_awid_o       (),
@@ -181,6 +184,7 @@ module tb_debug;
   endfunction
 
   localparam logic [31:0] EBREAK = 32'h0010_0073;
+  localparam logic [31:0] MRET = 32'h3020_0073;
 
   logic [31:0] program_words[logic [31:0]];
 
@@ -210,7 +214,12 @@ module tb_debug;
     program_words[DIVIDE_ADDR+32'h8] = jal(0, -8);
     program_words[HANDLER_ADDR] = jal(0, 0);
 
-    for (base = ITCM_BASE; base < ITCM_BASE + 32'h100; base += 8) begin
+    // Interrupt source 0: its handler counts in x12
+    program_words[VECTOR_BASE] = IRQ_HANDLER_ADDR;
+    program_words[IRQ_HANDLER_ADDR] = addi(12, 12, 1);
+    program_words[IRQ_HANDLER_ADDR+4] = MRET;
+
+    for (base = ITCM_BASE; base < ITCM_BASE + 32'h200; base += 8) begin
       data = {
         program_words.exists(base + 4) ? program_words[base+4] : 32'h0,
         program_words.exists(base) ? program_words[base] : 32'h0
@@ -425,6 +434,7 @@ module tb_debug;
     reg_we       = 1'b0;
     reg_regno    = '0;
     reg_wdata    = '0;
+    irq          = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     wait (dut.itcm_init_done && dut.dtcm_init_done);
@@ -588,6 +598,43 @@ module tb_debug;
       check((value == 32'd14) || (round == 0 && value == 0), $sformatf("x8 %0d, expected 14", value
             ));
     end
+
+    // An interrupt that becomes pending while the hart is halted waits for
+    // the resume, and a step does not take it
+    write_reg(16'(CSR_DPC), BOOT_ADDR + 32'h08);
+    write_reg(gpr(12), 32'd0);
+    write_reg(gpr(5), 32'd0);
+    write_reg(gpr(6), 32'd0);
+    write_reg(16'(CSR_MIRQVEC), VECTOR_BASE);
+    write_reg(16'(CSR_MIRQTRIG0), 32'h1);
+    write_reg(16'(CSR_MIRQPRIO0), 32'h1);
+    write_reg(16'(CSR_MIRQEN0), 32'h1);
+    write_reg(16'(CSR_MIE), 32'h800);
+    write_reg(16'(CSR_MSTATUS), 32'h8);
+    irq[0] = 1'b1;
+    repeat (30) @(negedge clk);
+    check(halted, "the hart left debug mode on an interrupt");
+    read_reg(16'(CSR_MIRQPEND0), value);
+    check(value[0], "source 0 is not pending");
+    read_reg(gpr(12), value);
+    check(value == 0, "the interrupt handler ran while halted");
+    read_reg(gpr(5), model_x5);
+    read_reg(gpr(6), model_x6);
+    model_pc = BOOT_ADDR + 32'h08;
+    write_reg(16'(CSR_DCSR), dcsr_of(0, 3, 1'b1, 1'b0, 1'b0));
+    step_and_check(2);
+    read_reg(gpr(12), value);
+    check(value == 0, "the interrupt was taken in a step");
+    write_reg(16'(CSR_DCSR), dcsr_of(0, 3, 1'b0, 1'b0, 1'b0));
+    resume_hart(1'b0, 0);
+    repeat (60) @(negedge clk);
+    halt_hart();
+    read_reg(gpr(12), value);
+    check(value == 1, $sformatf("the interrupt handler ran %0d times after the resume", value));
+    read_reg(16'(CSR_MCAUSE), value);
+    check(value == 32'h8000_000B, $sformatf("mcause %08h after the interrupt", value));
+    check_loop_state();
+    irq[0] = 1'b0;
 
     // A hart reset sets havereset again
     core_rst_n = 1'b0;
