@@ -226,5 +226,8 @@ debug-module model. A small loop program is loaded by backdoor, and the test
 halts it at random points, checks every latency on this page, reads and writes
 registers and CSRs, steps through the loop against its own model of the
 program, and covers ``ebreak`` in both modes, both comparator actions, an
-abandoned divide, the register port's errors and have-reset. The top-level
+abandoned divide, an interrupt that becomes pending while the hart is halted
+(not taken while halted or in a step, taken once after the resume), the
+register port's errors and have-reset. The test does not use slot mode, so
+the latencies it checks are those without frozen cycles. The top-level
 suite runs with the debug ports idle.
