@@ -356,9 +356,10 @@ A fill that a redirect closes before it holds 16 bytes, and that still
 commits, leaves an entry with fewer bytes. A hit on it supplies what it has
 and reads on from there, so its target comes up to two cycles later than
 K = 0 allows, and the release rule would then wait for bytes. This needs a
-redirect inside the first cycles of a miss's stream that does not flush its
-transfer, which only an interrupt can cause once the interrupt controller is
-wired.
+redirect that comes before the last of the 16 bytes has passed IF3 and that
+does not flush the transfer. An interrupt taken in the transfer's own WB cycle
+comes late enough, because the last packet is in IF3 in that cycle, unless
+ITCM cycles were lost to data accesses after the miss.
 
 Verification
 ------------
