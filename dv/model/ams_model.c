@@ -94,7 +94,9 @@
 #define IRQ_HANDLER_ISSUE 7
 #define SLOT_PERIOD 16
 #define SLOT_CYCLE 15
-#define SEGMENT_RING 64
+#define SEGMENT_RING 256
+/* Cycles from a take or chain in which slots are held off */
+#define IRQ_SLOT_HOLD 8
 
 typedef enum {
   CLASS_ALU,
@@ -234,7 +236,6 @@ typedef struct {
   int64_t irq_block;   /* an mret or a controller write commits in this cycle */
   int64_t enable_cycle;
   int enable_at_start; /* interrupts enabled before the commits of enable_cycle */
-  int irq_slot_warned;
 
   /* Run control */
   int inited;
@@ -638,6 +639,40 @@ static int64_t real_cycle(int64_t hart) {
   return found->real + k + (k + slot_count(found->real)) / SLOT_CYCLE;
 }
 
+/* Hart cycle whose pipeline state is present in a real cycle. In a slot
+   cycle that is the state the next unfrozen cycle works on. */
+static int64_t hart_at(int64_t real) {
+  const segment_t *found = NULL;
+  for (int i = 1; i <= m->segments && i <= SEGMENT_RING; i++) {
+    const segment_t *s = &m->segment[(m->segments - i) % SEGMENT_RING];
+    if (s->real <= real) {
+      found = s;
+      break;
+    }
+  }
+  if (!found) return real;
+  int64_t n = real - found->real;
+  if (!found->slot) return found->hart + n;
+  return found->hart + n - (n + slot_count(found->real)) / SLOT_PERIOD;
+}
+
+static int is_slot(int64_t real) { return real_cycle(hart_at(real)) != real; }
+
+/* A take or chain in real cycle n holds off the slots of n to n + 7: those
+   eight cycles are all hart cycles, and a slot among them happens in n + 8.
+   Segments that later commits left behind n's hart cycle are dropped first. */
+static void slot_hold(int64_t n) {
+  if (!m->slot_phase_known) return;
+  int64_t hart = hart_at(n);
+  while (m->segments > 1 && m->segment[(m->segments - 1) % SEGMENT_RING].hart > hart)
+    m->segments--;
+  int held = 0;
+  for (int64_t r = n; r < n + IRQ_SLOT_HOLD; r++) held |= slot_count(r) == SLOT_CYCLE;
+  held &= m->mtcmarb != 0;
+  segment_start(hart, n, 0);
+  segment_start(hart + IRQ_SLOT_HOLD, n + IRQ_SLOT_HOLD + held, (int)m->mtcmarb);
+}
+
 /* ------------------------------------------------------------------------ */
 /* BTIC                                                                     */
 /* ------------------------------------------------------------------------ */
@@ -771,17 +806,19 @@ static int64_t irq_scan(int64_t last, int *source) {
   return -1;
 }
 
-/* Commit cycle of a wfi that reaches WB in `first`: wake_o seen two cycles
-   after an enabled source is pending. -1 when nothing can wake it. */
+/* Real commit cycle of a wfi that sits in WB from real cycle `first` on: the
+   first cycle in which an interrupt is taken, or in which wake_o is high and
+   the hart is not frozen by a slot. -1 when nothing can wake it. */
 static int64_t irq_wfi_commit(int64_t first) {
   int64_t settled = m->irq_cycle + 4;
   if (m->irq_events > 0 && m->irq_event[m->irq_events - 1].cycle0 + 4 > settled)
     settled = m->irq_event[m->irq_events - 1].cycle0 + 4;
   for (int64_t n = first;; n++) {
-    irq_advance(n);
+    int source;
+    if (irq_take_at(n, &source)) return n;
     const irq_history_t *entry = irq_history_at(n - 2);
-    if (entry && entry->wake) return n;
-    if (n > settled) return -1;
+    if (entry && entry->wake && !is_slot(n)) return n;
+    if (n > settled + SLOT_PERIOD) return -1;
   }
 }
 
@@ -844,14 +881,13 @@ static void irq_csr_write(uint32_t csr, uint32_t value, int64_t cycle) {
   m->irq_block = cycle;
 }
 
-/* Interrupt entry in cycle n, the controller being in n. m->pc is the next
-   instruction in program order that did not commit. The vector read happens
-   now, since no store that could change it commits before the handler. */
+/* Interrupt entry in real cycle n, the controller being in n. m->pc is the
+   next instruction in program order that did not commit. The vector read
+   happens now, since no store that could change it commits before the
+   handler. */
 static void irq_enter(int64_t n, int source, int chained) {
-  if (m->mtcmarb && !m->irq_slot_warned) {
-    m->irq_slot_warned = 1;
-    fprintf(stderr, "ams_model: warning: slot mode and interrupts together are not modelled\n");
-  }
+  int64_t hart = hart_at(n);
+  slot_hold(n);
 
   if (!chained) m->irq_next.saved = m->irq_now.level;
   m->irq_next.level = m->irq_now.priority[source];
@@ -881,14 +917,14 @@ static void irq_enter(int64_t n, int source, int chained) {
 
   /* Everything younger is flushed: its freezes, a running divide */
   for (int i = 0; i < FREEZE_RING; i++)
-    if (m->freeze_cycle[i] > n) m->freeze_cycle[i] = -1;
+    if (m->freeze_cycle[i] > hart) m->freeze_cycle[i] = -1;
   m->div_block_until = -1;
   m->prev_valid = 1;
-  m->prev_issue = n + IRQ_HANDLER_ISSUE - 1;
+  m->prev_issue = hart + IRQ_HANDLER_ISSUE - 1;
   m->prev_pairable = 0;
   m->slot_b = 0;
   m->new_stream = 1;
-  m->stream_anchor = n + IRQ_HANDLER_ISSUE - 1;
+  m->stream_anchor = hart + IRQ_HANDLER_ISSUE - 1;
   m->stream_k = 0;
 }
 
@@ -1472,6 +1508,19 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
   }
 }
 
+static int is_wfi(const insn_t *in) { return in->cls == CLASS_SYSTEM && in->expanded == WFI_BITS; }
+static int is_mret(const insn_t *in) { return in->cls == CLASS_SYSTEM && in->expanded == MRET_BITS; }
+
+/* WB holds an mret or a write to a controller CSR: the take is decided from
+   the stage registers, before the CSR file's legality check */
+static int blocks_take(const insn_t *in) {
+  if (is_mret(in)) return 1;
+  if (in->cls != CLASS_CSR) return 0;
+  uint32_t csr = bits(in->expanded, 31, 20);
+  int write = bits(in->expanded, 13, 12) == 1 || bits(in->expanded, 19, 15) != 0;
+  return irq_csr(csr) && write;
+}
+
 static void take_trap(outcome_t *out) {
   uint32_t status = m->mstatus & ~(MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPP);
   if (m->mstatus & MSTATUS_MIE) status |= MSTATUS_MPIE;
@@ -1483,6 +1532,12 @@ static void take_trap(outcome_t *out) {
   m->priv = PRIV_M;
   out->next_pc = m->mtvec & ~3u;
   out->redirect = REDIRECT_WB;
+
+  /* The controller saves its current level, as MIE goes to MPIE */
+  if (m->irq_present) {
+    m->irq_next.saved = m->irq_now.level;
+    irq_mark_event();
+  }
 }
 
 /* ------------------------------------------------------------------------ */
@@ -1622,33 +1677,61 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     issue = schedule(&in);
     wb = issue + (in.cls == CLASS_DIV ? DIV_WB_OFFSET : WB_OFFSET);
 
+    /* The instruction sits in WB from the real cycle after the previous hart
+       cycle to the one it commits in; the cycles before that one are slots */
+    int64_t wb_first = real_cycle(wb - 1) + 1;
+    wb_real = real_cycle(wb);
+
     /* An interrupt taken before this instruction reaches WB flushes it */
     int source;
-    int64_t taken = irq_scan(wb - 1, &source);
+    int64_t taken = irq_scan(wb_first - 1, &source);
     if (taken >= 0) {
       m->slot_b = slot_b_before;
       irq_enter(taken, source, 0);
       continue;
     }
-    if (m->irq_present && in.cls == CLASS_SYSTEM && in.expanded == WFI_BITS && m->priv == PRIV_M) {
-      wb = irq_wfi_commit(wb);
-      if (wb < 0) {
-        model_error("wfi at %08x waits for ever: no interrupt source can wake it", m->pc);
-        return -3;
+
+    /* A take or chain while it waits in WB holds off the slot, so it
+       commits in that cycle */
+    int take_now = 0;
+    if (m->irq_present) {
+      int64_t from = wb_first > m->irq_checked + 1 ? wb_first : m->irq_checked + 1;
+      if (is_wfi(&in) && m->priv == PRIV_M) {
+        wb_real = irq_wfi_commit(wb_first);
+        if (wb_real < 0) {
+          model_error("wfi at %08x waits for ever: no interrupt source can wake it", m->pc);
+          return -3;
+        }
+        wb = hart_at(wb_real);
+        take_now = irq_take_at(wb_real, &source);
+      } else if (is_mret(&in) && m->priv == PRIV_M) {
+        uint32_t mpp = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
+        int enabled = ((m->mstatus & MSTATUS_MPIE) || mpp == PRIV_U) && (m->mie & MIE_MEIE);
+        for (int64_t n = wb_first; enabled && n < wb_real; n++) {
+          if (irq_offered(n, 1, &source)) {
+            wb_real = n;
+            break;
+          }
+        }
+      } else if (!blocks_take(&in)) {
+        for (int64_t n = from; n <= wb_real; n++) {
+          if (irq_take_at(n, &source)) {
+            wb_real = n;
+            take_now = 1;
+            break;
+          }
+        }
       }
-      m->irq_checked = wb - 1;
+      irq_advance(wb_real);
     }
-    if (m->irq_present) irq_advance(wb);
-    if (m->enable_cycle != wb) {
-      m->enable_cycle = wb;
+    if (m->enable_cycle != wb_real) {
+      m->enable_cycle = wb_real;
       m->enable_at_start = hart_irq_enabled();
     }
-    wb_real = real_cycle(wb);
 
     /* Execute in WB order. An interrupt taken in this WB cycle lets the
        instruction commit unless it carries an exception, so only then is
        it tried on a copy of the model. */
-    int take_now = m->irq_present && irq_take_at(wb, &source);
     if (take_now) {
       if (!m_backup) m_backup = (model_t *)malloc(sizeof(*m));
       if (!m_backup) return -1;
@@ -1661,7 +1744,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     if (take_now && out.trap) {
       memcpy(m, m_backup, sizeof(*m));
       m->slot_b = slot_b_before;
-      irq_enter(wb, source, 0);
+      irq_enter(wb_real, source, 0);
       continue;
     }
     break;
@@ -1672,8 +1755,10 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     out.rd_we = 0;
     out.mem_we = 0;
     take_trap(&out);
-    if (m->irq_checked < wb) m->irq_checked = wb;
+    if (m->irq_checked < wb_real) m->irq_checked = wb_real;
   }
+  if (m->irq_checked < wb_real - 1) m->irq_checked = wb_real - 1;
+  if (m->irq_present && blocks_take(&in)) m->irq_block = wb_real;
 
   /* Results */
   *cycle = (unsigned)wb_real;
@@ -1756,9 +1841,9 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   /* An mret restores the level or chains into the source offered now */
   if (m->irq_present && out.mret) {
     int source;
-    m->irq_block = wb;
-    if (out.mret_enabled && (m->mie & MIE_MEIE) && irq_offered(wb, 1, &source)) {
-      irq_enter(wb, source, 1);
+    m->irq_block = wb_real;
+    if (out.mret_enabled && (m->mie & MIE_MEIE) && irq_offered(wb_real, 1, &source)) {
+      irq_enter(wb_real, source, 1);
     } else {
       m->irq_next.level = m->irq_now.saved;
       irq_mark_event();

@@ -4,8 +4,9 @@
 A source line "tb-args: ..." may carry +double=ADDR,... (uncorrectable words,
 @symbol for a symbol's address) and +hart_id=HEX, the same as for the testbench,
 +slot_phase=N, the slot counter's value in cycle 0, and the interrupt schedule
-+irq=CYCLE:SOURCE:LEVEL,... or +irq_on. For +slot_phase=random
-the program must pass at every phase, so the model runs it 16 times.
++irq=CYCLE:SOURCE:LEVEL,... The interrupt controller is on, as in the design,
+unless the line asks for +irq_off. For +slot_phase=random the program must
+pass at every phase, so the model runs it 16 times.
 """
 
 import argparse
@@ -55,6 +56,8 @@ def main():
                     words += match.group(1).split()
     table = None
     phases = [None]
+    if "+irq_off" not in words:
+        command += ["--irq-on"]
     for word in words:
         key, _, value = word.partition("=")
         if key == "+double":
@@ -71,8 +74,6 @@ def main():
         elif key == "+irq":
             for item in filter(None, value.split(",")):
                 command += ["--irq", item]
-        elif key == "+irq_on":
-            command += ["--irq-on"]
         elif key == "+hart_id":
             command += ["--hart", hex(int(value, 16))]
         elif key == "+slot_phase":

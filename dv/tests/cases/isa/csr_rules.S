@@ -1,4 +1,6 @@
 # CSR access rules, WARL fields, read-only and missing CSRs, U-mode counter access
+# Source 5's line is high from cycle 10 on, for the wfi at the end.
+# tb-args: +irq=10:5:1
 #include "ams_test.h"
 
 # csrrs a0, csr, x0 must trap as illegal
@@ -72,9 +74,6 @@ TEST_BEGIN
   # CSRs that do not exist, or not yet
   READ_ILLEGAL 0x7E0, 32
   READ_ILLEGAL 0x7E4, 33
-  READ_ILLEGAL 0xBC0, 34
-  READ_ILLEGAL 0xBC8, 35
-  READ_ILLEGAL 0xBD7, 36
   READ_ILLEGAL 0x7A0, 37
   READ_ILLEGAL 0x7B0, 38
   READ_ILLEGAL 0x7B1, 39
@@ -138,12 +137,6 @@ TEST_BEGIN
   WRITE_READ 0xB07, 9, 0, 82
   WRITE_READ 0xB9F, 9, 0, 83
 
-  # wfi retires in M-mode
-  wfi
-  la t4, ams_trap_log
-  lw t5, AMS_LOG_COUNT(t4)
-  CHECK_EQ t5, ams_expected_traps, 84
-
   # open the whole map to U-mode in PMP entry 0 (NAPOT)
   li t0, 0x1F
   csrw pmpcfg0, t0
@@ -166,6 +159,38 @@ user_done_2:
   EXPECT_TRAP 8, 0, 92
   CHECK_EQ s1, 10, 93
   csrw mcounteren, zero
+
+  # interrupt controller registers, last because an ISA simulator has none
+  READ_IS 0xBC0, 0, 100
+  WRITE_READ 0xBC1, -1, -1, 101
+  WRITE_READ 0xBC1, 0, 0, 102
+  WRITE_READ 0xBC4, -1, -1, 103
+  WRITE_READ 0xBC4, 0, 0, 104
+  WRITE_READ 0xBC6, -1, 0xF, 105
+  WRITE_READ 0xBC6, 0, 0, 106
+  WRITE_READ 0xBC7, 0x1234, 0x34, 107
+  WRITE_READ 0xBC7, 0, 0, 108
+  WRITE_READ 0xBC8, -1, 0xFFFFFFFC, 109
+  WRITE_READ 0xBC8, 0, 0, 110
+  WRITE_READ 0xBC9, -1, 0, 111
+  WRITE_READ 0xBD7, 0x87654321, 0x87654321, 112
+  WRITE_READ 0xBD7, 0, 0, 113
+  READ_IS 0xBC3, 0, 114
+  READ_IS 0xBC2, 0x20, 115
+  READ_ILLEGAL 0xBCA, 116
+  READ_ILLEGAL 0xBCF, 117
+  WRITE_ILLEGAL 0xBD8, 118
+  READ_ILLEGAL 0xBDF, 119
+
+  # wfi retires in M-mode once an enabled source is pending, here source 5
+  # at priority 0, which never requests
+  li t0, 0x20
+  csrs 0xBC0, t0
+  wfi
+  csrw 0xBC0, zero
+  la t4, ams_trap_log
+  lw t5, AMS_LOG_COUNT(t4)
+  CHECK_EQ t5, ams_expected_traps, 84
   TEST_PASS
 
 user_code_1:

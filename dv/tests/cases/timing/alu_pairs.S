@@ -1,4 +1,6 @@
 // Issue groups: which pairs issue together and which split
+// Source 5's line is high from cycle 10 on, so wfi finds a pending source.
+// tb-args: +irq=10:5:1
 #include "timing.h"
 
   TEST_BEGIN
@@ -96,12 +98,17 @@
   addi a3, a4, 1
   T_CHECK 4, 13
 
-  // wfi issues alone and retires as a no-op
+  // wfi issues alone. With source 5 enabled and pending (priority 0, so it
+  // never requests) it commits in its own WB cycle c0 + 5 and redirects, so
+  // the next addi issues in c0 + 9.
+  li t0, 0x20
+  csrw 0xBC0, t0
   T_START
   addi a1, a2, 1
   wfi
   addi a3, a4, 1
-  T_CHECK 4, 14
+  T_CHECK 10, 14
+  csrw 0xBC0, zero
 
   // A jal in slot B pairs with an ALU operation in slot A
   T_START
