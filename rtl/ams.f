@@ -14,6 +14,7 @@ rtl/tcm/ams_tcm_capture.sv
 rtl/tcm/ams_tcm_scrub.sv
 rtl/tcm/ams_itcm.sv
 rtl/tcm/ams_dtcm.sv
+rtl/pmp/ams_pmp.sv
 rtl/fetch/ams_fetch_pkg.sv
 rtl/fetch/ams_fetch_predecode.sv
 rtl/fetch/ams_fetch_queue.sv

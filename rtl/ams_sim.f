@@ -1,4 +1,6 @@
 -f rtl/ams.f
+rtl/pmp/ams_pmp_checker.sv
+rtl/pmp/ams_pmp_bind.sv
 rtl/fetch/ams_fetch_bind.sv
 rtl/fetch/ams_fetch_checker.sv
 rtl/fetch/ams_btic_checker.sv

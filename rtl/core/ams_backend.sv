@@ -75,7 +75,11 @@ module ams_backend
     input  logic                                vector_done_i = 1'b0,
     input  logic                                vector_fault_i = 1'b0,
     input  logic                                vector_ecc_i = 1'b0,
-    input  logic             [            31:0] vector_target_i = '0
+    input  logic             [            31:0] vector_target_i = '0,
+    // Privilege and PMP settings for the execute check in fetch
+    output priv_e                               priv_o,
+    output logic             [15:0][         7:0] pmp_cfg_o,
+    output logic             [15:0][        31:0] pmp_addr_o
 );
 
   localparam int unsigned NUM_PIPES = 2;
@@ -357,7 +361,36 @@ module ams_backend
   logic                              lsu_itcm;
   logic        [         31:0]       lsu_load_data;
   logic                              lsu_ecc_fault;
+  logic                              lsu_pmp_fault;
   priv_e                             csr_data_priv;
+  logic        [15:0][ 7:0]          csr_pmp_cfg;
+  logic        [15:0][31:0]          csr_pmp_addr;
+  logic        [         31:0]       lsu_check_addr;
+  logic                              lsu_check_read;
+  logic                              lsu_check_write;
+  priv_e                             lsu_check_priv;
+  logic                              pmp_lsu_allow;
+
+  // Only M and U exist. The select keeps the privilege that the PMP sees to
+  // those two even before the privilege flops are first reset.
+  function automatic priv_e pmp_priv(priv_e priv);
+    return (priv == PRIV_M) ? PRIV_M : PRIV_U;
+  endfunction
+
+  // PMP check of the data access in MEM
+  ams_pmp #(
+      .ENTRIES(16)
+  ) u_data_pmp (
+      .cfg_i        (csr_pmp_cfg),
+      .addr_i       (csr_pmp_addr),
+      .priv_i       (pmp_priv(lsu_check_priv)),
+      .check_addr_i (lsu_check_addr),
+      .check_size_i (2'd2),
+      .check_exec_i (1'b0),
+      .check_read_i (lsu_check_read),
+      .check_write_i(lsu_check_write),
+      .allow_o      (pmp_lsu_allow)
+  );
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : gen_ex
     ams_ex_bypass u_bypass_rs1 (
@@ -458,6 +491,12 @@ module ams_backend
       .mem_kill_i       (wb_redirect),
       .mem_load_data_o  (lsu_load_data),
       .mem_ecc_fault_o  (lsu_ecc_fault),
+      .mem_pmp_fault_o  (lsu_pmp_fault),
+      .mem_check_addr_o (lsu_check_addr),
+      .mem_check_read_o (lsu_check_read),
+      .mem_check_write_o(lsu_check_write),
+      .mem_check_priv_o (lsu_check_priv),
+      .mem_check_allow_i(pmp_lsu_allow),
       .itcm_req_o       (itcm_req_o),
       .itcm_gnt_i       (itcm_gnt_i),
       .itcm_even_rdata_i(itcm_even_rdata_i),
@@ -621,12 +660,14 @@ module ams_backend
     if (mem_q[1].dec.cls == CLASS_LOAD) begin
       wb_d[1].result = lsu_load_data;
     end
-    if (is_mem(mem_q[1].dec.cls) && !mem_q[1].exc.valid && lsu_ecc_fault) begin
+    // A PMP refusal and an uncorrectable word give the same access fault, and
+    // only the uncorrectable word raises the error pulse
+    if (is_mem(mem_q[1].dec.cls) && !mem_q[1].exc.valid && (lsu_ecc_fault || lsu_pmp_fault)) begin
       wb_d[1].exc = '{
           valid: 1'b1,
           cause: (mem_q[1].dec.cls == CLASS_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS,
           tval: mem_q[1].mem_addr,
-          ecc: 1'b1
+          ecc: lsu_ecc_fault
       };
     end
   end
@@ -673,11 +714,9 @@ module ams_backend
   logic                      vector_fault;
   logic         [31:0]       vector_entry_q;
 
-  // Interrupts and the PMP are not built yet
+  // mstatus.MIE reaches the take decision through irq_enabled
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      csr_mstatus_mie;
-  logic         [15:0][ 7:0] csr_pmp_cfg;
-  logic         [15:0][31:0] csr_pmp_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
 
@@ -856,6 +895,9 @@ module ams_backend
   );
 
   assign irq_csr_addr_o  = csr_addr;
+  assign priv_o          = pmp_priv(csr_priv);
+  assign pmp_cfg_o       = csr_pmp_cfg;
+  assign pmp_addr_o      = csr_pmp_addr;
   assign irq_csr_write_o = csr_write;
 
   // Last cycle's write-back for the EX bypass

@@ -4,6 +4,8 @@
 // load, and for a store merges the bytes, encodes and writes the word back in
 // the same cycle. A word that waits across frozen cycles is held and follows
 // every write that another requester makes to it, so it is never read again.
+// MEM also checks the access against the PMP from the registered address, and
+// a refused store writes nothing.
 module ams_lsu
   import ams_pkg::*;
 (
@@ -18,10 +20,7 @@ module ams_lsu
     input  logic             ex_unsigned_i,
     input  logic      [31:0] ex_addr_i,
     input  logic      [31:0] ex_store_data_i,
-    // Data privilege is for the PMP check, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  priv_e            ex_priv_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic             ex_misaligned_o,
     output logic             ex_fault_o,
     output logic             ex_itcm_o,
@@ -30,6 +29,14 @@ module ams_lsu
     input  logic        mem_kill_i,
     output logic [31:0] mem_load_data_o,
     output logic        mem_ecc_fault_o,
+    output logic        mem_pmp_fault_o,
+
+    // PMP check of the word that holds the op in MEM, answered in the same cycle
+    output logic [31:0] mem_check_addr_o,
+    output logic        mem_check_read_o,
+    output logic        mem_check_write_o,
+    output priv_e       mem_check_priv_o,
+    input  logic        mem_check_allow_i = 1'b1,
 
     // ITCM
     output tcm_req_t                         itcm_req_o,
@@ -64,6 +71,8 @@ module ams_lsu
     logic                   unsigned_load;
     logic [OffsetW-1:0]     offset;
     logic [TCM_WORD_AW-1:0] word_addr;
+    logic [31:2]            addr;
+    priv_e                  priv;
     logic [31:0]            store_data;
   } mem_op_t;
 
@@ -119,6 +128,8 @@ module ams_lsu
     mem_op_d.unsigned_load = ex_unsigned_i;
     mem_op_d.offset        = ex_addr_i[OffsetW-1:0];
     mem_op_d.word_addr     = ex_word_addr;
+    mem_op_d.addr          = ex_addr_i[31:2];
+    mem_op_d.priv          = ex_priv_i;
     mem_op_d.store_data    = ex_store_data_i;
   end
 
@@ -196,6 +207,25 @@ module ams_lsu
   assign mem_ecc_fault_o = mem_op_q.valid && mem_uncorrectable;
 
   // ---------------------------------------------------------------------------
+  // MEM: PMP check
+  // ---------------------------------------------------------------------------
+
+  // The grain is 4 bytes and the access is aligned, so the word that holds it
+  // gets the same answer. Checking the word keeps the request legal even for
+  // the random contents of this register before its first reset.
+  // The read has already been made in EX, so a refused access still reports
+  // an error in its word, and its freezes stay as they are.
+  logic mem_pmp_allow;
+
+  assign mem_check_addr_o  = {mem_op_q.addr[31:2], 2'b00};
+  assign mem_check_read_o  = mem_op_q.valid && !mem_op_q.store;
+  assign mem_check_write_o = mem_op_q.valid && mem_op_q.store;
+  assign mem_check_priv_o  = mem_op_q.priv;
+  assign mem_pmp_allow     = mem_check_allow_i;
+
+  assign mem_pmp_fault_o = mem_op_q.valid && !mem_pmp_allow;
+
+  // ---------------------------------------------------------------------------
   // MEM: load align and extend
   // ---------------------------------------------------------------------------
 
@@ -259,7 +289,8 @@ module ams_lsu
       .word_o(mem_write_word)
   );
 
-  assign mem_write = en_i && mem_op_q.valid && mem_op_q.store && !mem_kill_i && !mem_uncorrectable;
+  assign mem_write = en_i && mem_op_q.valid && mem_op_q.store && !mem_kill_i && !mem_uncorrectable
+                   && mem_pmp_allow;
 
   // ---------------------------------------------------------------------------
   // TCM requests: EX read, or MEM write of a store

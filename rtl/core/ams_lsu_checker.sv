@@ -12,6 +12,7 @@ module ams_lsu_checker
     input logic                       mem_write,
     input logic                       mem_kill_i,
     input logic                       mem_uncorrectable,
+    input logic                       mem_pmp_allow,
     input logic                       mem_held_valid_q,
     // Write data is not checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -63,8 +64,13 @@ module ams_lsu_checker
       : dtcm_req_o.req && dtcm_req_o.we && (dtcm_req_o.addr == store_addr_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    en_i && store_pending_q |-> store_write_seen || mem_kill_i || mem_uncorrectable)
+    en_i && store_pending_q |-> store_write_seen || mem_kill_i || mem_uncorrectable
+                                 || !mem_pmp_allow)
   else $error("store read at word 0x%0h not followed by its write", store_addr_q);
+
+  // A store that the PMP refuses writes nothing
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_write |-> mem_pmp_allow)
+  else $error("TCM write of a store that the PMP refused");
 
   // Writes happen only in a store's first enabled cycle after its read
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_write |-> store_pending_q)
@@ -87,6 +93,7 @@ bind ams_lsu ams_lsu_checker u_lsu_checker (
     .mem_write        (mem_write),
     .mem_kill_i       (mem_kill_i),
     .mem_uncorrectable(mem_uncorrectable),
+    .mem_pmp_allow    (mem_pmp_allow),
     .mem_held_valid_q (mem_held_valid_q),
     .itcm_req_o       (itcm_req_o),
     .itcm_gnt_i       (itcm_gnt_i),

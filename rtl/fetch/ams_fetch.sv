@@ -36,6 +36,11 @@ module ams_fetch
     output logic                     [        BTIC_PACKETS-1:0] btic_check_valid_o,
     output packet_addr_t             [        BTIC_PACKETS-1:0] btic_check_addr_o,
     input  logic                     [        BTIC_PACKETS-1:0] btic_check_fault_i,
+    // Execute check of the same packets per word, beside the whole-packet fault
+    input  logic                     [BTIC_PACKETS-1:0][   1:0] btic_check_word_fault_i = '0,
+    // Execute check of the packets in IF2, per word and in the same cycle
+    output packet_addr_t             [                     1:0] pmp_if2_addr_o,
+    input  logic                     [           1:0][     1:0] pmp_if2_deny_i = '0,
     // Interrupt vector read, and where a bad vector entry goes instead
     input  logic                                                redirect_vector_i = 1'b0,
     input  logic                     [                    31:0] trap_vector_i = '0,
@@ -348,6 +353,11 @@ module ams_fetch
     );
   end
 
+  // Execute check of both words of every packet read. The answer only marks
+  // halfwords as faulted and never changes the predecode, so a BTIC fill holds
+  // the same stream whatever the privilege was when it was fetched.
+  assign pmp_if2_addr_o = {if2_lane_q[1].addr, if2_lane_q[0].addr};
+
   // ---------------------------------------------------------------------------
   // IF3
   // ---------------------------------------------------------------------------
@@ -362,10 +372,12 @@ module ams_fetch
   logic                                   if3_vector_q;
   logic                                   if3_carry_valid_q;
   logic [HALFWORD_W-1:0]                  if3_carry_hw_q;
+  logic [           1:0][            1:0] if3_pmp_deny_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       if3_lane_q    <= '0;
+      if3_pmp_deny_q <= '0;
       if3_first_q   <= 1'b0;
       if3_start_q   <= '0;
       if3_lead_q    <= 1'b0;
@@ -378,6 +390,7 @@ module ams_fetch
           if3_lane_q[l]      <= if2_lane_q[l];
           if3_lane_q[l].live <= if2_lane_q[l].live && !if2_kill;
         end
+        if3_pmp_deny_q <= pmp_if2_deny_i;
         if3_first_q   <= if2_first_q;
         if3_start_q   <= if2_start_q;
         if3_lead_q    <= if2_lead_q;
@@ -489,6 +502,7 @@ module ams_fetch
 
   // Packets for the queue
   fetch_packet_t [1:0] if3_packet;
+  fetch_packet_t [1:0] if3_checked_packet;
   logic          [1:0] if3_push;
   logic          [1:0] if3_push_cnt;
   logic                if3_merge;
@@ -507,6 +521,12 @@ module ams_fetch
       if3_packet[l].btic_hit     = 1'b0;
       if3_packet[l].hold         = 1'b0;
       if3_push[l]                = if3_lane_q[l].live && if3_hw_valid[l] != '0;
+    end
+    for (int unsigned l = 0; l < 2; l++) begin
+      if3_checked_packet[l] = if3_packet[l];
+      for (int unsigned k = 0; k < PACKET_SLOTS; k++) begin
+        if (if3_pmp_deny_q[l][k/2]) if3_checked_packet[l].hw_fault[k] = 1'b1;
+      end
     end
     if3_push_cnt = 2'(if3_push[0]) + 2'(if3_push[1]);
     if3_merge = if3_push[0] && if3_lane_q[0].merge;
@@ -540,7 +560,7 @@ module ams_fetch
       queue_push_merge  = 1'b0;
     end else begin
       queue_push_cnt    = (if3_hold || redirect_i.valid) ? 2'd0 : if3_push_cnt;
-      queue_push_packet = {fetch_packet_t'('0), if3_packet[1], if3_packet[0]};
+      queue_push_packet = {fetch_packet_t'('0), if3_checked_packet[1], if3_checked_packet[0]};
       queue_push_merge  = if3_merge && queue_push_cnt != 2'd0;
     end
     for (int unsigned l = 0; l < 2; l++) begin
@@ -609,6 +629,20 @@ module ams_fetch
     end
   end
 
+  // Execute check of the packets the last hit supplied, against the settings
+  // and privilege of this cycle. The fill kept only the faults that do not
+  // depend on them (outside ITCM, uncorrectable).
+  hw_mask_t [BTIC_PACKETS-1:0] btic_supply_fault;
+
+  always_comb begin
+    for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
+      for (int unsigned k = 0; k < PACKET_SLOTS; k++) begin
+        btic_supply_fault[p][k] = btic_check_valid_o[p]
+            && (btic_check_fault_i[p] || btic_check_word_fault_i[p][k/2]);
+      end
+    end
+  end
+
   // Boundary for the next packet of the stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -646,7 +680,7 @@ module ams_fetch
       .head_hw_valid_i(aligner_hw_valid),
       .tail_hit_i     (btic_lookup_valid && btic_hit),
       .tail_hit_we_i  (btic_supply_now && !redirect_i.valid),
-      .supply_fault_i (btic_check_fault_i & btic_check_valid_o),
+      .supply_fault_i (btic_supply_fault),
       .head_o         (queue_head),
       .head_valid_o   (queue_head_valid),
       .count_o        (queue_count)

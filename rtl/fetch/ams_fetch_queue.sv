@@ -22,7 +22,7 @@ module ams_fetch_queue
     input  hw_mask_t      [             1:0] head_hw_valid_i,  // masks after this cycle's issue
     input  logic                             tail_hit_i,       // the transfer at the tail hits now
     input  logic                             tail_hit_we_i,
-    input  logic          [BTIC_PACKETS-1:0] supply_fault_i,   // last hit's packets, a cycle late
+    input  hw_mask_t      [BTIC_PACKETS-1:0] supply_fault_i,   // last hit's halfwords, a cycle late
     output fetch_packet_t [             1:0] head_o,
     output logic          [             1:0] head_valid_o,
     output logic          [     COUNT_W-1:0] count_o
@@ -79,8 +79,8 @@ module ams_fetch_queue
         if (head_ptr[h] == PTR_W'(e)) head_o[h] = entry_q[e];
       end
       for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
-        if (supply_live_q[p] && supply_ptr_q[p] == head_ptr[h] && supply_fault_i[p]) begin
-          head_o[h].hw_fault = '1;
+        if (supply_live_q[p] && supply_ptr_q[p] == head_ptr[h]) begin
+          head_o[h].hw_fault = head_o[h].hw_fault | supply_fault_i[p];
         end
       end
       if (tail_hit_i && head_ptr[h] == last_ptr && 32'(count_q) > h) begin
@@ -156,8 +156,9 @@ module ams_fetch_queue
         entry_q[head_next_ptr].hw_valid <= head_hw_valid_i[1];
       end
       for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
-        if (supply_live_q[p] && supply_fault_i[p]) begin
-          entry_q[supply_ptr_q[p]].hw_fault <= '1;
+        if (supply_live_q[p] && supply_fault_i[p] != '0) begin
+          entry_q[supply_ptr_q[p]].hw_fault <= entry_q[supply_ptr_q[p]].hw_fault
+                                               | supply_fault_i[p];
         end
       end
       if (tail_hit_we_i && count_q != '0) begin

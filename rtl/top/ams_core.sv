@@ -70,14 +70,65 @@ module ams_core #(
   logic [31:0]                     backend_fetch_btic_wdata;
   logic [31:0]                     fetch_backend_btic_rdata;
 
-  // Execute check of BTIC hits, until the PMP is wired
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BTIC_PACKETS-1:0]         fetch_pmp_btic_valid;
-  packet_addr_t [BTIC_PACKETS-1:0] fetch_pmp_btic_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [BTIC_PACKETS-1:0]         pmp_fetch_btic_fault;
+  // Execute check of fetch: both words of each packet in IF2, and of each
+  // packet a BTIC hit supplied in the cycle after the lookup. The whole-packet
+  // fault input of the hit check stays unused here.
+  localparam int unsigned PMP_ENTRIES = 16;
 
-  assign pmp_fetch_btic_fault = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BTIC_PACKETS-1:0]           fetch_pmp_btic_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  packet_addr_t [BTIC_PACKETS-1:0]   fetch_pmp_btic_addr;
+  logic [BTIC_PACKETS-1:0][1:0]      pmp_fetch_btic_fault;
+  packet_addr_t [1:0]                fetch_pmp_if2_addr;
+  logic [1:0][1:0]                   pmp_fetch_if2_deny;
+  priv_e                             backend_pmp_priv;
+  logic [PMP_ENTRIES-1:0][7:0]       backend_pmp_cfg;
+  logic [PMP_ENTRIES-1:0][31:0]      backend_pmp_addr;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_if2_pmp
+    for (genvar word = 0; word < 2; word++) begin : gen_word
+      logic allow;
+
+      ams_pmp #(
+        .ENTRIES(PMP_ENTRIES)
+      ) u_pmp (
+        .cfg_i        (backend_pmp_cfg),
+        .addr_i       (backend_pmp_addr),
+        .priv_i       (backend_pmp_priv),
+        .check_addr_i ({fetch_pmp_if2_addr[lane], 1'(word), 2'b00}),
+        .check_size_i (2'd2),
+        .check_exec_i (1'b1),
+        .check_read_i (1'b0),
+        .check_write_i(1'b0),
+        .allow_o      (allow)
+      );
+
+      assign pmp_fetch_if2_deny[lane][word] = !allow;
+    end
+  end
+
+  for (genvar packet = 0; packet < BTIC_PACKETS; packet++) begin : gen_btic_pmp
+    for (genvar word = 0; word < 2; word++) begin : gen_word
+      logic allow;
+
+      ams_pmp #(
+        .ENTRIES(PMP_ENTRIES)
+      ) u_pmp (
+        .cfg_i        (backend_pmp_cfg),
+        .addr_i       (backend_pmp_addr),
+        .priv_i       (backend_pmp_priv),
+        .check_addr_i ({fetch_pmp_btic_addr[packet], 1'(word), 2'b00}),
+        .check_size_i (2'd2),
+        .check_exec_i (1'b1),
+        .check_read_i (1'b0),
+        .check_write_i(1'b0),
+        .allow_o      (allow)
+      );
+
+      assign pmp_fetch_btic_fault[packet][word] = !allow;
+    end
+  end
 
   // Interrupt controller and the vector read
   logic                            backend_irq_csr_valid;
@@ -161,7 +212,10 @@ module ams_core #(
     .btic_csr_rdata_o (fetch_backend_btic_rdata),
     .btic_check_valid_o(fetch_pmp_btic_valid),
     .btic_check_addr_o(fetch_pmp_btic_addr),
-    .btic_check_fault_i(pmp_fetch_btic_fault),
+    .btic_check_fault_i('0),
+    .btic_check_word_fault_i(pmp_fetch_btic_fault),
+    .pmp_if2_addr_o   (fetch_pmp_if2_addr),
+    .pmp_if2_deny_i   (pmp_fetch_if2_deny),
     .redirect_vector_i(backend_fetch_vector),
     .trap_vector_i    (backend_fetch_trap_vector),
     .vector_done_o    (fetch_backend_vector_done),
@@ -231,7 +285,10 @@ module ams_core #(
     .vector_done_i       (fetch_backend_vector_done),
     .vector_fault_i      (fetch_backend_vector_fault),
     .vector_ecc_i        (fetch_backend_vector_ecc),
-    .vector_target_i     (fetch_backend_vector_target)
+    .vector_target_i     (fetch_backend_vector_target),
+    .priv_o              (backend_pmp_priv),
+    .pmp_cfg_o           (backend_pmp_cfg),
+    .pmp_addr_o          (backend_pmp_addr)
   );
 
 endmodule
