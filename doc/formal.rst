@@ -10,11 +10,10 @@ simulator reads the same rule as a concurrent assertion, either in the unit's
 own bound checker or in a checker under ``formal/sim``.
 
 ``make formal`` runs every proof and the simulations of the extra checkers, and
-fails on any failed, undecided or unreached result and on a missing tool. The
-proofs take about 15 minutes of processor time in all, most of it in the four
-bounded fetch tasks, and ``make -j2 formal`` runs them two at a time.
-``formal/formal.mk`` can also be run on its own with
-``make -f formal/formal.mk formal``.
+fails on any failed, undecided or unreached result and on a missing tool.
+``make -j2 formal`` runs two tasks at a time and took 10 minutes here, on a
+machine shared with other jobs. ``formal/formal.mk`` can also be run on its
+own with ``make -f formal/formal.mk formal``.
 
 Sizes
 -----
@@ -54,7 +53,7 @@ the reader does not accept the ``anyseq`` and ``anyconst`` attributes.
 Properties and results
 ----------------------
 
-Results as run with ``make -j2 formal`` on the tree of this page's commit.
+Results of one run of ``make -j2 formal``.
 "Unbounded" means the property holds in every reachable state (abc ``pdr``).
 A bounded result holds for every trace of the stated number of cycles,
 counted from the reset cycle.
@@ -125,6 +124,20 @@ counted from the reset cycle.
      - same names in ``ams_irq_latency_checker``
      - unbounded
      - pass
+
+Times of one ``make -j2 formal`` run, in seconds of wall clock:
+
+=============================  ====  ===============================  ====
+task                           time  task                             time
+=============================  ====  ===============================  ====
+``fetch_order miss_bmc``       354   ``fetch_order miss_cover``       19
+``fetch_order btic_bmc``       140   ``fetch_order btic_cover``       75
+``fetch_order calm_bmc``       134   ``fetch_order calm_cover``       20
+``fetch_order calm_btic_bmc``  344   ``fetch_order calm_btic_cover``  56
+``tcm itcm``                   2     ``tcm dtcm``                     2
+``btic prove``                 15    ``btic cover``                   10
+``irq prove``                  2     ``irq cover``                    2
+=============================  ====  ===============================  ====
 
 The fetch, BTIC and interrupt proofs each have a cover task next to them,
 and the target fails if a cover is not reached, so a proof cannot pass by
