@@ -40,6 +40,7 @@ module ams_backend
     output logic                                itcm_capture_clear_o,
     output logic                                dtcm_capture_clear_o,
     input  logic             [             1:0] ecc_corrected_i,
+    input  logic                                slot_used_i = 1'b0,
     output logic                                sleep_o,
     output logic                                ecc_uncorrectable_o,
     output commit_trace_t                       commit_trace_o,
@@ -703,6 +704,7 @@ module ams_backend
   priv_e                     csr_priv;
   logic         [ 1:0]       retire_cnt;
   perf_events_t              perf_events;
+  perf_events_t              csr_events;
   logic                      csr_trap_interrupt;
   logic                      wb_trap;
   logic         [ 4:0]       wb_trap_cause;
@@ -876,7 +878,7 @@ module ams_backend
       .pmp_cfg_o           (csr_pmp_cfg),
       .pmp_addr_o          (csr_pmp_addr),
       .retire_cnt_i        (retire_cnt),
-      .events_i            (perf_events),
+      .events_i            (csr_events),
       .arb_slot_mode_o     (arb_slot_mode_o),
       .slot_count_i        (slot_count_i),
       .itcm_capture_i      (itcm_capture_i),
@@ -893,6 +895,12 @@ module ams_backend
       .irq_csr_hit_i       (irq_csr_hit_i),
       .irq_pending_i       (irq_req_i)
   );
+
+  // Slave slots come from the top level, and count in frozen cycles too
+  always_comb begin
+    csr_events           = perf_events;
+    csr_events.slot_used = slot_used_i;
+  end
 
   assign irq_csr_addr_o  = csr_addr;
   assign priv_o          = pmp_priv(csr_priv);

@@ -43,6 +43,7 @@ module ams_core #(
   output logic                           itcm_capture_clear_o,
   output logic                           dtcm_capture_clear_o,
   input  logic [1:0]                     ecc_corrected_i,
+  input  logic                           slot_used_i = 1'b0,
 
   // Slave write into ITCM, until the slave port drives it
   input  logic                           itcm_slave_write_i = 1'b0,
@@ -254,6 +255,7 @@ module ams_core #(
     .itcm_capture_clear_o(itcm_capture_clear_o),
     .dtcm_capture_clear_o(dtcm_capture_clear_o),
     .ecc_corrected_i     (ecc_corrected_i),
+    .slot_used_i         (slot_used_i),
     .sleep_o             (sleep_o),
     .ecc_uncorrectable_o (ecc_uncorrectable_o),
     .commit_trace_o      (commit_trace_o),

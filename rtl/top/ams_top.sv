@@ -289,11 +289,15 @@ module ams_top #(
 
   // Hart
   logic          tcm_ready;
+  logic          slot_used;
   logic [1:0]    ecc_corrected_count;
   commit_trace_t commit_trace;
 
   assign tcm_ready           = itcm_init_done && dtcm_init_done && !hart_block;
   assign ecc_corrected_count = 2'(itcm_corrected) + 2'(dtcm_corrected);
+
+  // A slot counts as used when the slave port was granted either TCM in it
+  assign slot_used = slot_now && (itcm_slave_gnt || dtcm_slave_gnt);
 
   ams_core #(
     .BTIC_ENTRIES     (BTIC_ENTRIES),
@@ -329,6 +333,7 @@ module ams_top #(
     .itcm_capture_clear_o (itcm_capture_clear),
     .dtcm_capture_clear_o (dtcm_capture_clear),
     .ecc_corrected_i      (ecc_corrected_count),
+    .slot_used_i          (slot_used),
     .itcm_slave_write_i   (itcm_slave_write_done),
     .slot_hold_o          (core_slot_hold),
     .sleep_o              (sleep_o),
