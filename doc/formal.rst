@@ -172,7 +172,8 @@ Fetch order
 
 ``formal/fetch/ams_fetch_order_harness.sv`` drives ``ams_fetch`` as the back
 end and the ITCM would, with free redirects, grants, freezes, issue counts,
-BTIC notices, slave flushes and CSR writes. Its assumptions in every task are
+BTIC notices, slave flushes, CSR writes and PMP answers. The interrupt vector
+read is left off (``redirect_vector_i`` low). Its assumptions in every task are
 those of the back end's contract: ID takes at most the valid slots, nothing
 while a redirect or freeze is valid, and a grant comes only with a request.
 

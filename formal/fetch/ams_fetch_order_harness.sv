@@ -14,21 +14,23 @@ module ams_fetch_order_harness
     parameter bit          CALM              = 1'b0,
     parameter bit          CHECK_FRESH       = 1'b0
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic                                    freeze_i,
-    input logic                                    redirect_valid_i,
-    input logic         [                    31:0] redirect_target_i,
-    input logic                                    itcm_gnt_i,
-    input logic         [          TCM_WORD_W-1:0] free_even_word_i,
-    input logic         [          TCM_WORD_W-1:0] free_odd_word_i,
-    input logic         [                     1:0] id_issue_cnt_i,
-    input btic_notice_t                            btic_notice_i,
-    input logic                                    slave_flush_i,
-    input logic         [$clog2(BTIC_ENTRIES)-1:0] btic_csr_index_i,
-    input logic                                    btic_csr_we_i,
-    input logic         [                    31:0] btic_csr_wdata_i,
-    input logic         [        BTIC_PACKETS-1:0] btic_check_fault_i
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic                                         freeze_i,
+    input logic                                         redirect_valid_i,
+    input logic         [                    31:0]      redirect_target_i,
+    input logic                                         itcm_gnt_i,
+    input logic         [          TCM_WORD_W-1:0]      free_even_word_i,
+    input logic         [          TCM_WORD_W-1:0]      free_odd_word_i,
+    input logic         [                     1:0]      id_issue_cnt_i,
+    input btic_notice_t                                 btic_notice_i,
+    input logic                                         slave_flush_i,
+    input logic         [$clog2(BTIC_ENTRIES)-1:0]      btic_csr_index_i,
+    input logic                                         btic_csr_we_i,
+    input logic         [                    31:0]      btic_csr_wdata_i,
+    input logic         [        BTIC_PACKETS-1:0]      btic_check_fault_i,
+    input logic         [        BTIC_PACKETS-1:0][1:0] btic_check_word_fault_i,
+    input logic         [                     1:0][1:0] pmp_if2_deny_i
 );
 
   logic started;
@@ -117,32 +119,36 @@ module ams_fetch_order_harness
   logic            [            31:0] btic_csr_rdata;
   logic            [BTIC_PACKETS-1:0] btic_check_valid;
   packet_addr_t    [BTIC_PACKETS-1:0] btic_check_addr;
+  packet_addr_t    [             1:0] pmp_if2_addr;
 
   ams_fetch #(
       .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
       .BTIC_ENTRIES     (BTIC_ENTRIES)
   ) u_fetch (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .freeze_i          (freeze_i),
-      .redirect_i        (redirect),
-      .itcm_req_o        (itcm_req),
-      .itcm_gnt_i        (itcm_gnt_i),
-      .itcm_even_rdata_i (itcm_even_rdata),
-      .itcm_odd_rdata_i  (itcm_odd_rdata),
-      .ecc_even_o        (ecc_even),
-      .ecc_odd_o         (ecc_odd),
-      .id_instr_o        (id_instr),
-      .id_issue_cnt_i    (id_issue_cnt_i),
-      .btic_notice_i     (btic_notice_i),
-      .slave_flush_i     (slave_flush_i),
-      .btic_csr_index_i  (btic_csr_index_i),
-      .btic_csr_we_i     (btic_csr_we_i),
-      .btic_csr_wdata_i  (btic_csr_wdata_i),
-      .btic_csr_rdata_o  (btic_csr_rdata),
-      .btic_check_valid_o(btic_check_valid),
-      .btic_check_addr_o (btic_check_addr),
-      .btic_check_fault_i(btic_check_fault_i)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .freeze_i               (freeze_i),
+      .redirect_i             (redirect),
+      .itcm_req_o             (itcm_req),
+      .itcm_gnt_i             (itcm_gnt_i),
+      .itcm_even_rdata_i      (itcm_even_rdata),
+      .itcm_odd_rdata_i       (itcm_odd_rdata),
+      .ecc_even_o             (ecc_even),
+      .ecc_odd_o              (ecc_odd),
+      .id_instr_o             (id_instr),
+      .id_issue_cnt_i         (id_issue_cnt_i),
+      .btic_notice_i          (btic_notice_i),
+      .slave_flush_i          (slave_flush_i),
+      .btic_csr_index_i       (btic_csr_index_i),
+      .btic_csr_we_i          (btic_csr_we_i),
+      .btic_csr_wdata_i       (btic_csr_wdata_i),
+      .btic_csr_rdata_o       (btic_csr_rdata),
+      .btic_check_valid_o     (btic_check_valid),
+      .btic_check_addr_o      (btic_check_addr),
+      .btic_check_fault_i     (btic_check_fault_i),
+      .btic_check_word_fault_i(btic_check_word_fault_i),
+      .pmp_if2_addr_o         (pmp_if2_addr),
+      .pmp_if2_deny_i         (pmp_if2_deny_i)
   );
 
   // ITCM model: a granted bank read of the symbolic packet returns its word
