@@ -1,4 +1,4 @@
-// CSR file testbench: random accesses, traps and mret against a model of the CSR rules
+// CSR file testbench: random accesses, traps, mret and chains against a model of the CSR rules
 module tb_csr;
   import ams_pkg::*;
 
@@ -31,11 +31,15 @@ module tb_csr;
   logic             [          31:0]       trap_epc;
   logic             [          31:0]       trap_tval;
   logic                                    mret;
+  logic                                    chain;
+  logic                                    vector_fault;
   logic             [          31:0]       mtvec;
   logic             [          31:0]       mepc;
   priv_e                                   priv;
   priv_e                                   data_priv;
   logic                                    mstatus_mie;
+  logic                                    irq_enabled;
+  logic                                    mret_irq_enabled;
   logic             [PmpEntries-1:0][ 7:0] pmp_cfg;
   logic             [PmpEntries-1:0][31:0] pmp_addr;
   logic             [           1:0]       retire_cnt;
@@ -46,6 +50,15 @@ module tb_csr;
   tcm_ecc_capture_t                        dtcm_capture;
   logic                                    itcm_capture_clear;
   logic                                    dtcm_capture_clear;
+  logic             [           3:0]       btic_index;
+  logic                                    btic_tag_we;
+  logic             [          31:0]       btic_tag_wdata;
+  logic             [          31:0]       btic_tag_rdata;
+  logic                                    irq_csr_valid;
+  logic             [          31:0]       irq_csr_wdata;
+  logic             [          31:0]       irq_csr_rdata;
+  logic                                    irq_csr_hit;
+  logic                                    irq_pending;
 
   ams_csr dut (
       .clk_i               (clk),
@@ -67,11 +80,15 @@ module tb_csr;
       .trap_epc_i          (trap_epc),
       .trap_tval_i         (trap_tval),
       .mret_i              (mret),
+      .chain_i             (chain),
+      .vector_fault_i      (vector_fault),
       .mtvec_o             (mtvec),
       .mepc_o              (mepc),
       .priv_o              (priv),
       .data_priv_o         (data_priv),
       .mstatus_mie_o       (mstatus_mie),
+      .irq_enabled_o       (irq_enabled),
+      .mret_irq_enabled_o  (mret_irq_enabled),
       .pmp_cfg_o           (pmp_cfg),
       .pmp_addr_o          (pmp_addr),
       .retire_cnt_i        (retire_cnt),
@@ -81,7 +98,16 @@ module tb_csr;
       .itcm_capture_i      (itcm_capture),
       .dtcm_capture_i      (dtcm_capture),
       .itcm_capture_clear_o(itcm_capture_clear),
-      .dtcm_capture_clear_o(dtcm_capture_clear)
+      .dtcm_capture_clear_o(dtcm_capture_clear),
+      .btic_index_o        (btic_index),
+      .btic_tag_we_o       (btic_tag_we),
+      .btic_tag_wdata_o    (btic_tag_wdata),
+      .btic_tag_rdata_i    (btic_tag_rdata),
+      .irq_csr_valid_o     (irq_csr_valid),
+      .irq_csr_wdata_o     (irq_csr_wdata),
+      .irq_csr_rdata_i     (irq_csr_rdata),
+      .irq_csr_hit_i       (irq_csr_hit),
+      .irq_pending_i       (irq_pending)
   );
 
   // ---------------------------------------------------------------------------
@@ -103,6 +129,7 @@ module tb_csr;
     logic [31:0] mcause;
     logic [31:0] mtval;
     bit          slot_mode;
+    logic [3:0]  mbticsel;
     logic [31:0] mhartid;
     logic [7:0]  pmpcfg[PmpEntries];
     logic [31:0] pmpaddr[PmpEntries];
@@ -128,6 +155,7 @@ module tb_csr;
     model.mcause        = 0;
     model.mtval         = 0;
     model.slot_mode     = 0;
+    model.mbticsel      = 0;
     model.mhartid       = 0;
     for (int i = 0; i < PmpEntries; i++) begin
       model.pmpcfg[i]  = 0;
@@ -141,9 +169,21 @@ module tb_csr;
     return index == 0 || (index >= 2 && index <= 6);
   endfunction
 
-  // Existence, whatever the privilege
+  // The interrupt controller's registers, as its csr_hit_o decodes them
+  function automatic bit irq_register(logic [11:0] addr);
+    return (addr >= 12'hBC0 && addr <= 12'hBC9) || (addr >= 12'hBD0 && addr <= 12'hBD7);
+  endfunction
+
+  // The range the CSR file forwards to the controller
+  function automatic bit irq_range(logic [11:0] addr);
+    return addr >= 12'hBC0 && addr <= 12'hBDF;
+  endfunction
+
+  // Existence, whatever the privilege. The controller's range exists where
+  // the controller answers with a hit.
   function automatic bit model_exists(logic [11:0] addr);
     int unsigned a = 32'(addr);
+    if (irq_range(addr)) return irq_csr_hit;
     if (a inside {'h300, 'h301, 'h304, 'h305, 'h306, 'h310, 'h320, 'h340, 'h341, 'h342, 'h343,
                   'h344})
       return 1;
@@ -154,8 +194,13 @@ module tb_csr;
     if ((a >= 'hB02 && a <= 'hB1F) || (a >= 'hB82 && a <= 'hB9F)) return 1;
     if ((a >= 'hC02 && a <= 'hC1F) || (a >= 'hC82 && a <= 'hC9F)) return 1;
     if (a >= 'hF11 && a <= 'hF15) return 1;
-    if (a inside {'h7C8, 'h7D0, 'h7D1, 'h7D2, 'h7D3, 'hFC0}) return 1;
+    if (a inside {'h7C0, 'h7C1, 'h7C8, 'h7D0, 'h7D1, 'h7D2, 'h7D3, 'hFC0}) return 1;
     return 0;
+  endfunction
+
+  // An mret would return with interrupts enabled
+  function automatic bit model_mret_enabled();
+    return model.meie && (model.mpie || model.mpp == 0);
   endfunction
 
   function automatic bit model_legal(logic [11:0] addr, bit write);
@@ -192,6 +237,9 @@ module tb_csr;
       'h341: return model.mepc;
       'h342: return model.mcause;
       'h343: return model.mtval;
+      'h344: return {20'd0, irq_pending, 11'd0};
+      'h7C0: return {28'd0, model.mbticsel};
+      'h7C1: return btic_tag_rdata;
       'hF13: return 1;
       'hF14: return model.mhartid;
       'h7C8: return {31'd0, model.slot_mode};
@@ -202,6 +250,7 @@ module tb_csr;
       'hFC0: return {28'd0, slot_count};
       default: ;
     endcase
+    if (irq_range(addr)) return irq_csr_rdata;
     if (a >= 'h323 && a <= 'h326) return a - 'h322;
     if (a >= 'h3A0 && a <= 'h3A3) begin
       return {
@@ -249,6 +298,7 @@ module tb_csr;
       'h341:   model.mepc = value & 32'hFFFF_FFFE;
       'h342:   model.mcause = value & 32'h8000_001F;
       'h343:   model.mtval = value;
+      'h7C0:   model.mbticsel = value[3:0];
       'h7C8:   model.slot_mode = value[0];
       default: ;
     endcase
@@ -303,6 +353,7 @@ module tb_csr;
       12'h7A0,
       12'h7B0,
       12'h7C0,
+      12'h7C1,
       12'h7C8,
       12'h7D0,
       12'h7D1,
@@ -310,6 +361,16 @@ module tb_csr;
       12'h7D3,
       12'h7E0,
       12'hBC0,
+      12'hBC2,
+      12'hBC7,
+      12'hBC9,
+      12'hBCA,
+      12'hBCF,
+      12'hBD0,
+      12'hBD7,
+      12'hBD8,
+      12'hBDF,
+      12'hBE0,
       12'hB00,
       12'hB01,
       12'hB02,
@@ -379,6 +440,10 @@ module tb_csr;
   int unsigned count_mret = 0;
   int unsigned count_refetch = 0;
   int unsigned count_locked = 0;
+  int unsigned count_chain = 0;
+  int unsigned count_fault = 0;
+  int unsigned count_irq_write = 0;
+  int unsigned count_btic_write = 0;
 
   task automatic check(bit condition, string what);
     if (!condition) begin
@@ -406,6 +471,9 @@ module tb_csr;
     bit                 write_applies;
     bit                 trap_applies;
     bit                 mret_applies;
+    bit                 chain_applies;
+    bit                 fault_applies;
+    bit                 committed;
     logic        [31:0] read_value;
     logic        [31:0] write_value;
     logic        [63:0] written_counter[7];
@@ -432,6 +500,12 @@ module tb_csr;
     trap_epc       = 0;
     trap_tval      = 0;
     mret           = 0;
+    chain          = 0;
+    vector_fault   = 0;
+    btic_tag_rdata = 0;
+    irq_csr_rdata  = 0;
+    irq_csr_hit    = 0;
+    irq_pending    = 0;
     retire_cnt     = 0;
     events         = '0;
     slot_count     = 0;
@@ -475,6 +549,27 @@ module tb_csr;
       trap_epc       = $urandom;
       trap_tval      = $urandom;
       mret           = !trap && $urandom_range(99) < 6;
+
+      // The back end chains only an mret that would return with interrupts
+      // enabled. It reports a bad vector table entry in a cycle with WB
+      // empty, through the trap cause and value.
+      chain          = mret && model_mret_enabled() && $urandom_range(99) < 50;
+      vector_fault   = en && !csr_valid && !trap && !mret && $urandom_range(99) < 20;
+      if (chain) begin
+        trap_interrupt = 1'b1;
+        trap_cause     = 5'd11;
+        trap_tval      = '0;
+      end
+      if (vector_fault) begin
+        trap_interrupt = 1'b0;
+        trap_cause     = 5'd1;
+      end
+
+      // The controller and the BTIC stand-ins answer the address in WB
+      irq_csr_hit    = irq_register(csr_addr);
+      irq_csr_rdata  = $urandom;
+      irq_pending    = 1'($urandom);
+      btic_tag_rdata = $urandom;
       retire_cnt     = 2'($urandom_range(2));
       events         = perf_events_t'(6'($urandom));
       slot_count     = 4'($urandom);
@@ -509,9 +604,35 @@ module tb_csr;
       write_applies = en && csr_valid && csr_write && legal && !(trap && !trap_interrupt) && !mret;
       trap_applies  = en && trap;
       mret_applies  = en && mret && !trap;
+      chain_applies = mret_applies && chain;
+      fault_applies = en && vector_fault;
 
       check(itcm_capture_clear == (write_applies && csr_addr == 12'h7D0), "ITCM capture clear");
       check(dtcm_capture_clear == (write_applies && csr_addr == 12'h7D2), "DTCM capture clear");
+
+      // The BTIC tag write and the committed access to the controller
+      check(btic_tag_we == (write_applies && csr_addr == 12'h7C1), $sformatf(
+            "mbtictag write %0b", btic_tag_we));
+      if (btic_tag_we) begin
+        check(btic_tag_wdata == write_value, $sformatf(
+              "mbtictag data 0x%08h, expected 0x%08h", btic_tag_wdata, write_value));
+        count_btic_write++;
+      end
+      // A CSR access and an mret both issue alone, so the pipeline never has
+      // them in WB together and the forwarded access is not checked then
+      committed = en && csr_valid && legal && irq_range(csr_addr) && !(trap && !trap_interrupt)
+          && !mret;
+      if (!mret) begin
+        check(irq_csr_valid == committed, $sformatf(
+              "csr 0x%03h write %0b priv %0d: controller access %0b, expected %0b", csr_addr,
+              csr_write, model.priv, irq_csr_valid, committed));
+      end
+      if (committed && csr_write) begin
+        check(irq_csr_wdata == write_value, $sformatf(
+              "csr 0x%03h controller data 0x%08h, expected 0x%08h", csr_addr, irq_csr_wdata,
+              write_value));
+        count_irq_write++;
+      end
 
       if (csr_valid) begin
         if (legal) count_legal++;
@@ -558,6 +679,14 @@ module tb_csr;
         model.mpp    = old_priv;
         model.priv   = 3;
         count_trap++;
+      end else if (chain_applies) begin
+        // As an mret followed at once by an entry: mepc stays
+        if (model.mpp == 0) model.mprv = 0;
+        model.mie    = 0;
+        model.priv   = 3;
+        model.mcause = 32'h8000_000B;
+        model.mtval  = 0;
+        count_chain++;
       end else if (mret_applies) begin
         model.priv = model.mpp;
         model.mie  = model.mpie;
@@ -565,6 +694,10 @@ module tb_csr;
         model.mpp  = 0;
         if (model.priv == 0) model.mprv = 0;
         count_mret++;
+      end else if (fault_applies) begin
+        model.mcause = 32'd1;
+        model.mtval  = trap_tval;
+        count_fault++;
       end
 
       if (run && !started) begin
@@ -580,6 +713,11 @@ module tb_csr;
       check(int'(data_priv) == ((model.mprv && model.priv == 3) ? model.mpp : model.priv),
             "data privilege");
       check(mstatus_mie == model.mie, "mstatus.MIE");
+      check(irq_enabled == (model.meie && (model.mie || model.priv == 0)), $sformatf(
+            "interrupts enabled %0b", irq_enabled));
+      check(mret_irq_enabled == model_mret_enabled(), $sformatf(
+            "mret returns with interrupts enabled %0b", mret_irq_enabled));
+      check(btic_index == model.mbticsel, "mbticsel index");
       check(arb_slot_mode == model.slot_mode, "slot mode");
       for (int i = 0; i < PmpEntries; i++) begin
         check(pmp_cfg[i] == model.pmpcfg[i], $sformatf(
@@ -594,6 +732,11 @@ module tb_csr;
     check(count_legal > 1000 && count_illegal > 1000 && count_user > 200, "too few accesses");
     check(count_refetch > 100 && count_trap > 100 && count_mret > 100 && count_locked > 100,
           "too few traps, returns or locks");
+    $display("csr: %0d chains, %0d vector faults, %0d controller writes, %0d mbtictag writes",
+             count_chain, count_fault, count_irq_write, count_btic_write);
+    check(count_chain > cycles / 2000 && count_fault > cycles / 400 &&
+          count_irq_write > cycles / 800 && count_btic_write > cycles / 2000,
+          "too few chains, vector faults or controller and BTIC writes");
 
     if (errors != 0) $fatal(1, "csr: %0d errors", errors);
     $display("csr: PASS");
