@@ -15,25 +15,30 @@ Testbench
 ``ams_tb`` (``dv/tb/ams_tb.sv``) instantiates ``ams_top`` as ``dut`` with its
 final ports. The pieces around it are:
 
-==============================  ================================================
-file                            contents
-==============================  ================================================
-``dv/tb/ams_tb.sv``             clock, resets, program loading, fault
-                                injection, reset scenarios, commit check
-``dv/tb/ams_tb_pkg.sv``         DPI imports of the model, the check-bit
-                                encoder, TCM placement of a byte address
-``dv/tb/ams_tb_axi_responder.sv``  peripheral bus model on the AXI master port
-``dv/tb/run_program.sh``        runs one program and writes its result line
-``dv/tb/summarize.sh``          summary against the known-failure list
-``dv/tb/tb.mk``                 make targets
-==============================  ================================================
+==================================  ============================================
+file                                contents
+==================================  ============================================
+``dv/tb/ams_tb.sv``                 clock, resets, program loading, fault
+                                    injection, reset scenarios, commit check
+``dv/tb/ams_tb_pkg.sv``             DPI imports of the model, the check-bit
+                                    encoder, TCM placement of a byte address
+``dv/tb/ams_tb_irq.sv``             interrupt lines from a schedule, passed on
+                                    to the model
+``dv/tb/ams_tb_dma.sv``             DMA master on the slave port, with its own
+                                    copy of both TCMs
+``dv/tb/ams_tb_axi_responder.sv``   peripheral bus model on the AXI master port
+``dv/tb/run_program.sh``            runs one program and writes its result line
+``dv/tb/summarize.sh``              summary against the known-failure list
+``dv/tb/known_failures.txt``        programs that fail today, with the reason
+``dv/tb/tb.mk``                     make targets
+==================================  ============================================
 
-The interrupt inputs, the slave port and the debug inputs are held idle
-because the units behind them are not built yet. The peripheral bus model
-answers reads and writes of any burst type from a sparse memory, can add
-random ready delays (``+axi_delay``) and bus errors over an address range
-(``+axi_error_base``, ``+axi_error_last``), and asserts the AXI handshake
-rules on the master's side. Today the master port stays idle.
+The debug inputs are held idle, because debug is not built yet. The
+peripheral bus model answers reads and writes of any burst type from a sparse
+memory, can add random ready delays (``+axi_delay``) and bus errors over an
+address range (``+axi_error_base``, ``+axi_error_last``), and asserts the AXI
+handshake rules on the master's side. The master port itself stays idle until
+it is built.
 
 Start and program loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -47,7 +52,15 @@ testbench's own encoder, written from the column rule of the (72,64) code: the
 first eight values of weight 5 for bits 56 to 63. Faults are injected next,
 and then ``core_rst_ni`` is released. Every run starts from a random state
 (``--random-init ams_top`` and the simulator seed), and the RAM models start
-from random contents.
+from random contents. With ``+dma_boot`` the same words go in through the
+slave port instead, and each one is read back by backdoor with its check
+bits before the hart starts.
+
+The testbench works out the slot counter's value in cycle 0 from the number
+of edges since the ``rst_ni`` release and hands it to the model, so that slot
+mode can be predicted. ``+slot_phase=N`` holds the core reset until the
+counter will read ``N`` in cycle 0, and ``+slot_phase=random`` picks ``N``
+from the seed.
 
 Commit check
 ~~~~~~~~~~~~
@@ -65,13 +78,19 @@ valid lane, ``lane0`` first, it takes the model's next commit with
 
 Every ``mcycle`` and ``minstret`` read is therefore checked as a register
 value. Two fields are left out on purpose. A register value that the model
-marks as unpredictable (the slot counter, the error captures and the event
-counters of corrected errors and slave slots) is not compared, and neither are
+marks as unpredictable (reads of ``mip``, ``mbtictag``, the error captures and
+the event counters of corrected errors and slave slots) is not compared, and
+neither are
 the instruction bits of an instruction access fault, which have no defined
 value. A lane 1 without a lane 0, an unknown valid bit, and a predicted commit
 that has not come by its cycle are errors as well. The testbench also checks,
 independently of the model, that the model commits the first instruction in
 cycle 6 (issue in cycle 3).
+
+Every write into the TCMs that the design commits also goes into the DMA
+master's copy of both TCMs. At the end of the run every word of both TCMs,
+check bits included, is compared with that copy, except the words that an
+injected error made unreadable (``+no_check_memory`` turns the compare off).
 
 The run ends when the design commits the store that the model reports as the
 end of the program. The value stored to ``tohost`` must be 1. A run that
@@ -79,36 +98,110 @@ reaches ``+max_cycles`` (300,000 by default) without it ends with ``$fatal``.
 A mismatch is an ``$error`` that names the program, the cycle, the pc, the
 field and both values, and after ``+max_errors`` (10) errors the run stops.
 
+Interrupt lines
+~~~~~~~~~~~~~~~
+
+``ams_tb_irq`` drives ``irq_i`` from the schedule in ``+irq``. Each item
+``C:S:L`` sets line ``S`` to ``L`` 1 ns after the edge that begins cycle ``C``
+in the design's numbering, so the next edge samples it and the controller sees
+it from cycle ``C + 2``, which the model is told as the line's cycle 0. The
+whole schedule goes to the model before its first step, since it runs ahead of
+the design, and a change that comes too late for its cycle is an error. The
+design always has the controller, so the model has it too. ``+irq_off`` runs
+the model without it, which only makes sense for a program that never touches
+the controller.
+
+DMA master
+~~~~~~~~~~
+
+``ams_tb_dma`` is an AXI4 master on the slave port with its own copy of both
+TCMs. It keeps one read and one write burst open at a time, picks INCR, WRAP
+and FIXED bursts of 1 to 256 beats and sizes of 1 to 8 bytes, partial strobes
+included, and now and then a size above 8 bytes, a reserved burst type or a
+locked burst. Every read beat and every response is checked against the copy.
+Its traffic stays in DTCM from 0x8010_4000 (8 KiB) and in ITCM from
+0x8000_8000 (32 KiB), where the programs keep nothing, and it writes ITCM only
+while the hart is in reset, because the model does not know of the refetch a
+slave ITCM write causes. At the end it drains, reads the ``+dma_readback``
+ranges back and prints a count of bursts by type and size.
+
 Run options
 ~~~~~~~~~~~
 
-=============================  ====================================================
-plusarg                        effect
-=============================  ====================================================
-``+hex=PATH``                  program image (required)
-``+hart_id=N``                 ``hart_id_i``, hexadecimal, 0 by default
-``+flip=A:B[,A:B...]``         invert bit ``B`` (0 to 71) of the TCM word holding
-                               byte address ``A``
-``+double=A[,A...]``           invert two data bits of the byte at ``A`` and mark
-                               the word uncorrectable in the model
-``+core_reset_at=N``           assert ``core_rst_ni`` alone ``N`` cycles after the
-                               hart's reset release, for ``+core_reset_len``
-                               cycles (4); the program reruns from the TCM
-                               contents and a fresh model follows it
-``+sys_reset_at=N``            assert ``rst_ni`` alone at that point, for
-                               ``+sys_reset_len`` cycles (4); the core reset is
-                               then asserted too, the initializer runs, the
-                               program is loaded again and the hart restarts
-``+preload``                   release the hart together with ``rst_ni`` and write
-                               the image again at every falling edge until the
-                               first commit, so the first fetch comes right
-                               behind the initializer (no ``+flip`` or
-                               ``+double`` with it)
-``+start_offset=N``            require cycle 0 to lie ``N`` cycles after the first
-                               edge that sees the core reset release
-``+dump=A:N[,...]``            print ``N`` words from address ``A`` at the end
-``+trace``                     print every commit
-=============================  ====================================================
+==============================  ===================================================
+plusarg                         effect
+==============================  ===================================================
+``+hex=PATH``                   program image (required)
+``+hart_id=N``                  ``hart_id_i``, hexadecimal, 0 by default
+``+max_cycles=N``               watchdog, 300,000 cycles by default
+``+max_errors=N``               errors before the run stops, 10 by default
+``+init_wait=N``                cycles from the ``rst_ni`` release to the program
+                                load, 4096 + 64 by default
+``+flip=A:B[,A:B...]``          invert bit ``B`` (0 to 71) of the TCM word holding
+                                byte address ``A``
+``+double=A[,A...]``            invert two data bits of the byte at ``A`` and mark
+                                the word uncorrectable in the model
+``+core_reset_at=N``            assert ``core_rst_ni`` alone ``N`` cycles after the
+                                hart's reset release, for ``+core_reset_len``
+                                cycles (4); the program reruns from the TCM
+                                contents and a fresh model follows it
+``+sys_reset_at=N``             assert ``rst_ni`` alone at that point, for
+                                ``+sys_reset_len`` cycles (4); the core reset is
+                                then asserted too, the initializer runs, the
+                                program is loaded again and the hart restarts
+``+preload``                    release the hart together with ``rst_ni`` and write
+                                the image again at every falling edge until the
+                                first commit, so the first fetch comes right
+                                behind the initializer (no ``+flip``, ``+double``,
+                                ``+dma_boot``, ``+dma_hold`` or ``+slot_phase``
+                                with it)
+``+start_offset=N``             require cycle 0 to lie ``N`` cycles after the first
+                                edge that sees the core reset release
+``+slot_phase=N``               start the hart when the slot counter will read
+                                ``N`` in cycle 0; ``random`` picks it from the seed
+``+irq=C:S:L[,...]``            interrupt line changes (see *Interrupt lines*)
+``+irq_on``                     the controller in the model without a schedule,
+                                which is the default anyway
+``+irq_off``                    the model without the controller
+``+dma_boot``                   load the image through the slave port
+``+dma_early``                  offer DMA bursts from the ``rst_ni`` release on, so
+                                they must wait for the initializer
+``+dma_hold=N``                 run DMA traffic, ITCM writes included, for ``N``
+                                cycles while the hart is held in reset
+``+dma_traffic``                random DMA traffic while the program runs
+``+dma_delay=N``                up to ``N`` random cycles before each address and
+                                data handshake (0 by default)
+``+dma_ready=P``                ``bready`` and ``rready`` high in ``P`` percent of
+                                the cycles (70 by default)
+``+dma_decerr``                 some bursts go outside the TCMs and must get DECERR
+``+dma_double=N``               double errors in ``N`` words of the DMA regions,
+                                which answer SLVERR until a full write
+``+dma_single=N``               single errors in ``N`` words of the DMA regions,
+                                which are corrected
+``+dma_readback=A:N[,...]``     read ``N`` words from ``A`` through the slave port
+                                at the end and check them
+``+dma_merge=A``                partial single-beat writes into the word at ``A``,
+                                each with a bound on its response time
+``+dma_merge_lanes=M``          the byte lanes they may write, hexadecimal (F0)
+``+dma_overlap``                read bursts over the words of the open write burst,
+                                where either order is accepted
+``+dma_dtcm_base=A``            start of the DMA region in DTCM, hexadecimal
+                                (8010_4000 by default)
+``+dma_dtcm_bytes=N``           its size, hexadecimal (2000)
+``+dma_itcm_base=A``            start of the DMA region in ITCM (8000_8000)
+``+dma_itcm_bytes=N``           its size (8000)
+``+dma_itcm_write_running``     ITCM writes while the hart runs. The model does not
+                                know of them, so commits must move; only the check
+                                ``tb_catches_dma_interference`` uses it
+``+no_check_memory``            no compare of both TCMs at the end
+``+axi_delay=N``                up to ``N`` random cycles of ready delay on the
+                                peripheral bus model
+``+axi_error_base=A``           first address that the peripheral bus model answers
+                                with an error, hexadecimal
+``+axi_error_last=A``           the last one
+``+dump=A:N[,...]``             print ``N`` words from address ``A`` at the end
+``+trace``                      print every commit
+==============================  ===================================================
 
 A program's source can carry its own options. A line containing
 ``tb-args:`` adds plusargs, where ``@symbol`` stands for the symbol's address
@@ -136,7 +229,9 @@ program                            what it shows
 ``alu_pairs``                      pairs of independent operations; the splits for a read
                                    or write of slot A's destination, two memory ops, two
                                    multiplies, two branches; ``x0`` blocks nothing; CSR,
-                                   ``fence`` and ``wfi`` issue alone; ``jal`` in slot B
+                                   ``fence`` and ``wfi`` issue alone, and ``wfi`` with a
+                                   source pending commits in its own WB cycle and
+                                   refetches; ``jal`` in slot B
 ``use_latency``                    ALU 0, load 1, multiply 2, CSR read 2, link 0, store data
                                    and addresses as readers
 ``divide``                         18 cycles for divide and remainder, nothing issues
@@ -251,8 +346,109 @@ With the fixed inputs the q loop reaches its limit in the last three steps,
 which therefore run the out-of-line path and take about 30 cycles more.
 The duties never reach 0 or 2000 with these gains and limits.
 
-The ISA programs (``dv/tests/cases/isa/``) and the random programs come with
-the model, and ``test-top`` runs them as well.
+ISA and BTIC programs (``dv/tests/cases/isa/``, ``dv/tests/cases/btic/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ISA programs check one area each by their own results: ALU, branches,
+loads and stores, multiply and divide, compressed forms, exceptions, U-mode,
+misaligned and out-of-map accesses, data ECC, counters, self-modifying code,
+slot mode and the CSR rules. ``csr_rules`` also reads and writes the interrupt
+controller's registers, checks that the numbers between them are illegal, and
+runs a ``wfi`` with a source pending. The BTIC programs make the table hit,
+miss, refill, lock and flush, and the commit check holds every transfer to its
+cost. They run on the model alone (``make model-isa``, ``make model-btic``),
+on QEMU (``make qemu-check``) and in the testbench.
+
+DMA programs (``dv/tests/cases/dma/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each runs a store and load loop over a DTCM word buffer, a DTCM byte buffer
+and an ITCM buffer, with a table in ITCM, and checks the sums, while the DMA
+master works in its own regions.
+
+==========================  ================================================================
+program                     what it shows
+==========================  ================================================================
+``dma_boot``                the image loaded through the slave port, the buffer read back
+``dma_hart_in_reset``       traffic with ITCM writes, errors and DECERR bursts while the hart
+                            is in reset, then the program under traffic
+``dma_strict``              strict mode under traffic with delays, DECERR bursts and single
+                            and double errors, on three seeds; no commit moves
+``dma_strict_busy``         strict mode with the slave port asking in every cycle it can
+``dma_slot_mode``           slot mode switched on and off under traffic, at random phases
+``dma_merge``               partial beats into a word that the hart stores to in slot mode,
+                            each answered within the bound of the slot rule
+``dma_overlap``             read bursts over the open write burst, either order accepted
+``dma_core_reset``          a core reset in the middle of bursts, after which new bursts
+                            start in the first cycle after the release
+``dma_core_reset_long``     a long core reset, in which the open bursts finish
+``dma_system_reset``        ``rst_ni`` in the middle of bursts, with bursts offered from the
+                            release on
+==========================  ================================================================
+
+Three runs check that the checks themselves can fail: ``tb_catches_hidden_error``
+(two bits flipped behind the model's back must give a mismatch),
+``tb_catches_dma_interference`` (slave ITCM writes while the hart runs must
+move a commit) and ``tb_catches_dma_data_error`` (a double error hidden from
+the DMA master's copy must give a wrong response). ``foc_dma_boot`` and
+``loadstore_dma_boot`` boot the two programs with initialized DTCM data
+through the slave port.
+
+Interrupt programs (``dv/tests/cases/irq/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each program carries its line schedule on its ``tb-args`` line and logs what
+its handlers see (``mcycle`` at the first instruction, ``mirqid``,
+``mirqlevel``, ``mcause``, ``mepc``), which the thread checks at the end.
+``irq.h`` has the CSR numbers and the constants of the entry: a line changed
+after the edge that begins cycle ``C`` is taken at WB in ``C + 4``, and a
+``csrr mcycle`` as the handler's first instruction reads ``C + 14``. The
+model runs them alone with ``make model-irq``.
+
+========================  ==================================================================
+program                   what it shows
+========================  ==================================================================
+``irq_latency``           10 cycles from cycle 0 to the handler in EX, with the handler at
+                          every halfword offset of a fetch packet
+``irq_edge_level``        level and edge pending bits, write 1 to clear
+``irq_enable_write``      the take one cycle after MIE or MEIE is set, and three cycles
+                          after a controller CSR write
+``irq_priority``          priority, ties to the lowest number and the threshold
+``irq_nesting``           preemption by a higher priority with ``mirqlevel`` saved and
+                          restored, then a chain at the same priority
+``irq_chain``             tail chains seven cycles after the ``mret``, and sources that
+                          arrive just before or with it
+``irq_exception``         the take wins over an exception in WB, the older instruction of
+                          the pair commits, and an ``mret`` with interrupts disabled does
+                          not chain
+``irq_ecall_level``       an ``ecall`` in a handler saves the handler's level (``mirqlevel``
+                          0x55 at priority 5) and the ecall handler's ``mret`` restores it;
+                          a handler that does not write it back leaves the thread at its
+                          level
+``irq_mispredict``        the take wins over a mispredict redirect in the same cycle
+``irq_divide``            a take abandons a running divide, which runs again
+``irq_wfi``               ``wfi`` waits for an enabled pending source of any priority,
+                          with and without MIE, and does not wait when one is pending
+``irq_vector_double``     a double error in a vector table entry gives an instruction
+                          access fault with the entry's address
+``irq_slot_hold``         slot mode during 16 entries and 16 chains that put the take and
+                          the ``mret`` at every phase of the slot counter, on four seeds at
+                          random phases; the handler reads ``mcycle`` 14 or 15 cycles after
+                          the line change
+``irq_dma_strict``        entries and chains under DMA traffic in strict mode with errors
+                          and DECERR bursts, on three seeds; every entry reads ``mcycle``
+                          exactly 14 cycles after its line change
+========================  ==================================================================
+
+Random programs
+~~~~~~~~~~~~~~~
+
+``dv/scripts/gen_random.py`` writes programs of random blocks from fixed
+seeds (``RANDOM_SEEDS`` in ``dv/model/model.mk``), with loops that repeat so
+that transfers find the BTIC on later passes. The fault seeds add misaligned
+and out-of-map accesses and BTIC locks. ``test-top`` runs them in the
+testbench, ``make model-random`` on the model and ``make qemu-check-random``
+the fault-free ones on QEMU.
 
 Running
 -------
@@ -260,8 +456,9 @@ Running
 =========================================  ==================================================
 command                                    what it does
 =========================================  ==================================================
-``make test-top``                          every timing, ISA, reset and random program and
-                                           the FOC step; a line a program, then
+``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt and
+                                           random program, the FOC step and the checks
+                                           that must fail; a line a program, then
                                            ``N passed, M failed``
 ``make run-top PROGRAM=name``              one program
 ``make ipc``                               FOC run and its IPC against the 1.25 target
@@ -277,21 +474,31 @@ not fail the target, and a listed program that passes is pointed out.
 Results
 -------
 
-Measured with the design as committed when this page was last changed.
+Measured with the design as committed together with this page (PMP checks
+and the interrupt controller wired in).
 
-======================  =========================================================
-target                  result
-======================  =========================================================
-``make test-top``       59 passed, 0 failed, and ``hart_start_offset`` failing
-                        as listed: cycle 0 comes 3 cycles after the first edge
-                        that sees the core reset release, not 1
-``make ipc``            2725 instructions in 2088 cycles over 16 steps, IPC
-                        1.305, above the 1.25 target. The steps hold 2 BTIC
-                        misses and 19 mispredicts or ``jalr``, which are the
-                        16 returns and the branch of the 3 steps that reach
-                        a limit
-``make tb-verilator``   builds, and the timing programs run in it
-======================  =========================================================
+==========================  ======================================================
+target                      result
+==========================  ======================================================
+``make test-top``           95 passed, 0 failed, nothing on the known-failure list
+``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
+                            1.305, above the 1.25 target. The steps hold 2 BTIC
+                            misses and 19 mispredicts or ``jalr``
+``make model-isa``,         every program passes on the model alone
+``model-btic``,
+``model-irq``,
+``model-random``
+``make qemu-check``,        every program agrees with QEMU up to its end or to
+``qemu-check-random``       the first transfer that depends on a value QEMU
+                            implements differently
+``make test-csr``           passes on three seeds and from a random initial state
+``make tb-verilator``       builds, and ``alu_pairs``, ``csr_rules``,
+                            ``irq_ecall_level`` and ``irq_slot_hold`` pass in it
+==========================  ======================================================
 
-No interrupt, debug, slave-port or peripheral-bus program exists yet, because
-those units are not built.
+The model and the design disagree nowhere in these runs. The interrupt
+programs were checked against the model in both directions: a model that
+lets no take or chain happen in a slot cycle fails ``irq_slot_hold`` with a
+commit one cycle off, and a model that does not save the level on an
+exception fails ``irq_ecall_level``: it expects ``mirqlevel`` 0x05 in the
+ecall handler and 0x00 after its ``mret``, where the design reads 0x55.
