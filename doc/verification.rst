@@ -433,8 +433,8 @@ program                   what it shows
                           access fault with the entry's address
 ``irq_slot_hold``         slot mode during 16 entries and 16 chains that put the take and
                           the ``mret`` at every phase of the slot counter, on four seeds at
-                          random phases; the handler reads ``mcycle`` 14 or 15 cycles after
-                          the line change
+                          random phases and with DMA traffic in the slots; the handler
+                          reads ``mcycle`` 14 or 15 cycles after the line change
 ``irq_dma_strict``        entries and chains under DMA traffic in strict mode with errors
                           and DECERR bursts, on three seeds; every entry reads ``mcycle``
                           exactly 14 cycles after its line change
