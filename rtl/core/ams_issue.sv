@@ -80,8 +80,12 @@ module ams_issue
         !(decoded_i[slot].rs1_en && (scoreboard_q[decoded_i[slot].rs1] != '0)) &&
         !(decoded_i[slot].rs2_en && (scoreboard_q[decoded_i[slot].rs2] != '0));
     assign mem_op[slot] = is_mem(decoded_i[slot].cls);
+    // A predicted transfer that the PMP refused still sent fetch to its
+    // target, so the release rule waits as after any transfer. It traps in
+    // WB before anything behind it commits.
     assign transfer_taken[slot] = (decoded_i[slot].cls == CLASS_JAL) ||
-        ((decoded_i[slot].cls == CLASS_BRANCH) && fetch_instr_i[slot].pred_taken);
+        ((decoded_i[slot].cls == CLASS_BRANCH) && fetch_instr_i[slot].pred_taken) ||
+        (fetch_instr_i[slot].fault && fetch_instr_i[slot].pred_taken);
   end
 
   // Slot A

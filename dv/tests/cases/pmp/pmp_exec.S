@@ -32,6 +32,10 @@ TEST_BEGIN
   PMP_CFG 3, PMP_NAPOT | PMP_R
   PMP_ADDR_AT 4, guard_new, 0
   PMP_CFG 4, PMP_NAPOT | PMP_R
+  PMP_ADDR_AT 5, guard_jump, 0
+  PMP_CFG 5, PMP_NAPOT | PMP_R
+  PMP_ADDR_AT 6, guard_short_jump, 0
+  PMP_CFG 6, PMP_NAPOT | PMP_R
   PMP_USER_MAP
 
   # M-mode runs every target twice, so each one is in the BTIC
@@ -91,6 +95,17 @@ TEST_BEGIN
   RUN_USER user_new
   EXPECT_TRAP_AT 1, guard_new, guard_new, 17
   CHECK_EQ a0, 10, 18
+
+  # refused jumps that fetch still predicts: they fault and nothing at their
+  # targets runs
+  li a0, 0
+  RUN_USER user_jump
+  EXPECT_TRAP_AT 1, guard_jump, guard_jump, 19
+  CHECK_EQ a0, 1, 20
+  li a0, 0
+  RUN_USER user_short_jump
+  EXPECT_TRAP_AT 1, guard_short_jump, guard_short_jump, 21
+  CHECK_EQ a0, 1, 22
   TEST_PASS
 
   # U-mode callers
@@ -159,4 +174,30 @@ guard_fall:
   addi a0, a0, 16
   addi a0, a0, 16
   TEST_FAIL 34
+
+  .balign 8
+user_jump:
+  addi a0, a0, 1
+  nop
+guard_jump:
+  jal x0, jump_target
+  nop
+jump_target:
+  addi a0, a0, 16
+  TEST_FAIL 35
+
+  .balign 8
+user_short_jump:
+  addi a0, a0, 1
+  nop
+guard_short_jump:
+  .option rvc
+  c.j short_jump_target
+  c.nop
+  c.nop
+  c.nop
+  .option norvc
+short_jump_target:
+  addi a0, a0, 16
+  TEST_FAIL 36
   .option pop
