@@ -519,6 +519,9 @@ module tb_debug;
 
     // and in U-mode with ebreaku, where the halted hart still reaches
     // machine CSRs
+    // U-mode fetches need a PMP entry: TOR over the whole space, RWX
+    write_reg(16'(CSR_PMPADDR0), 32'h3FFF_FFFF);
+    write_reg(16'(CSR_PMPCFG0), 32'h0F);
     write_reg(16'(CSR_DCSR), dcsr_of(0, 0, 1'b0, 1'b0, 1'b1));
     write_reg(16'(CSR_DPC), EBREAK_ADDR);
     resume_hart(1'b0, 0);
