@@ -78,9 +78,9 @@ valid lane, ``lane0`` first, it takes the model's next commit with
 
 Every ``mcycle`` and ``minstret`` read is therefore checked as a register
 value. Two fields are left out on purpose. A register value that the model
-marks as unpredictable (reads of ``mip``, ``mbtictag``, the error captures and
-the event counters of corrected errors and slave slots) is not compared, and
-neither are
+marks as unpredictable (reads of ``mip``, the error captures and the event
+counters of corrected errors and slave slots) is not compared, and neither
+are
 the instruction bits of an instruction access fault, which have no defined
 value. A lane 1 without a lane 0, an unknown valid bit, and a predicted commit
 that has not come by its cycle are errors as well. The testbench also checks,
@@ -355,8 +355,8 @@ misaligned and out-of-map accesses, data ECC, counters, self-modifying code,
 slot mode and the CSR rules. ``csr_rules`` also reads and writes the interrupt
 controller's registers, checks that the numbers between them are illegal, and
 runs a ``wfi`` with a source pending. The BTIC programs make the table hit,
-miss, refill, lock and flush, and the commit check holds every transfer to its
-cost. They run on the model alone (``make model-isa``, ``make model-btic``),
+miss, refill, lock and flush, ``btic_tag_read`` reads its entries back through
+``mbtictag``, and the commit check holds every transfer to its cost. They run on the model alone (``make model-isa``, ``make model-btic``),
 on QEMU (``make qemu-check``) and in the testbench.
 
 DMA programs (``dv/tests/cases/dma/``)

@@ -1035,10 +1035,9 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
     }
     case CSR_MBTICSEL: return m->mbticsel;
     case CSR_MBTICTAG: {
-      /* Read layout not fixed yet; this guess is never compared */
+      /* Tag bits 31:2, valid bit 1, lock bit 0 */
       const btic_entry_t *entry = &m->btic[m->mbticsel];
-      *unknown = 1;
-      return entry->tag | (uint32_t)entry->lock;
+      return (entry->tag & ~3u) | (uint32_t)entry->valid << 1 | (uint32_t)entry->lock;
     }
     case CSR_MTCMARB: return m->mtcmarb;
     case CSR_MSLOTCNT:

@@ -24,7 +24,7 @@ model: $(MODEL_BIN)
 # first such branch where QEMU goes another way.
 # QEMU has neither the BTIC nor slot mode, so the programs that set their
 # CSRs are left out as well.
-QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock slot_mode
+QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock btic_tag_read slot_mode
 QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS) $(BTIC_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model
