@@ -130,13 +130,13 @@ Times of one ``make -j2 formal`` run, in seconds of wall clock:
 =============================  ====  ===============================  ====
 task                           time  task                             time
 =============================  ====  ===============================  ====
-``fetch_order miss_bmc``       354   ``fetch_order miss_cover``       19
-``fetch_order btic_bmc``       140   ``fetch_order btic_cover``       75
-``fetch_order calm_bmc``       134   ``fetch_order calm_cover``       20
-``fetch_order calm_btic_bmc``  344   ``fetch_order calm_btic_cover``  56
-``tcm itcm``                   2     ``tcm dtcm``                     2
-``btic prove``                 15    ``btic cover``                   10
-``irq prove``                  2     ``irq cover``                    2
+``fetch_order miss_bmc``       330   ``fetch_order miss_cover``       19
+``fetch_order btic_bmc``       186   ``fetch_order btic_cover``       59
+``fetch_order calm_bmc``       186   ``fetch_order calm_cover``       18
+``fetch_order calm_btic_bmc``  334   ``fetch_order calm_btic_cover``  52
+``tcm itcm``                   1     ``tcm dtcm``                     1
+``btic prove``                 10    ``btic cover``                   9
+``irq prove``                  2     ``irq cover``                    1
 =============================  ====  ===============================  ====
 
 The fetch, BTIC and interrupt proofs each have a cover task next to them,
