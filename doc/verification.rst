@@ -78,9 +78,8 @@ valid lane, ``lane0`` first, it takes the model's next commit with
 
 Every ``mcycle`` and ``minstret`` read is therefore checked as a register
 value. Two fields are left out on purpose. A register value that the model
-marks as unpredictable (reads of ``mip``, the error captures and the event
-counters of corrected errors and slave slots) is not compared, and neither
-are
+marks as unpredictable (reads of the error captures and of the event counters
+of corrected errors and slave slots) is not compared, and neither are
 the instruction bits of an instruction access fault, which have no defined
 value. A lane 1 without a lane 0, an unknown valid bit, and a predicted commit
 that has not come by its cycle are errors as well. The testbench also checks,
@@ -427,6 +426,8 @@ program                   what it shows
                           level
 ``irq_mispredict``        the take wins over a mispredict redirect in the same cycle
 ``irq_divide``            a take abandons a running divide, which runs again
+``irq_mip``               ``mip.MEIP`` shows the request with both enables clear, follows
+                          the threshold and the level, and is clear in the handler
 ``irq_wfi``               ``wfi`` waits for an enabled pending source of any priority,
                           with and without MIE, and does not wait when one is pending
 ``irq_vector_double``     a double error in a vector table entry gives an instruction

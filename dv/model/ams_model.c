@@ -1027,10 +1027,9 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
     case 0x342: *taint = 0; return m->mcause;
     case 0x343: *taint = 0; return m->mtval;
     case CSR_MIP: {
-      /* Which signal MEIP shows is not specified yet, so reads are not compared */
+      /* MEIP is the controller's request in the read's WB cycle */
       int source;
       if (!m->irq_present) return 0;
-      *unknown = 1;
       return irq_offered(cycle, 0, &source) ? MIE_MEIE : 0;
     }
     case CSR_MBTICSEL: return m->mbticsel;
