@@ -430,6 +430,9 @@ program                   what it shows
                           the threshold and the level, and is clear in the handler
 ``irq_wfi``               ``wfi`` waits for an enabled pending source of any priority,
                           with and without MIE, and does not wait when one is pending
+``irq_wfi_slot``          ``wfi`` in slot mode: a wake in a slot cycle commits the ``wfi``
+                          one cycle later, a take from a waiting ``wfi`` holds the slot
+                          off, both at every phase of the slot counter
 ``irq_vector_double``     a double error in a vector table entry gives an instruction
                           access fault with the entry's address
 ``irq_slot_hold``         slot mode during 16 entries and 16 chains that put the take and
