@@ -11,8 +11,8 @@ counter hold while ``freeze_i`` is high.
 file                 contents
 ===================  ============================================================
 ``ams_backend``      stage registers, decoders, register file, EX data path,
-                     load-store unit, multiplier, divider, CSR file, boot
-                     redirect and cycle count
+                     load-store unit and its PMP check, multiplier, divider,
+                     CSR file, boot redirect and cycle count
 ``ams_issue``        pairing, scoreboard, store rule, frozen cycles, release rule
 ``ams_ex_bypass``    operand select for one source register in EX
 ``ams_wb_commit``    commit order, exceptions, interrupt take and tail chain,
@@ -49,7 +49,11 @@ redirect cycle, no divide is in flight, its source registers are ready and
 the store rule allows it. Slot B joins it under the pairing rules of the
 timing page. An instruction with an instruction access fault is decoded as
 ``CLASS_ILLEGAL`` with no register enables, so it issues alone and does
-nothing until it traps in WB.
+nothing until it traps in WB. A jump that the PMP refused comes with its
+prediction bit set, because fetch predicts from the bytes as read and has
+already gone on at the target. Issue then loads the release count as for any
+predicted-taken transfer, so the target's stream is released as after a
+transfer and is flushed when the jump traps in WB.
 
 Branches and jumps go to pipe 0 and memory ops to pipe 1. The multiplier and
 the divider take their operands from the pipe their instruction lands in.
@@ -187,7 +191,8 @@ stage       exceptions
 ID          instruction access fault (``mtval`` is ``pc`` or ``pc + 2``),
             illegal encoding
 EX          load or store misaligned, access fault outside the TCMs
-MEM         uncorrectable TCM error on a load or a store's read
+MEM         uncorrectable TCM error on a load or a store's read, PMP refusal
+            of a load or a store
 WB          illegal CSR access, ``mret`` or ``wfi`` in U-mode, ``ecall``,
             ``ebreak``
 ==========  =================================================================
@@ -305,7 +310,8 @@ output              source
 ``btic_miss``       the same condition as ``btic_commit_o``
 ``ex_redirect``     committed mispredicts and ``jalr``
 ``ecc_corrected``   ``ecc_corrected_i`` as it comes
-``slot_used``       0 for now
+``slot_used``       ``slot_used_i`` from ``ams_top``: a slot cycle in which the
+                    slave port was granted either TCM
 ==================  ===========================================================
 
 A retiring store fills the trace's memory fields with its byte address, the

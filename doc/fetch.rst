@@ -23,7 +23,8 @@ IF1      picks the read address (back end redirect, then the registered
          checks room and requests the ITCM. The first read of a stream takes
          the target packet and the next one, one from each bank. Later reads
          take one packet.
-IF2      takes the raw words from the banks and computes their syndromes
+IF2      takes the raw words from the banks, computes their syndromes and
+         has both words of each packet checked against the PMP
 IF3      corrects single-bit errors, reports errors to the ITCM, predecodes
          the packet and registers the lookahead redirect
 queue    ``FETCH_QUEUE_DEPTH + 1`` packets with their predecode bits and faults
@@ -192,6 +193,18 @@ so the stream runs on sequentially until the back end traps on the first
 faulted instruction that commits. A 32-bit instruction whose second half
 lies in a faulted packet carries ``fault_upper``.
 
+The PMP check works per 32-bit word. Fetch shows the packet addresses of IF2
+on ``pmp_if2_addr_o``, and ``ams_core`` answers on ``pmp_if2_deny_i`` in the
+same cycle with one bit per word, from four copies of ``ams_pmp`` that use the
+current privilege and the execute permission. The answer moves into IF3 with
+the packet, and a refused word sets ``hw_fault`` on its two halfwords as the
+packet enters the queue. Unlike the faults above, it changes neither the data
+nor the predecode. Boundaries and predictions come from the bytes as read, so
+a refused jump is still predicted, and the back end treats it as a transfer
+until it traps. We keep the predecode free of the PMP because a BTIC fill
+takes its halfwords from IF3, and a line fetched in U-mode must run in
+M-mode later. For the same reason the fill never takes the PMP fault bits.
+
 Every packet read from ITCM with a non-zero syndrome is reported on
 ``ecc_even_o`` or ``ecc_odd_o`` once, in its first IF3 cycle, with the word
 address, the syndrome and the corrected data. Packets fetched on the wrong
@@ -343,11 +356,17 @@ Execute check of hits
 
 The PMP checks fetch in IF2, which a hit bypasses. Fetch therefore shows the
 packet addresses of the last hit on ``btic_check_addr_o`` and
-``btic_check_valid_o`` in the cycle after the lookup and takes one fault bit
-per packet on ``btic_check_fault_i`` in that same cycle. A fault is set on
-every halfword of that queue packet, both in what the aligner offers in that
-cycle and in the packet from then on. ``ams_core`` ties the input to 0 until
-the PMP is wired.
+``btic_check_valid_o`` in the cycle after the lookup, and takes the answer in
+that same cycle. Six copies of ``ams_pmp`` in ``ams_core`` check both words of
+each packet with the settings and the privilege of that cycle and answer on
+``btic_check_word_fault_i``, one bit per word. A refused word sets the fault
+on its two halfwords of that queue packet, both in what the aligner offers in
+that cycle and in the packet from then on. A line cached in M-mode therefore
+faults when U-mode hits it, and a line filled in U-mode runs when M-mode hits
+it.
+
+``btic_check_fault_i`` faults every halfword of a supplied packet at once.
+The unit testbench drives it, and ``ams_core`` ties it to 0.
 
 Limits
 ~~~~~~

@@ -36,6 +36,13 @@ it in the same cycle, so a corrected word costs nothing. The selected 32-bit
 half, half-word or byte is then extended by sign or zero and leaves on
 ``mem_load_data_o`` at the end of MEM.
 
+MEM also has the access checked against the PMP. The unit registers the
+address and the data privilege (``ex_priv_i``) at the end of EX and shows the
+word address, the privilege and whether the op reads or writes on the
+``mem_check_*`` outputs. The copy of ``ams_pmp`` in ``ams_backend`` answers on
+``mem_check_allow_i`` in the same cycle. A refusal raises ``mem_pmp_fault_o``,
+and the back end turns it into a load or store access fault at commit.
+
 Store path
 ----------
 
@@ -49,6 +56,8 @@ goes out in the same MEM cycle unless one of these holds:
   store;
 * the read returned an uncorrectable word (``mem_ecc_fault_o``), so the store
   takes an access fault and nothing is written;
+* the PMP refused the store (``mem_pmp_fault_o``), which is also an access
+  fault;
 * ``en_i`` is low, in which case the store waits for the next enabled cycle.
 
 The back end never sends a memory op into EX in the cycle after a store, so
@@ -110,9 +119,9 @@ Checker
 most one request is made to each TCM in a cycle, that no request is made while
 ``en_i`` is low, that a core data request is refused only in the cycle before
 the hart's reset (when its requests are blocked), that a store's read
-is followed by its write in the next enabled cycle unless it is killed or its
-word is uncorrectable, and that the held copy is used only after a frozen
-cycle.
+is followed by its write in the next enabled cycle unless it is killed, its
+word is uncorrectable or the PMP refused it, that a refused store never
+writes, and that the held copy is used only after a frozen cycle.
 
 CSR file
 --------
@@ -175,6 +184,16 @@ The counters follow these rules, which the reference model must share.
   A counter stopped in ``w`` has still advanced once when it is read in
   ``w+1``, and holds from then on.
 
+``mhpmcounter6`` counts the slot cycles in which the slave port was granted
+ITCM or DTCM. ``ams_top`` forms the event from its slot signal and the two
+slave grants and passes it down on ``slot_used_i``. A slot that the slave
+port leaves unused, which happens in slot mode, is not counted, and a cycle
+in which the port is granted both TCMs counts once. A partial write into
+ITCM takes two slots and counts two. For example, in slot mode with the slave
+port idle the counter stands still while ``mcycle`` runs on, and in strict
+mode it counts the slots that the port's ITCM writes open. The reference model
+marks reads of this counter as unknown, so no program checks its value.
+
 PMP registers
 ~~~~~~~~~~~~~
 
@@ -182,9 +201,9 @@ Each configuration byte stores R, W, X, A and L, with bits 6:5 reading 0 and
 W cleared when R is clear. A locked entry ignores writes to its configuration
 byte and its address, and a locked entry in TOR mode also protects the address
 register of the entry below it. A lock is cleared by the hart reset only. The
-address registers keep bits 29:0, so bits 31:30 read 0. The PMP checker itself
-is not built yet, and ``pmp_cfg_o`` and ``pmp_addr_o`` drive the stored values
-to it.
+address registers keep bits 29:0, so bits 31:30 read 0. ``pmp_cfg_o`` and
+``pmp_addr_o`` drive the stored values to the checks in fetch and in the
+load-store unit (see *PMP check*).
 
 Tests
 -----

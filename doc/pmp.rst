@@ -88,22 +88,48 @@ With every entry OFF, M-mode runs freely and U-mode can reach nothing.
 Place in the pipeline
 ---------------------
 
-Fetch checks both 32-bit words of a packet in IF2 with two copies of the
-module, using the current privilege and the execute permission. A word that
-fails marks its instructions with an instruction access fault, in the same
-way as a fetch outside ITCM, and the flag travels with them. The data side
-checks the load or store in MEM with one copy, using the data privilege. A
-refused store writes nothing, and a refused load returns nothing to the
-register file. In both cases the fault is taken when the instruction reaches
-commit in WB. No cycle is added, so the cost of every instruction is the same
-with and without PMP entries.
+Every check uses the settings and the privilege of the cycle it is made in.
+No cycle is added, so the cost of every instruction is the same with and
+without PMP entries, and every fault is taken when its instruction reaches
+commit in WB.
+
+===========================  =======================================  ======  =========  ==========
+check                        where                                    copies  privilege  permission
+===========================  =======================================  ======  =========  ==========
+packets read by fetch        IF2, in ``ams_core``                     4       current    X
+packets a BTIC hit supplied  cycle after the lookup, in ``ams_core``  6       current    X
+load or store                MEM, in ``ams_backend``                  1       data       R or W
+===========================  =======================================  ======  =========  ==========
+
+Fetch checks both 32-bit words of each packet in IF2. The first read of a
+stream takes two packets, so four copies are needed. A refused word marks its
+two halfwords with an instruction access fault, and ``mtval`` is the address
+of the first faulted halfword of the instruction, as for a fetch outside ITCM
+(``pc``, or ``pc + 2`` when only the upper half of a 32-bit instruction is
+refused). A hit bypasses IF2, so the packets it supplied, up to three, are
+checked word by word in the cycle after the lookup (rule 1 of the second
+review in *Interface*). The BTIC never stores a PMP fault. For example, a
+routine that M-mode has called is in the BTIC, and a ``jal`` to it from
+U-mode hits. The hit is checked with U-mode and faults at the target if U-mode
+may not execute there. *Fetch path* gives the details, among them why a
+refused jump is still predicted.
+
+The data side checks the load or store in MEM, from the address registered
+at the end of EX and the data privilege registered with it. It asks for the
+word that holds the access. The grain is 4 bytes and the access is naturally
+aligned, so the answer is the same, and the request is legal even for the
+random contents of the register before its first reset. A misaligned access
+or one outside the map traps in EX and is not checked. A refused store writes
+nothing, and a refused load writes no register. The fault is a load or store
+access fault with the address in ``mtval``. The TCM read was already made in
+EX, so a refused access still freezes the cycles an ITCM access freezes and
+still reports an error in its word. When the word is also uncorrectable, the
+error pulse is raised as well, since both faults have the same cause.
 
 A write to any ``pmpcfg`` or ``pmpaddr`` register redirects fetch from WB,
 as the timing page describes. Therefore no instruction that was fetched and
-checked under the old settings runs after the write. A BTIC hit, once the
-BTIC is built, is checked by another copy in the cycle after the lookup. The
-copies are not wired into fetch and the load-store unit yet, so today no
-access is checked.
+checked under the old settings runs after the write. The same holds for the
+privilege, which only a trap, an interrupt or ``mret`` changes.
 
 Implementation
 --------------
@@ -145,6 +171,26 @@ empty TOR entry, and M-mode refused by a locked entry. It runs on six seeds
 with 16 entries, on two seeds with 4 entries, and once under Verilator with
 line coverage. The target also runs the synthesis front end's elaboration
 check on the module alone.
+
+The programs in ``dv/tests/cases/pmp`` run on the whole design in the
+top-level suite. They check their own traps and memory contents:
+
+* ``pmp_data``: U-mode loads and stores of every size against NA4, TOR
+  (bounds, and base above top) and NAPOT entries, an entry hidden behind a
+  larger one, a word without permissions in front of a larger region, ITCM
+  as execute only, a misaligned access, and M-mode through entries that are
+  not locked;
+* ``pmp_exec``: U-mode execute refused on targets that M-mode cached in the
+  BTIC, per word within a packet, on the upper half of a 32-bit instruction,
+  on packets read in sequence, on a target first filled from U-mode, and on
+  refused jumps;
+* ``pmp_lock``: M-mode under locked entries for loads, stores and fetches, a
+  routine locked after it was cached, and the locks on the registers;
+* ``pmp_mprv``: M-mode data with MPRV and MPP = U or M, fetch unaffected, and
+  ``mret`` into U-mode clearing MPRV.
+
+The reference model does not apply PMP checks yet, so the commit comparison
+of these programs fails at the first refused access.
 
 The checker ``ams_pmp_checker`` is bound to every copy in simulation. Since
 the module has no clock, its checks are deferred immediate assertions. They
