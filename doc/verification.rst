@@ -444,6 +444,18 @@ program                   what it shows
                           exactly 14 cycles after its line change
 ========================  ==================================================================
 
+PMP programs (``dv/tests/cases/pmp/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pmp_data``, ``pmp_exec``, ``pmp_lock`` and ``pmp_mprv`` set PMP entries
+and run U-mode and M-mode code against them, checking their own traps and
+memory contents. *PMP check* describes what each covers. The model applies
+the same rules, so every refused access is also checked as a trap at its
+cycle. ``make model-pmp`` runs them on the model alone. They are not
+cross-checked with QEMU, which reports a misaligned access in a refused
+region as an access fault and refuses a 32-bit fetch at a halfword offset
+that the hart allows.
+
 Random programs
 ~~~~~~~~~~~~~~~
 
@@ -460,8 +472,8 @@ Running
 =========================================  ==================================================
 command                                    what it does
 =========================================  ==================================================
-``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt and
-                                           random program, the FOC step and the checks
+``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt, PMP
+                                           and random program, the FOC step and the checks
                                            that must fail; a line a program, then
                                            ``N passed, M failed``
 ``make run-top PROGRAM=name``              one program
@@ -491,6 +503,7 @@ target                      result
 ``make model-isa``,         every program passes on the model alone
 ``model-btic``,
 ``model-irq``,
+``model-pmp``,
 ``model-random``
 ``make qemu-check``,        every program agrees with QEMU up to its end or to
 ``qemu-check-random``       the first transfer that depends on a value QEMU

@@ -555,14 +555,68 @@ static void decode32(insn_t *in) {
   if (in->rd == 0) in->writes_rd = 0;
 }
 
-/* Fetch result for a halfword: 0 good, 1 outside ITCM, 2 uncorrectable */
+/* ------------------------------------------------------------------------ */
+/* PMP                                                                      */
+/* ------------------------------------------------------------------------ */
+
+#define PMP_ENTRIES 16
+#define PMP_R 1u
+#define PMP_W 2u
+#define PMP_X 4u
+#define PMP_LOCK 0x80u
+
+/* Whether entry i's region holds the word (byte address bits 33:2) */
+static int pmp_match(int i, uint64_t word) {
+  uint64_t top = m->pmpaddr[i];
+  switch ((m->pmpcfg[i] >> 3) & 3) {
+    case 1: { /* TOR */
+      uint64_t base = i > 0 ? m->pmpaddr[i - 1] : 0;
+      return base <= word && word < top;
+    }
+    case 2: /* NA4 */
+      return word == top;
+    case 3: { /* NAPOT: the trailing ones and the zero above them are ignored */
+      int ones = 0;
+      while (ones < 40 && ((top >> ones) & 1)) ones++;
+      uint64_t mask = ~((2ull << ones) - 1);
+      return (word & mask) == (top & mask);
+    }
+    default:
+      return 0;
+  }
+}
+
+/* The lowest matching entry decides. M-mode is held only by locked entries,
+   U-mode needs a matching entry with the permission. */
+static int pmp_allow(uint32_t addr, uint32_t priv, uint32_t permission) {
+  uint64_t word = addr >> 2;
+  for (int i = 0; i < PMP_ENTRIES; i++) {
+    if (!pmp_match(i, word)) continue;
+    if (priv == PRIV_M && !(m->pmpcfg[i] & PMP_LOCK)) return 1;
+    return (m->pmpcfg[i] & permission) != 0;
+  }
+  return priv == PRIV_M;
+}
+
+/* Privilege of loads and stores: MPP under MPRV in M-mode */
+static uint32_t data_priv(void) {
+  if (m->priv == PRIV_M && (m->mstatus & MSTATUS_MPRV))
+    return (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
+  return m->priv;
+}
+
+/* Fetch result for a halfword: 0 good, 1 outside ITCM, 2 uncorrectable,
+   3 refused by the PMP. Fetch checks whole words with the current
+   privilege; every change of either redirects fetch, so the check made
+   here is the one the fetch of this instruction saw. */
 static int fetch_half(uint32_t addr, uint32_t *half) {
   if (!in_itcm(addr)) {
     *half = 0;
     return 1;
   }
   *half = mem_read(addr, 2);
-  return word_bad(addr) ? 2 : 0;
+  if (word_bad(addr)) return 2;
+  return pmp_allow(addr & ~3u, m->priv, PMP_X) ? 0 : 3;
 }
 
 static void fetch_decode(uint32_t pc, insn_t *in) {
@@ -1403,7 +1457,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
         return;
       }
       if (in_itcm(addr)) out->itcm_access = 1;
-      if (word_bad(addr)) {
+      if (word_bad(addr) || !pmp_allow(addr, data_priv(), PMP_R)) {
         raise_trap(out, CAUSE_LOAD_ACCESS, addr);
         return;
       }
@@ -1428,7 +1482,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
         return;
       }
       if (in_itcm(addr)) out->itcm_access = 2;
-      if (word_bad(addr)) {
+      if (word_bad(addr) || !pmp_allow(addr, data_priv(), PMP_W)) {
         raise_trap(out, CAUSE_STORE_ACCESS, addr);
         return;
       }

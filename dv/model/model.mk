@@ -112,3 +112,21 @@ model-irq: $(MODEL_BIN) $(IRQ_HEX)
 	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
 	  fi; \
 	done; exit $$status
+
+# PMP programs: each must pass on the model. QEMU is left out, because it
+# checks misalignment after the PMP and refuses some fetches the hart allows.
+PMP_SOURCES = $(wildcard dv/tests/cases/pmp/*.S dv/tests/cases/pmp/*.c)
+PMP_PROGRAMS = $(sort $(basename $(notdir $(PMP_SOURCES))))
+PMP_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(PMP_PROGRAMS)))
+
+.PHONY: model-pmp
+model-pmp: $(MODEL_BIN) $(PMP_HEX)
+	@status=0; for program in $(PMP_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
+TOP_TESTS += model-irq model-pmp
