@@ -85,9 +85,10 @@ for id in "${ids[@]}"; do
 
   # Each test must pass on the unmutated copy first
   if [ -z "${baseline[$test]:-}" ]; then
-    tree="$work/baseline/tree"
+    tag="$(echo "$test" | tr ' /=' '___')"
+    tree="$work/baseline/$tag/tree"
     make_copy "$tree"
-    if run_test "$tree" "$test" "$work/baseline/$(echo "$test" | tr ' /=' '___').log"; then
+    if run_test "$tree" "$test" "$work/baseline/$tag.log"; then
       baseline[$test]=pass
     else
       baseline[$test]=fail
