@@ -78,9 +78,8 @@ valid lane, ``lane0`` first, it takes the model's next commit with
 
 Every ``mcycle`` and ``minstret`` read is therefore checked as a register
 value. Two fields are left out on purpose. A register value that the model
-marks as unpredictable (reads of ``mip``, ``mbtictag``, the error captures and
-the event counters of corrected errors and slave slots) is not compared, and
-neither are
+marks as unpredictable (reads of the error captures and of the event counters
+of corrected errors and slave slots) is not compared, and neither are
 the instruction bits of an instruction access fault, which have no defined
 value. A lane 1 without a lane 0, an unknown valid bit, and a predicted commit
 that has not come by its cycle are errors as well. The testbench also checks,
@@ -355,8 +354,8 @@ misaligned and out-of-map accesses, data ECC, counters, self-modifying code,
 slot mode and the CSR rules. ``csr_rules`` also reads and writes the interrupt
 controller's registers, checks that the numbers between them are illegal, and
 runs a ``wfi`` with a source pending. The BTIC programs make the table hit,
-miss, refill, lock and flush, and the commit check holds every transfer to its
-cost. They run on the model alone (``make model-isa``, ``make model-btic``),
+miss, refill, lock and flush, ``btic_tag_read`` reads its entries back through
+``mbtictag``, and the commit check holds every transfer to its cost. They run on the model alone (``make model-isa``, ``make model-btic``),
 on QEMU (``make qemu-check``) and in the testbench.
 
 DMA programs (``dv/tests/cases/dma/``)
@@ -427,8 +426,13 @@ program                   what it shows
                           level
 ``irq_mispredict``        the take wins over a mispredict redirect in the same cycle
 ``irq_divide``            a take abandons a running divide, which runs again
+``irq_mip``               ``mip.MEIP`` shows the request with both enables clear, follows
+                          the threshold and the level, and is clear in the handler
 ``irq_wfi``               ``wfi`` waits for an enabled pending source of any priority,
                           with and without MIE, and does not wait when one is pending
+``irq_wfi_slot``          ``wfi`` in slot mode: a wake in a slot cycle commits the ``wfi``
+                          one cycle later, a take from a waiting ``wfi`` holds the slot
+                          off, both at every phase of the slot counter
 ``irq_vector_double``     a double error in a vector table entry gives an instruction
                           access fault with the entry's address
 ``irq_slot_hold``         slot mode during 16 entries and 16 chains that put the take and
@@ -439,6 +443,18 @@ program                   what it shows
                           and DECERR bursts, on three seeds; every entry reads ``mcycle``
                           exactly 14 cycles after its line change
 ========================  ==================================================================
+
+PMP programs (``dv/tests/cases/pmp/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pmp_data``, ``pmp_exec``, ``pmp_lock`` and ``pmp_mprv`` set PMP entries
+and run U-mode and M-mode code against them, checking their own traps and
+memory contents. *PMP check* describes what each covers. The model applies
+the same rules, so every refused access is also checked as a trap at its
+cycle. ``make model-pmp`` runs them on the model alone. They are not
+cross-checked with QEMU, which reports a misaligned access in a refused
+region as an access fault and refuses a 32-bit fetch at a halfword offset
+that the hart allows.
 
 Random programs
 ~~~~~~~~~~~~~~~
@@ -456,8 +472,8 @@ Running
 =========================================  ==================================================
 command                                    what it does
 =========================================  ==================================================
-``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt and
-                                           random program, the FOC step and the checks
+``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt, PMP
+                                           and random program, the FOC step and the checks
                                            that must fail; a line a program, then
                                            ``N passed, M failed``
 ``make run-top PROGRAM=name``              one program
@@ -487,6 +503,7 @@ target                      result
 ``make model-isa``,         every program passes on the model alone
 ``model-btic``,
 ``model-irq``,
+``model-pmp``,
 ``model-random``
 ``make qemu-check``,        every program agrees with QEMU up to its end or to
 ``qemu-check-random``       the first transfer that depends on a value QEMU
