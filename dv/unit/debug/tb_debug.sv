@@ -414,10 +414,12 @@ module tb_debug;
   // ---------------------------------------------------------------------------
 
   initial begin
-    logic [31:0] value;
-    logic [31:0] x5_before;
-    logic [31:0] x6_before;
-    int unsigned seed;
+    logic        [31:0] value;
+    logic        [31:0] x5_before;
+    logic        [31:0] x6_before;
+    logic        [31:0] dpc_value;
+    bit                 divide_done;
+    int unsigned        seed;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -590,17 +592,26 @@ module tb_debug;
     write_reg(gpr(9), 32'd100);
     write_reg(gpr(10), 32'd7);
     write_reg(16'(CSR_DPC), DIVIDE_ADDR);
-    for (int unsigned round = 0; round < 8; round++) begin
+    // Until the divide has finished once, a halt must find it abandoned at
+    // its own pc. The last round waits long enough for it to finish.
+    divide_done = 1'b0;
+    for (int unsigned round = 0; round < 10; round++) begin
       resume_hart(1'b0, 0);
-      repeat ($urandom_range(40, 1)) @(negedge clk);
+      repeat ((round == 9) ? 60 : $urandom_range(40, 1)) @(negedge clk);
       halt_hart();
-      read_reg(16'(CSR_DPC), value);
-      check(value inside {DIVIDE_ADDR, DIVIDE_ADDR + 32'h4, DIVIDE_ADDR + 32'h8}, $sformatf(
-            "dpc %08h outside the divide loop", value));
+      read_reg(16'(CSR_DPC), dpc_value);
+      check(dpc_value inside {DIVIDE_ADDR, DIVIDE_ADDR + 32'h4, DIVIDE_ADDR + 32'h8}, $sformatf(
+            "dpc %08h outside the divide loop", dpc_value));
       read_reg(gpr(8), value);
-      check((value == 32'd14) || (round == 0 && value == 0), $sformatf("x8 %0d, expected 14", value
-            ));
+      if (divide_done) begin
+        check(value == 32'd14, $sformatf("x8 %0d, expected 14", value));
+      end else begin
+        check((value == 32'd14) || ((value == 0) && (dpc_value == DIVIDE_ADDR)), $sformatf(
+              "x8 %0d at dpc %08h: an unfinished divide must run again", value, dpc_value));
+        divide_done = value == 32'd14;
+      end
     end
+    check(divide_done, "the divide never finished");
 
     // An interrupt that becomes pending while the hart is halted waits for
     // the resume, and a step does not take it
