@@ -227,7 +227,7 @@ written after a flush needs more cycles than any bound, and the simulator form
 checks it over long random runs instead.
 
 Outside ``make formal`` we ran the two ``calm`` configurations once at a bound
-of 10 cycles, and both passed, in 6 and 10 minutes on a shared machine.
+of 10 cycles, and both passed, in 8 and 12 minutes on a shared machine.
 
 BTIC freshness
 --------------
