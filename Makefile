@@ -5,6 +5,7 @@
 #   make elab    synthesis front end reads the whole design (latches, loops, drivers)
 #   make ipc     IPC of the field-oriented-control step
 #   make synth   synthesis of the full-size design at the slow corner, with timing
+#   make formal  proofs at small sizes
 
 BUILD_DIR ?= build
 SHELL := /bin/bash
@@ -25,6 +26,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/sw/sw.mk
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+-include formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab synth clean
 

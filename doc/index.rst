@@ -22,5 +22,6 @@ pages describe the units to their designers and verifiers.
    irq
    slave
    verification
+   formal
    testplan
    design_review
