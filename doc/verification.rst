@@ -496,7 +496,7 @@ and the interrupt controller wired in).
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           95 passed, 0 failed, nothing on the known-failure list
+``make test-top``           102 passed, 0 failed, nothing on the known-failure list
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
                             misses and 19 mispredicts or ``jalr``
@@ -510,7 +510,9 @@ target                      result
                             implements differently
 ``make test-csr``           passes on three seeds and from a random initial state
 ``make tb-verilator``       builds, and ``alu_pairs``, ``csr_rules``,
-                            ``irq_ecall_level`` and ``irq_slot_hold`` pass in it
+                            ``btic_tag_read``, ``irq_ecall_level``,
+                            ``irq_slot_hold``, ``irq_wfi_slot`` and ``pmp_exec``
+                            pass in it
 ==========================  ======================================================
 
 The model and the design disagree nowhere in these runs. The interrupt
