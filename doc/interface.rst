@@ -10,9 +10,9 @@ the CSRs, fully enough to verify the block from it. The cost of every
 instruction is specified in *Timing*, and the split into modules in
 *Microarchitecture*.
 
-Several units are not built into the top level yet: the interrupt
-controller, the PMP checks, debug and the AXI master. Where this page
-describes them it says so, and it gives what the block does meanwhile.
+Two units are not built into the top level yet: the AXI master and core-side
+debug. Where this page describes them it says so, and it gives what the block
+does meanwhile. Everything else on this page is built.
 
 Parameters
 ----------
@@ -22,8 +22,7 @@ parameter              default  proofs  meaning
 =====================  =======  ======  =================================================
 ``BTIC_ENTRIES``       16       4       BTIC entries
 ``FETCH_QUEUE_DEPTH``  4        2       fetch queue depth in packets
-``NUM_IRQ``            64       8       interrupt sources (no effect until the interrupt
-                                        controller is built)
+``NUM_IRQ``            64       8       interrupt sources, a multiple of 8
 ``S_AXI_ID_W``         4                ID width of the slave port
 =====================  =======  ======  =================================================
 
@@ -52,10 +51,14 @@ Interrupts
 ==================  =====  =========  ================================================
 port                dir    width      meaning
 ==================  =====  =========  ================================================
-``irq_i``           in     NUM_IRQ    interrupt sources, asynchronous, synchronized
-                                      inside. Ignored until the interrupt controller
-                                      is built.
+``irq_i``           in     NUM_IRQ    interrupt sources, asynchronous, each passed
+                                      through a two-flop synchronizer inside
 ==================  =====  =========  ================================================
+
+A line is seen from the first cycle in which the synchronizer's second flop
+holds its new value. That cycle is cycle 0 of the request, and it begins with
+the second rising edge that samples the new value. A pulse shorter than a
+clock cycle may be missed. The section *Interrupts* below gives what follows.
 
 Peripheral bus (AXI4 master, not built yet)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -110,43 +113,43 @@ The ports carry their AXI4 meaning. The port's behaviour is summarized under
 *Bus ports* below and given in full in *AXI4 slave port*.
 
 =====================  =====  ==========
-port                   dir    width       t
+port                   dir    width
 =====================  =====  ==========
-``s_axi_awvalid_i``    in     1           i
-``s_axi_awready_o``    out    1           0
-``s_axi_awid_i``       in     S_AXI_ID_W  i
-``s_axi_awaddr_i``     in     32          i
-``s_axi_awlen_i``      in     8           i
-``s_axi_awsize_i``     in     3           i
-``s_axi_awburst_i``    in     2           i
-``s_axi_awlock_i``     in     1           i
-``s_axi_awcache_i``    in     4           i
-``s_axi_awprot_i``     in     3           i
-``s_axi_wvalid_i``     in     1           i
-``s_axi_wready_o``     out    1           0
-``s_axi_wdata_i``      in     64          i
-``s_axi_wstrb_i``      in     8           i
-``s_axi_wlast_i``      in     1           i
-``s_axi_bvalid_o``     out    1           0
-``s_axi_bready_i``     in     1           i
-``s_axi_bid_o``        out    S_AXI_ID_W  0
-``s_axi_bresp_o``      out    2           0
-``s_axi_arvalid_i``    in     1           i
-``s_axi_arready_o``    out    1           0
-``s_axi_arid_i``       in     S_AXI_ID_W  i
-``s_axi_araddr_i``     in     32          i
-``s_axi_arlen_i``      in     8           i
-``s_axi_arsize_i``     in     3           i
-``s_axi_arburst_i``    in     2           i
-``s_axi_arlock_i``     in     1           i
-``s_axi_arcache_i``    in     4           i
-``s_axi_arprot_i``     in     3           i
-``s_axi_rvalid_o``     out    1           0
-``s_axi_rready_i``     in     1           i
-``s_axi_rid_o``        out    S_AXI_ID_W  0
-``s_axi_rdata_o``      out    64          0
-``s_axi_rresp_o``      out    2           0
-``s_axi_rlast_o``      out    1           0
+``s_axi_awvalid_i``    in     1
+``s_axi_awready_o``    out    1
+``s_axi_awid_i``       in     S_AXI_ID_W
+``s_axi_awaddr_i``     in     32
+``s_axi_awlen_i``      in     8
+``s_axi_awsize_i``     in     3
+``s_axi_awburst_i``    in     2
+``s_axi_awlock_i``     in     1
+``s_axi_awcache_i``    in     4
+``s_axi_awprot_i``     in     3
+``s_axi_wvalid_i``     in     1
+``s_axi_wready_o``     out    1
+``s_axi_wdata_i``      in     64
+``s_axi_wstrb_i``      in     8
+``s_axi_wlast_i``      in     1
+``s_axi_bvalid_o``     out    1
+``s_axi_bready_i``     in     1
+``s_axi_bid_o``        out    S_AXI_ID_W
+``s_axi_bresp_o``      out    2
+``s_axi_arvalid_i``    in     1
+``s_axi_arready_o``    out    1
+``s_axi_arid_i``       in     S_AXI_ID_W
+``s_axi_araddr_i``     in     32
+``s_axi_arlen_i``      in     8
+``s_axi_arsize_i``     in     3
+``s_axi_arburst_i``    in     2
+``s_axi_arlock_i``     in     1
+``s_axi_arcache_i``    in     4
+``s_axi_arprot_i``     in     3
+``s_axi_rvalid_o``     out    1
+``s_axi_rready_i``     in     1
+``s_axi_rid_o``        out    S_AXI_ID_W
+``s_axi_rdata_o``      out    64
+``s_axi_rresp_o``      out    2
+``s_axi_rlast_o``      out    1
 =====================  =====  ==========
 
 Debug (core side, not built yet)
@@ -182,10 +185,10 @@ Status
 ========================  =====  =====  =====================================================
 port                      dir    width  meaning
 ========================  =====  =====  =====================================================
-``sleep_o``               out    1      the hart waits in ``wfi``. Always 0 today, because
-                                        ``wfi`` retires as a no-op.
+``sleep_o``               out    1      high in every cycle in which a ``wfi`` waits in WB
 ``ecc_uncorrectable_o``   out    1      one-cycle pulse in the cycle an uncorrectable TCM
-                                        error causes a trap
+                                        error causes a trap, or turns an interrupt entry
+                                        into an instruction access fault
 ========================  =====  =====  =====================================================
 
 Clock and resets
@@ -221,16 +224,18 @@ from a flop. Blocking first means that a hart reset can never cut a TCM write
 or a bus transfer in half. A store whose MEM cycle lies before the first
 blocked cycle has written its word, and a later one has not written anything.
 
-The hart reset clears the pipeline, the fetch queue and every CSR except the
-two error captures. Because ``mtcmarb`` resets to strict mode, the slave port
-gets no slot cycles while the hart is in reset, and it has every TCM cycle
-anyway since the hart makes no requests. The following keep running through a
-core reset: the TCM contents, both arbiters, the initializer if it is still
-running, the scrubbers, the slot counter, the error capture registers and the
-slave port. Once the master port is built, a master transfer that is
-outstanding when the core reset asserts completes on the bus and its response
-is dropped. Once they are built, the interrupt controller and the debug state
-of the hart are reset with it.
+The hart reset clears the pipeline, the fetch queue, the BTIC, the interrupt
+controller and every CSR except the two error captures. ``mtcmarb`` resets to
+strict mode, so while the hart is in reset the slave port has every TCM cycle
+except for ITCM writes, which still wait for a slot. The slot counter opens
+one for every pending ITCM write as in strict mode (see *Requests that meet*),
+so an ITCM write waits at most until the counter next reads 15. The following
+keep running through a core reset: the TCM contents, both arbiters, the
+initializer if it is still running, the scrubbers, the slot counter, the error
+capture registers and the slave port. Once the master port is built, a master
+transfer that is outstanding when the core reset asserts completes on the bus
+and its response is dropped. Once it is built, the debug state of the hart is
+reset with it.
 
 Hart start
 ~~~~~~~~~~
@@ -272,16 +277,20 @@ peripheral space     0x4000_0000 to 0x7FFF_FFFF    1 GiB   loads and stores thro
 anything else                                              nothing
 ===================  ============================  ======  ==========================================
 
-The decode is exact, so neither TCM has aliases. Outcomes outside the map:
+The decode is exact, so neither TCM has aliases. Outcomes outside the map,
+and of accesses that the PMP refuses:
 
 ==========================  =========================================================
 access                      outcome
 ==========================  =========================================================
-fetch outside ITCM          instruction access fault (``mcause`` 1) if the instruction
-                            reaches commit. A 32-bit instruction whose second halfword
-                            lies outside ITCM faults with ``mtval`` = ``pc + 2``.
+fetch outside ITCM, or      instruction access fault (``mcause`` 1) if the instruction
+refused by the PMP          reaches commit. A 32-bit instruction whose second halfword
+                            lies outside ITCM or in a refused word faults with
+                            ``mtval`` = ``pc + 2``.
 load or store outside the   load or store access fault (``mcause`` 5 or 7,
 TCMs and peripheral space   ``mtval`` the address), nothing read or written
+load or store refused by    load or store access fault, no register and no memory
+the PMP                     written
 load or store to            load or store access fault today. Once the master port is
 peripheral space            built it goes out on the bus.
 slave port outside the      DECERR
@@ -290,9 +299,10 @@ TCMs
 
 A misaligned load or store traps as misaligned wherever it points, because
 that check comes first (see the exception order in *Timing*). A load or store
-to ITCM takes ITCM cycles from fetch and freezes issue as *Timing* describes.
-A store into ITCM is a WB redirect (see *Timing*, section *WB redirects*), so
-the instructions after it are fetched again and see what it wrote.
+to ITCM takes ITCM cycles from fetch and freezes issue as *Timing* describes,
+also when the PMP refuses it. A store into ITCM is a WB redirect (see
+*Timing*, section *WB redirects*), so the instructions after it are fetched
+again and see what it wrote.
 
 TCM errors
 ----------
@@ -311,6 +321,9 @@ fetch                         The packet is marked. An instruction from it raise
                               commit, with ``mtval`` = ``pc``, or ``pc + 2`` when only the
                               packet of its second halfword is bad. A packet that is fetched
                               but never executed causes nothing but the capture.
+interrupt vector table entry  instruction access fault through ``mtvec``, ``mtval`` the
+                              entry's address, ``mepc`` the interrupted pc (see
+                              *Interrupts*)
 load                          load access fault (``mcause`` 5, ``mtval`` the address), no
                               register written
 store (its read)              store access fault (``mcause`` 7, ``mtval`` the address),
@@ -323,6 +336,56 @@ write
 error, corrected or not, is reported to the TCM's error capture, whether or not
 it leads to a trap.
 
+Interrupts
+----------
+
+The interrupt controller sits inside the hart and is reset with it. Each
+source ``n`` has an enable, a pending bit, a trigger mode (level or rising
+edge) and a 4-bit priority, all in the CSRs below. The controller keeps a
+current level and one saved level. *Interrupt controller* gives its rules in
+full, and *Timing* the cost of every step. In short:
+
+* A level source is pending while its synchronized line is high. An edge
+  source becomes pending on a rising edge and stays pending until its entry
+  is taken or software clears it.
+* A source requests when it is enabled, pending and its priority is above both
+  ``mirqthresh`` and the current level, so priority 0 never requests. The
+  highest priority wins, and ties go to the lowest source number.
+  ``mip.MEIP`` shows whether a source requests, whatever the enables in
+  ``mie`` and ``mstatus``.
+* The request of a source whose cycle 0 is ``c`` is taken at WB in cycle
+  ``c+2`` when ``mie.MEIE`` is set and either ``mstatus.MIE`` is set or the
+  hart runs in U-mode, unless an ``mret`` or a write to a controller CSR
+  commits in that cycle. The handler's first instruction is in EX in cycle
+  ``c+10``, whatever is in flight, a divide included. Entry, ``mret``, an
+  exception entry and a write to a controller CSR each hide the request for
+  the two cycles after them.
+* The instructions in WB in the take cycle commit, except one that carries an
+  exception, which does not commit. Everything younger is flushed and a
+  running divide is abandoned. ``mepc`` is the pc of the next instruction in
+  program order that did not commit, ``mcause`` is 0x8000_000B, ``mtval`` 0,
+  and ``mstatus`` changes as for a trap. The current level moves to the saved
+  level, the source's priority becomes the current level, ``mirqid`` records
+  the source, and an edge source's pending bit clears.
+* The handler's address is the word at ``mirqvec`` + 4n, read from ITCM with
+  bit 0 cleared. An entry outside ITCM or with an uncorrectable error gives an
+  instruction access fault instead (previous section), at the same cost.
+* ``mret`` copies the saved level back into the current level. An ``mret``
+  that would return with interrupts enabled (MPIE set, or MPP is U) while
+  ``mie.MEIE`` is set chains straight into the handler of a source that is
+  above both the saved level and the threshold, without returning. ``mepc``
+  and the saved level stay.
+* An exception entry copies the current level into the saved level and keeps
+  the current level. There is one saved level, so a handler that lets a higher
+  priority preempt it, or that raises exceptions, saves and restores
+  ``mirqlevel`` with ``mepc`` and ``mstatus``.
+* ``wfi`` waits in WB, with ``sleep_o`` high, until some enabled source is
+  pending, whatever its priority, the threshold, the levels, ``mie`` and
+  ``mstatus``.
+  It then commits, in cycle ``c+2`` for a source whose cycle 0 is ``c``. If
+  the interrupt can be taken it is taken in that cycle, and otherwise the hart
+  goes on at the next instruction. ``wfi`` is illegal in U-mode.
+
 CSRs
 ----
 
@@ -334,7 +397,9 @@ instruction bits) when any of these holds:
 
 * the CSR is not implemented;
 * the current privilege is below the CSR's privilege (address bits 9:8);
-* the instruction writes a read-only CSR (address bits 11:10 equal to 11).
+* the instruction writes a read-only CSR (address bits 11:10 equal to 11);
+* it reads a user counter shadow from U-mode while the matching
+  ``mcounteren`` bit is clear.
 
 An instruction writes its CSR when it is ``csrrw`` or ``csrrwi``, or a set or
 clear form whose ``rs1`` or immediate field is not zero. Reads have no side
@@ -374,8 +439,9 @@ Machine CSRs
      - 0
    * - ``mip``
      - 0x344
-     - MEIP bit 11, read only (0 until the interrupt controller is built),
-       writes ignored
+     - MEIP bit 11, read only: high while the interrupt controller requests
+       (a source above the threshold and the current level), whatever
+       ``mie`` and ``mstatus`` say. Writes are legal and ignored.
      - 0
    * - ``mtvec``
      - 0x305
@@ -441,15 +507,31 @@ Machine CSRs
      - reads 0
      - fixed
 
+PMP
+~~~
+
 A PMP entry has R in bit 0, W in bit 1, X in bit 2, A in bits 4:3 (OFF, TOR,
 NA4, NAPOT) and L in bit 7. Bits 6:5 read 0. A write of W = 1 with R = 0 is
 stored as W = 0. A locked entry (L = 1) ignores writes to its configuration
 and to its ``pmpaddr``, and a locked TOR entry also locks the ``pmpaddr``
-below it. The PMP checks themselves are not built into the hart yet. Today the
-registers hold what is written, but no fetch or data access is checked
-against them, in either privilege mode. Once wired in, fetch is checked in IF2
-for both words of a packet and data in MEM, so no cycle is added, and a denied
-access faults at commit. The matching rules are given in *PMP check*.
+below it. Only the hart reset clears a lock.
+
+The grain is 4 bytes. The lowest-numbered entry whose region holds the
+accessed word decides, with X for a fetch, R for a load and W for a store. In
+M-mode an access is allowed unless the deciding entry is locked and lacks the
+permission, and in U-mode it is allowed only when a deciding entry exists and
+has the permission. With every entry OFF, M-mode runs freely and U-mode
+reaches nothing. Loads and stores use the data privilege (see *Traps and
+privilege*), and fetch the current privilege. *PMP check* gives the region
+arithmetic of every mode.
+
+Every check uses the settings and privilege of the cycle in which it is made,
+and none adds a cycle. Fetch checks both 32-bit words of every packet in IF2,
+and the packets of a BTIC hit word by word in the cycle after the lookup, so
+a hit never bypasses the check. Loads and stores are checked in MEM. A denied
+access faults when its instruction reaches commit, as the address map section
+gives. Because every write to a ``pmpcfg`` or ``pmpaddr`` register refetches,
+no instruction that was checked under the old settings runs after it.
 
 Counters
 ~~~~~~~~
@@ -465,27 +547,32 @@ counter                     low, high       counts
 ``minstret``                0xB02, 0xB82    retired instructions, 0 to 2 a cycle. The instruction
                                             that writes ``minstret`` is not counted.
 ``mhpmcounter3``            0xB03, 0xB83    committed predicted-taken transfers that missed the
-                                            BTIC, as *Timing* defines hits and misses
+                                            BTIC, as *Timing* defines hits and misses. A
+                                            mispredicted branch is never counted.
 ``mhpmcounter4``            0xB04, 0xB84    committed mispredicted branches and ``jalr``
                                             (EX redirects)
 ``mhpmcounter5``            0xB05, 0xB85    corrected TCM errors, at most one per TCM a cycle.
                                             Errors in packets that fetch reads but never executes
                                             are counted too.
-``mhpmcounter6``            0xB06, 0xB86    slave slots used
+``mhpmcounter6``            0xB06, 0xB86    slot cycles in which the slave port was granted ITCM
+                                            or DTCM, once a cycle. An unused slot is not counted.
 ``mhpmcounter7`` to ``31``  0xB07 to 0xB1F  read 0, writes ignored
                             0xB87 to 0xB9F
 ==========================  ==============  =========================================================
 
 Every counter is reset to 0 by the hart reset and stops while its bit in
-``mcountinhibit`` is set. The user shadows ``cycle``, ``instret`` and
-``hpmcounter3`` to ``hpmcounter6`` (0xC00, 0xC02, 0xC03 to 0xC06, and 0xC80
-upwards for the high halves) are read only. From U-mode they are legal only
-when the matching bit of ``mcounteren`` is set. ``hpmcounter7`` to
-``hpmcounter31`` and their high halves read 0 in M-mode and are illegal from
-U-mode. ``time`` and ``timeh`` (0xC01, 0xC81) are not implemented.
+``mcountinhibit`` is set. ``mhpmcounter5`` and ``mhpmcounter6`` also count in
+frozen cycles. The user shadows ``cycle``, ``instret`` and ``hpmcounter3`` to
+``hpmcounter6`` (0xC00, 0xC02, 0xC03 to 0xC06, and 0xC80 upwards for the high
+halves) are read only. From U-mode they are legal only when the matching bit
+of ``mcounteren`` is set. ``hpmcounter7`` to ``hpmcounter31`` and their high
+halves read 0 in M-mode and are illegal from U-mode. ``time`` and ``timeh``
+(0xC01, 0xC81) are not implemented.
 
 Custom CSRs
 ~~~~~~~~~~~
+
+Every write to a CSR from 0x7C0 to 0x7FF or from 0xBC0 to 0xBFF refetches.
 
 .. list-table::
    :header-rows: 1
@@ -497,15 +584,16 @@ Custom CSRs
      - reset
    * - ``mbticsel``
      - 0x7C0
-     - BTIC entry index in bits 3:0, selecting the entry that ``mbtictag``
-       reads and writes
+     - BTIC entry index in bits 3:0 (bits 1:0 with four entries), selecting
+       the entry that ``mbtictag`` reads and writes
      - 0
    * - ``mbtictag``
      - 0x7C1
      - A write sets the selected entry's tag (the halfword target address in
        bits 31:1) and its lock bit (bit 0), and clears its valid bit. A read
        returns tag bits 31:2 in bits 31:2, the valid bit in bit 1 and the lock
-       bit in bit 0, so tag bit 1 does not read back.
+       bit in bit 0, so tag bit 1 does not read back. A read shows the entry
+       as the committed program left it.
      - every entry invalid and unlocked, tags 0
    * - ``mtcmarb``
      - 0x7C8
@@ -544,21 +632,23 @@ that fetch reports errors in packets it reads ahead, so a capture can name a
 word that was never executed.
 
 The slot counter runs freely from 0 after ``rst_ni``, one step a cycle, and
-wraps after 15. In slot mode every cycle in which it reads 15 belongs to the
+wraps after 15. A cycle in which it reads 15 is a slot in slot mode, and in
+strict mode while the slave port holds an ITCM write. A slot belongs to the
 slave port on both TCMs, whether the port uses it or not, and the whole hart
-holds its state in that cycle. Nothing issues, moves down the pipeline or
-commits, but ``mcycle`` still counts, so every later event of the hart comes
-one cycle later. The release rule of *Timing* does not count a slot cycle as
-an unfrozen cycle. A write to ``mtcmarb`` in WB cycle ``w`` changes the mode from cycle
-``w+1`` on.
+holds its state in it. Nothing issues, moves down the pipeline or commits, but
+``mcycle`` still counts, so every later event of the hart comes one cycle
+later. The release rule of *Timing* does not count a slot cycle as an
+unfrozen cycle. A slot that falls from the take cycle ``w`` of an interrupt
+entry or tail chain to ``w+7`` is held off and happens in ``w+8``, while the
+count runs on. A write to ``mtcmarb`` in WB cycle ``w`` changes the mode from
+cycle ``w+1`` on.
 
-CSRs of units not built yet
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Interrupt controller CSRs
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These CSRs belong to units that are not wired into the top level yet. Until
-their unit is, any access to them is an illegal instruction. Their fields are
-given here as far as they are settled. *Interrupt controller* gives the rest
-for its registers.
+The controller's CSRs are machine CSRs, reset to 0 by the hart reset. Bits of
+sources beyond ``NUM_IRQ`` read 0 and ignore writes. The other numbers from
+0xBC0 to 0xBDF are not implemented, so an access to them is illegal.
 
 .. list-table::
    :header-rows: 1
@@ -569,48 +659,51 @@ for its registers.
      - fields and behaviour
    * - ``mirqen0``, ``mirqen1``
      - 0xBC0, 0xBC1
-     - enables of sources 31 to 0 and 63 to 32
+     - enables, bit ``i`` for source ``i`` and for source ``32 + i``
    * - ``mirqpend0``, ``mirqpend1``
      - 0xBC2, 0xBC3
-     - pending bits. A write of 1 clears an edge source's bit, and level
-       sources ignore writes.
+     - pending bits as the request logic sees them in the same cycle. For a
+       level source that is the synchronized line, and writes leave it alone.
+       For an edge source a written 1 clears the bit, so ``csrw`` with a mask
+       is the form to use. A set form would write back every bit that is set
+       and clear them all.
    * - ``mirqtrig0``, ``mirqtrig1``
      - 0xBC4, 0xBC5
-     - trigger, 0 for level and 1 for rising edge
+     - trigger, 0 for level and 1 for rising edge, from the next cycle on. An
+       edge pending bit is held at 0 while its source is level-triggered.
    * - ``mirqthresh``
      - 0xBC6
      - threshold in bits 3:0
    * - ``mirqlevel``
      - 0xBC7
-     - current level in bits 3:0, saved level in bits 7:4
+     - current level in bits 3:0, saved level in bits 7:4, both writable
    * - ``mirqvec``
      - 0xBC8
-     - vector table base in bits 31:2. The entry of source ``n`` is the word
-       at base + 4n in ITCM.
+     - vector table base in bits 31:2, bits 1:0 read 0. The entry of source
+       ``n`` is the word at base + 4n, which must lie in ITCM.
    * - ``mirqid``
      - 0xBC9
-     - bits 5:0 the source of the last entry taken. Writes are legal and
+     - bits 5:0 the source of the last entry or chain. Writes are legal and
        ignored.
    * - ``mirqprio0`` to ``mirqprio7``
      - 0xBD0 to 0xBD7
      - eight 4-bit priorities each, source 8k+j in bits 4j+3:4j of
        ``mirqpriok``
-   * - ``mbpaddr0`` to ``mbpaddr3``
-     - 0x7E0 to 0x7E3
-     - breakpoint comparators (debug)
-   * - ``mbpctrl``
-     - 0x7E4
-     - breakpoint enables and actions (debug)
-   * - ``tselect``, ``dcsr``, ``dpc``, ``dscratch0``
-     - 0x7A0, 0x7B0 to 0x7B2
-     - debug
 
-All of these are reset by the hart reset. A source requests an interrupt when
-it is enabled and pending and its priority is above both the threshold and the
-current level, so priority 0 never requests. The winner is the highest
-priority, with ties going to the lowest source number. The interrupt
-controller's rules are given in full in *Interrupt controller*, and *Timing*
-gives the entry timing.
+CSRs of units not built yet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These CSRs belong to debug, which is not wired into the top level yet. Until
+it is, any access to them is an illegal instruction.
+
+================================  ==============  ===========================================
+CSR                               number          purpose
+================================  ==============  ===========================================
+``tselect``                       0x7A0           trigger select
+``dcsr``, ``dpc``, ``dscratch0``  0x7B0 to 0x7B2  debug state, reached in debug mode
+``mbpaddr0`` to ``mbpaddr3``      0x7E0 to 0x7E3  breakpoint comparators
+``mbpctrl``                       0x7E4           breakpoint enables and actions
+================================  ==============  ===========================================
 
 Traps and privilege
 ~~~~~~~~~~~~~~~~~~~
@@ -618,17 +711,20 @@ Traps and privilege
 On an exception the hart sets ``mepc`` to the pc of the trapping instruction,
 ``mcause`` to the cause and ``mtval`` as in the exception table of *Timing*.
 It copies MIE into MPIE, clears MIE, saves the current privilege in MPP,
-enters M-mode and continues at the ``mtvec`` base.
+enters M-mode and continues at the ``mtvec`` base. An interrupt entry does the
+same with the ``mepc``, ``mcause`` and ``mtval`` given under *Interrupts*, and
+continues at its handler.
 
 ``mret`` sets the privilege to MPP, MIE to MPIE, MPIE to 1 and MPP to U (00).
 It also clears MPRV when the new privilege is U. Execution continues at
-``mepc``. ``mret`` is illegal in U-mode.
+``mepc``, unless the ``mret`` chains into an interrupt handler. ``mret`` is
+illegal in U-mode.
 
 Loads and stores use MPP as their privilege when MPRV is set and the hart is
-in M-mode, and the current privilege otherwise. ``ecall`` raises cause 8 from
-U-mode and 11 from M-mode. ``ebreak`` raises cause 3 with ``mtval`` = pc.
-``wfi`` is illegal in U-mode. Until the interrupt controller is built it
-retires as a no-op, and afterwards it waits as *Timing* describes.
+in M-mode, and the current privilege otherwise. This data privilege is what
+the PMP checks them with. ``ecall`` raises cause 8 from U-mode and 11 from
+M-mode. ``ebreak`` raises cause 3 with ``mtval`` = pc. ``wfi`` is illegal in
+U-mode, and in M-mode it waits as *Interrupts* describes.
 
 Bus ports
 ---------
@@ -637,8 +733,8 @@ The AXI master and the debug register access port are not built yet. Their
 ports are final, and today they behave as the port tables above give. Their
 planned behaviour follows, so that the testbench models can be written now.
 
-Master port
-~~~~~~~~~~~
+Master port (not built yet)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The master port carries loads and stores to peripheral space. An access
 leaves when its instruction reaches WB, so it is never speculative, and it
@@ -651,7 +747,9 @@ matching ``wstrb``. A SLVERR or DECERR response raises a precise load or store
 access fault with ``mtval`` the address, and a load that faults writes no
 register. From the cycle the access reaches WB until its response arrives
 the whole hart is frozen, so no younger load or store can write a TCM before
-the access is known to have succeeded. *Timing* gives the cost.
+the access is known to have succeeded. *Timing*, section *Peripheral
+accesses*, gives the cost, and how an interrupt that falls in the wait is
+taken.
 
 Slave port
 ~~~~~~~~~~
@@ -663,11 +761,12 @@ the read and the write channel is free, and each channel completes its bursts
 in order. A beat with every strobe set is written directly, and a partial beat
 is a read-modify-write that needs at most two slots. A double error on a read
 beat or on the read of a partial write gives SLVERR and nothing is written.
-Writes into ITCM follow rule 5 below. *AXI4 slave port* gives the exact
-burst, response and reset behaviour.
+Writes into ITCM are made only in slots, in both arbiter modes, and each one
+flushes the BTIC and makes the hart refetch (rule 5 below). *AXI4 slave port*
+gives the exact burst, response and reset behaviour.
 
-Debug register access
-~~~~~~~~~~~~~~~~~~~~~
+Debug register access (not built yet)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The debug module raises ``dbg_reg_req_i`` with the write flag, register number
 and data, and holds them until ``dbg_reg_done_o`` pulses for one cycle.
@@ -704,6 +803,12 @@ outcomes that matter at the ports are:
        read-modify-write updates its copy with every write by another
        requester, so no merge is written over a newer write. Which of two
        same-cycle requests goes first follows the priority above.
+   * - slave write into ITCM and the running hart
+     - The write waits for a slot, opened for it in strict mode. In the slot
+       that writes, the BTIC is flushed, and the hart refetches from the pc
+       after its last commit as a WB redirect anchored at the slot. Its next
+       instruction issues in the fourth cycle after the slot when no other
+       cycle is frozen.
    * - scrub and a write to one word
      - The write wins. A scrub is dropped when its word is written before it
        runs, so it never brings back old data. A scrub changes no data and
@@ -730,44 +835,59 @@ outcomes that matter at the ports are:
        locked entries included. A hit supplies all 16 bytes in one cycle, so a
        flush never falls inside a supply. The flush comes with a refetch, so
        every later lookup in program order sees the cleared BTIC.
-   * - interrupt and an exception in one WB cycle (interrupts not built yet)
+   * - interrupt and an exception in one WB cycle
      - The interrupt is taken, and the instruction with the exception does not
        commit (see *Timing*, section *Interrupts*). It runs again after the
        handler returns.
-   * - interrupt and a mispredict redirect in one cycle (interrupts not built
-       yet)
+   * - interrupt and a mispredict redirect in one cycle
      - The interrupt's redirect wins. The branch is flushed with everything
        younger than WB and runs again after the return. Entry takes its
        10 cycles.
-   * - slave slot and interrupt entry (not built yet)
+   * - interrupt and an ``mret`` or a controller CSR write in WB
+     - The interrupt is not taken in that cycle. An ``mret`` may chain
+       instead, and after a CSR write the request comes back at the earliest
+       three cycles later, computed from the new settings.
+   * - slave slot and interrupt entry
      - A slot that falls inside an interrupt entry or a tail chain is taken in
-       the first cycle after it, so entry stays at 10 cycles. The timing
-       model counts the slot where it is taken.
+       the first cycle after the handler issues, so entry stays at 10 cycles.
+       A slot in cycle 0 or 1 of a request freezes the hart as usual, and
+       the take still comes in cycle 2. The timing model counts the slot where
+       it is taken.
+   * - ``wfi`` woken in a slot cycle
+     - The hart is frozen in the slot, so the ``wfi`` commits, or the
+       interrupt is taken, in the first cycle after it.
+   * - PMP write and fetch
+     - The write refetches, so every instruction after it is fetched and
+       checked under the new settings, BTIC hits included.
+   * - interrupt and a peripheral access (master port not built yet)
+     - A take that would fall while the access waits for its response is
+       taken in the response cycle, after the access commits.
 
-Rules for units not built yet
------------------------------
+Rules of the second review
+--------------------------
 
 A second review of the plan settled these rules (DR-13 to DR-17 in *Design
-review*). The builders of the units concerned must follow them, and the ones
-marked built already hold.
+review*). All five are built.
 
 #. A BTIC hit is checked against the current PMP settings and privilege in
    the cycle after the lookup. The fault flags travel with the instructions
    the hit supplies, so a hit never bypasses the execute-permission check.
-#. (built) The core reset is synchronized on both edges and blocks the hart's
+#. The core reset is synchronized on both edges and blocks the hart's
    requests one cycle before it resets the hart, as described under *Core
    reset*.
-#. (built) BTIC entries and pending fills store the uncorrectable-error flag of every
+#. BTIC entries and pending fills store the uncorrectable-error flag of every
    packet they hold and pass it on with every hit, so a double error fetched
    into the BTIC still faults if its instruction commits.
-#. (built) A divide ends its issue group, so an interrupt that abandons it
-   never has to repeat a younger partner.
+#. A divide ends its issue group, so an interrupt that abandons it never has
+   to repeat a younger partner.
 #. Slave-port writes into ITCM are performed only in slot cycles, in both
    arbiter modes. In strict mode a slot is opened only for a pending ITCM
-   write. A slot that writes ITCM flushes the BTIC and makes the hart refetch
-   from its next commit point, as a WB redirect anchored at that slot cycle.
-   The cost is then fixed, and the timing model can count it from the slot
-   counter.
+   write, also while the hart is in reset. A slot that writes ITCM flushes the
+   BTIC and makes the hart refetch from its next commit point, as a WB
+   redirect anchored at that slot cycle. The cost is then fixed by the slot
+   counter. The reference model does not predict this refetch yet, so the
+   top-level programs write ITCM through the slave port only while the hart
+   is in reset.
 
 Simulation model
 ----------------
