@@ -6,9 +6,10 @@ once the first units were under way. The reviewers worked concrete cases
 through the plan (requests meeting on one state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. Every fault they could
 show is listed below with the failing case, its severity, the fix now in the
-design, and the test or run that covers it. A covering entry names only a test
-that exists in the repository, and it says which unit the rest of the case
-waits for. Whether a named test passes is reported by ``make test``.
+design, and the test or run that covers it. A covering entry names only tests
+and runs that exist in the repository, and it says which part of the case no
+test reaches yet. Whether a named test passes is reported by ``make test``
+and, for the proofs, by ``make formal``.
 
 First review
 ------------
@@ -71,9 +72,10 @@ First review
        and the round-robin pointer restored, when the branch is flushed or
        resolves not taken.
      - ``dv/unit/fetch/tb_fetch.sv`` (fills discarded on flushes and
-       not-taken branches, against its own program-order table) and
+       not-taken branches, against its own program-order table),
+       ``ams_btic_checker`` (fills commit in order) and
        ``dv/tests/cases/btic/btic_flush.S`` (a later taken branch to the
-       target still misses). The BTIC freshness proof is not written yet.
+       target still misses)
    * - DR-5
      - A core store into ITCM or a slave write lands between the two halves of
        a BTIC supply, or after a younger branch has already looked up the
@@ -84,9 +86,15 @@ First review
        into ITCM flush at commit and refetch. A slave write flushes in its
        grant cycle and the hart refetches from its next commit point (see
        DR-17 for the grant cycle).
-     - ``dv/tests/cases/btic/btic_flush.S`` (``fence.i`` and core stores).
-       The slave write case waits for the slave port's flush hook to be
-       connected.
+     - ``dv/tests/cases/btic/btic_flush.S`` (``fence.i`` and core stores),
+       ``dv/unit/fetch/tb_fetch.sv`` (slave writes in slot cycles, with the
+       code changed at every flush), the ``prove`` task of
+       ``formal/btic/btic.sby`` (no hit older than the last flush, slave
+       flushes included) and the ``btic_bmc`` and ``calm_btic_bmc`` tasks of
+       ``formal/fetch/fetch_order.sby``. At the top level a slave write into
+       ITCM while the hart runs is only seen to move commits
+       (``tb_catches_dma_interference`` in ``make test-top``), because the
+       reference model does not predict its refetch.
    * - DR-6
      - After power-up a core store, which is always a read-modify-write, reads
        a never-written word with a random syndrome. Most such syndromes are
@@ -161,8 +169,14 @@ First review
      - medium
      - The hart freezes for each slot cycle, but a slot that falls inside an
        interrupt entry or a tail chain is taken in the first cycle after it.
-     - no test yet. A program that measures the entry at every slot phase in
-       slot mode is still to be written.
+     - ``dv/tests/cases/irq/irq_slot_hold.S`` (16 entries and 16 chains that
+       put the take and the ``mret`` at every phase of the slot counter, with
+       DMA traffic in the slots), ``dv/tests/cases/irq/irq_wfi_slot.S`` (a
+       take from a waiting ``wfi`` at every phase) and
+       ``ams_irq_entry_checker``, bound into ``ams_core`` in every
+       simulation, which asserts that no cycle from the take to the
+       handler's issue is frozen. The matching proof
+       (``formal/irq/core.sby``) is written but not run.
 
 The budget figures were recomputed and held: every stage fits 2.5 ns, with
 IF1 the longest at about 2.0 ns because the ITCM grant waits for the EX
@@ -193,8 +207,11 @@ Second review
      - A hit is checked against the current PMP settings and privilege in the
        cycle after the lookup, and the fault flags travel with the supplied
        instructions.
-     - no test yet. The BTIC has the check input, tied to no fault until the
-       PMP checker is wired in.
+     - ``dv/tests/cases/pmp/pmp_exec.S`` (U-mode execute refused on targets
+       that M-mode cached in the BTIC, per word and on the upper half of a
+       32-bit instruction), ``dv/tests/cases/pmp/pmp_lock.S`` (a routine
+       locked after it was cached) and ``dv/unit/fetch/tb_fetch.sv`` (a phase
+       in which every packet a hit supplies is refused)
    * - DR-14
      - ``core_rst_ni`` is asserted while a store's read-modify-write is
        between its read and its write, or in the cycle its write is granted.
@@ -238,5 +255,11 @@ Second review
        slot cycle, so the timing model can count the cost from the slot
        counter.
      - ``dv/unit/slave/tb_axi_slave.sv`` (ITCM writes only in slot cycles,
-       with slots opened for pending writes as in strict mode). The flush and
-       refetch wait for the slave port's hooks to be connected.
+       with slots opened for pending writes as in strict mode),
+       ``dv/unit/tcm/tb_tcm.sv`` (the slot counter opens a slot for a pending
+       ITCM write), ``dv/tests/cases/dma/dma_hart_in_reset.S`` (ITCM writes in
+       strict mode while the hart is in reset) and the fetch unit test for the
+       flush. The refetch is built but the reference model does not predict
+       it yet, so no top-level program writes ITCM through the slave port
+       while the hart runs, apart from ``tb_catches_dma_interference``, which
+       only checks that commits move.

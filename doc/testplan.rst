@@ -11,28 +11,40 @@ The model and the tests are written from *Interface specification* and
 results on the ISA programs, standing in for Spike.
 
 This page lists the features, the test or program that covers each, and the
-cover points we expect to hit. A test marked *planned* does not exist in the
-repository yet, and one that exists may not pass yet. Until the top level
-builds end to end, no top-level program runs. Results are not recorded here. The README gives the measured
-figures and the make target that produced each.
+cover points we expect to hit. A feature marked *covered* has its tests in the
+repository and in ``make test`` or ``make formal``, and one marked *planned*
+has none yet. Results are not recorded here. The README gives the measured
+figures and the make target that produced each, and *Verification* the
+results of the top-level suite.
 
 Make targets
 ------------
 
-==============  =====================================================================
-target          what it runs
-==============  =====================================================================
-``lint``        Verilator ``-Wall`` and slang on the full-size and the small build
-``test``        every unit test and the top-level programs, with assertions on
-``elab``        the synthesis front end reads the whole design (latches, loops,
-                undriven and multiply driven nets)
-``ipc``         the FOC step, reporting instructions per cycle against 1.25
-``qemu-check``  the ISA programs on the reference model and on QEMU, commit by commit
-``coverage``    line and branch coverage under Verilator, plus the cover points
-                below (planned, the coverage build exists)
-``formal``      the proofs at small sizes (planned)
-``mutants``     the mutant table, each row against its test (planned)
-==============  =====================================================================
+=====================  ==============================================================
+target                 what it runs
+=====================  ==============================================================
+``lint``               Verilator ``-Wall`` and slang on the full-size and the small
+                       build
+``test``               every unit test and the top-level programs, with assertions
+                       on
+``test-top``           the top-level programs alone
+``elab``               the synthesis front end reads the whole design (latches,
+                       loops, undriven and multiply driven nets)
+``synth``              synthesis of the full-size design with a timing estimate at
+                       the slow corner
+``ipc``                the FOC step, reporting instructions per cycle against 1.25
+``model-*``            the programs of one group on the reference model alone
+``qemu-check``         the ISA and BTIC programs on the reference model and on QEMU,
+                       commit by commit
+``formal``             the proofs at small sizes and the simulator forms of their
+                       extra checkers
+``coverage-build``     the top-level testbench under Verilator with line coverage.
+                       A target that runs the suite on it and reports the figures
+                       is planned.
+=====================  ==============================================================
+
+The mutant runner (``dv/mutants/run.sh``) has no make target. It runs the rows
+of the mutant table, which has not been drawn yet (see *Mutants*).
 
 Unit tests
 ----------
@@ -81,7 +93,12 @@ Cover points:
 * ``freeze_i`` high in every stage;
 * BTIC hits, misses, hits whose bytes hold a transfer, locked victims, a miss
   with no victim, all pending fills in use, fills discarded, flushes by the
-  hart and by the slave port, and ``mbtictag`` reads and writes.
+  hart and by the slave port, and ``mbtictag`` reads and writes;
+* every packet that a hit supplies refused by the execute check.
+
+The per-word execute check in IF2 and on hits, and the interrupt vector read,
+are not driven by this testbench. The PMP and interrupt programs of the
+top-level suite cover them.
 
 Multiply and divide (``test-muldiv``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,7 +153,9 @@ Cover points of the CSR file: every CSR read and written from M-mode and
 U-mode, legal and illegal, a write of each read-only CSR, an unsupported MPP
 value, PMP entries locked as OFF, TOR, NA4 and NAPOT with writes to them and
 to the address below, every counter inhibited, written and wrapping into its
-high half, and ``mret`` to each privilege with MPRV set.
+high half, ``mret`` to each privilege with MPRV set, ``mbticsel`` and
+``mbtictag``, accesses passed to the interrupt controller, ``mip.MEIP``,
+chains on ``mret``, vector faults and the interrupt enables.
 
 AXI4 slave port (``test-slave``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -186,7 +205,7 @@ runs every program below on fixed seeds, starting from a random state.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 30 50 20
 
    * - feature
      - covered by
@@ -195,70 +214,87 @@ runs every program below on fixed seeds, starting from a random state.
      - ISA programs in ``dv/tests/cases/isa/`` (``alu.S``, ``branch.S``,
        ``loadstore.S``, ``muldiv.S``, ``rvc.S``, ``c_kernels.c``), and random
        programs from ``dv/scripts/gen_random.py`` on fixed seeds
-     - exist
+     - covered
    * - every exception cause with its ``mcause`` and ``mtval``
      - ``exceptions.S``, ``misaligned.S``, ``access_fault.S`` in
        ``dv/tests/cases/isa/``
-     - exist
-   * - CSR access rules, WARL fields, PMP register locks, counters and
-       ``mcounteren`` from U-mode
+     - covered
+   * - CSR access rules, WARL fields, PMP register locks, counters,
+       ``mcounteren`` from U-mode, the controller CSRs and the numbers between
+       them
      - ``csr_rules.S`` and ``counters.S`` in ``dv/tests/cases/isa/``
-     - exist
+     - covered
    * - U-mode entry through ``mret`` and exit through ``ecall``
      - ``umode.S`` in ``dv/tests/cases/isa/``
-     - exists
+     - covered
    * - issue groups, every pairing restriction and use latency, the store
        rule, the divide
      - ``alu_pairs.S``, ``use_latency.S``, ``store_rule.S``, ``divide.S``
        in ``dv/tests/cases/timing/``
-     - exist
+     - covered
    * - ITCM load and store freezes, paired with taken transfers, ``jalr`` and
        mispredicts
-     - ``itcm_freeze.S``, ``itcm_access_then_transfer.S``
-     - exist
+     - ``itcm_freeze.S``, ``itcm_access_then_transfer.S``,
+       ``divide_then_itcm_loads.S``
+     - covered
    * - branch costs: predicted-taken miss 2, mispredict and ``jalr`` 4, WB
        redirects, at every target offset
      - ``branches.S``, ``target_offsets.S``, ``traps.S``, ``fence_i.S``,
        ``csr_refetch.S``
-     - exist
+     - covered
    * - double errors in executed and in never-executed ITCM packets, single
        errors everywhere
      - ``ecc_fetch_corrected.S``, ``ecc_fetched_and_executed.S``,
        ``ecc_fetched_not_executed.S`` with the ``+flip`` and ``+double``
-       plusargs
-     - exist
-   * - core reset alone in mid-program, ``rst_ni`` in mid-program, a fetch
-       in the first cycle after each
+       plusargs, ``ecc_data.S`` in ``dv/tests/cases/isa/``
+     - covered
+   * - core reset alone in mid-program, ``rst_ni`` in mid-program and during
+       the initializer, a fetch in the first cycle after each, ``mhartid``
      - ``core_reset_early.S``, ``core_reset_mid_program.S``,
        ``core_reset_long.S``, ``system_reset_mid_program.S``,
-       ``hart_start_offset.S`` in ``dv/tests/cases/reset/``
-     - exist
+       ``system_reset_first_fetch.S``, ``system_reset_during_init.S``,
+       ``hart_start_offset.S``, ``hart_id.S`` in ``dv/tests/cases/reset/``
+     - covered
    * - IPC of at least 1.25 on the FOC step
      - ``dv/tests/cases/foc/`` through ``make ipc``
-     - exists
+     - covered
    * - ``mcycle`` equal to the model's prediction for every program
      - every top-level program (the testbench compares every commit cycle)
-     - exists
-   * - BTIC hits, replacement, locks, flushes, every target offset
+     - covered
+   * - BTIC hits, replacement, locks, flushes, every target offset, entries
+       read back through ``mbtictag``
      - ``btic_loops.S``, ``btic_replace.S``, ``btic_lock.S``,
-       ``btic_flush.S``, ``btic_offsets.S``, ``btic_spans.S`` in
-       ``dv/tests/cases/btic/``
-     - exist
+       ``btic_flush.S``, ``btic_offsets.S``, ``btic_spans.S``,
+       ``btic_tag_read.S`` in ``dv/tests/cases/btic/``
+     - covered
    * - slave port traffic in both arbiter modes, DMA boot, DMA across core
        and system resets
      - ``dma_boot.S``, ``dma_strict.S``, ``dma_strict_busy.S``,
-       ``dma_slot_mode.S``, ``dma_hart_in_reset.S``, ``dma_core_reset.S``,
+       ``dma_slot_mode.S``, ``dma_merge.S``, ``dma_overlap.S``,
+       ``dma_hart_in_reset.S``, ``dma_core_reset.S``,
        ``dma_core_reset_long.S``, ``dma_system_reset.S`` in
        ``dv/tests/cases/dma/``
-     - exist
+     - covered
+   * - slave writes into ITCM while the hart runs (flush and refetch)
+     - ``dv/unit/fetch/tb_fetch.sv`` for the flush. At the top level only
+       ``tb_catches_dma_interference``, which checks that commits move.
+     - planned, waits for the model to predict the refetch
    * - interrupt entry, priority, nesting, tail chains, ``wfi``, vector
-       errors, abandoned divides
+       errors, abandoned divides, ``mip.MEIP``, levels saved by exceptions,
+       slots held off during entries, DMA traffic during entries
      - ``irq_latency.S``, ``irq_priority.S``, ``irq_nesting.S``,
-       ``irq_chain.S``, ``irq_wfi.S``, ``irq_edge_level.S``,
-       ``irq_vector_double.S``, ``irq_divide.S``, ``irq_exception.S``,
-       ``irq_mispredict.S`` in ``dv/tests/cases/irq/``
-     - exist
-   * - master port, PMP checks at the top level, debug
+       ``irq_chain.S``, ``irq_wfi.S``, ``irq_wfi_slot.S``,
+       ``irq_edge_level.S``, ``irq_enable_write.S``, ``irq_vector_double.S``,
+       ``irq_divide.S``, ``irq_exception.S``, ``irq_ecall_level.S``,
+       ``irq_mispredict.S``, ``irq_mip.S``, ``irq_slot_hold.S``,
+       ``irq_dma_strict.S`` in ``dv/tests/cases/irq/``
+     - covered
+   * - PMP checks on fetch (IF2 and BTIC hits), loads and stores, locks and
+       MPRV
+     - ``pmp_data.S``, ``pmp_exec.S``, ``pmp_lock.S``, ``pmp_mprv.S`` in
+       ``dv/tests/cases/pmp/``
+     - covered
+   * - master port, debug
      - directed programs and bus models, once the units are wired in
      - not built yet
 
@@ -274,6 +310,9 @@ Top-level cover points:
 * slot mode switched on and off while a program runs;
 * ``mcycle`` and ``minstret`` written, inhibited and read back.
 
+These are not yet written as cover statements, so no run reports them. The
+programs named above were written to reach them.
+
 Corner cases of the requirements
 --------------------------------
 
@@ -287,55 +326,64 @@ Corner cases of the requirements
    * - a branch target whose first 32-bit instruction spans two packets
      - ``dv/unit/fetch/tb_fetch.sv`` (redirect at offset 6) and
        ``dv/tests/cases/timing/target_offsets.S``
-     - exist
+     - covered
    * - a locked BTIC entry after a DMA write to its target
-     - directed program with the DMA model on the slave port
-     - planned (waits for the slave port's flush hook)
+     - ``dv/unit/fetch/tb_fetch.sv`` (slave flushes with locked entries). A
+       top-level program waits for the model to predict the refetch.
+     - unit level only
    * - an interrupt in the same cycle as a mispredict redirect
      - ``dv/tests/cases/irq/irq_mispredict.S``
-     - exists
+     - covered
    * - a double-bit ITCM error in a packet fetched but never executed
      - ``dv/unit/fetch/tb_fetch.sv`` and
        ``dv/tests/cases/timing/ecc_fetched_not_executed.S``
-     - exist
+     - covered
    * - a new interrupt arriving as ``mret`` tail-chains
      - ``dv/tests/cases/irq/irq_chain.S``
-     - exists
+     - covered
 
 Formal properties
 -----------------
 
 The proofs run under SymbiYosys at the small sizes (``BTIC_ENTRIES`` 4,
-``FETCH_QUEUE_DEPTH`` 2, ``NUM_IRQ`` 8). Each property is also written as a
-concurrent assertion in a bound checker, so every simulation checks it at the
-full size. None of them has been run yet. A bounded proof will state its depth
-next to its result.
+``FETCH_QUEUE_DEPTH`` 2, ``NUM_IRQ`` 8) in ``make formal``. Each property is
+also written as a concurrent assertion in a bound checker, so simulations
+check it at the full size. *Formal proofs* gives the tasks, their depths and
+their results.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 53 25
 
    * - property
      - statement
+     - status
    * - ordering through the aligner and the BTIC
      - The ITCM holds symbolic contents. After any redirect, the instructions
        offered to ID follow program order from the target under the static
        rule, none lost or duplicated, across split instructions, BTIC hits
        and later redirects.
+     - bounded, 7 to 9 cycles from reset depending on the task
    * - BTIC freshness
      - A packet supplied by the BTIC equals the ITCM contents at its address
        as of the last ITCM write or ``fence.i`` before the lookup in program
        order.
+     - unbounded for ``ams_btic`` alone. The step from the ITCM read to the
+       fill is bounded, in the fetch tasks.
    * - interrupt entry
      - From the first cycle in which a synchronized request is seen with
        interrupts enabled and its priority above the threshold and the
        current level, the handler's first instruction is in EX exactly
        10 cycles later, whatever is in flight in the TCM pipeline, a divide
        included.
+     - unbounded for the controller's part (the request in cycle 2). The
+       hart's part is written (``formal/irq/core.sby``) but not run, and
+       ``ams_irq_entry_checker`` checks it in every simulation.
    * - single TCM ownership
      - Each TCM grants at most one requester in every cycle, no hart request
        is granted while the hart is blocked, and nothing but the initializer
        is granted before it has finished.
+     - unbounded
 
 Mutants
 -------
