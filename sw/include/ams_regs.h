@@ -71,7 +71,9 @@
 #define CSR_HPMCOUNTER5H       0xC85
 #define CSR_HPMCOUNTER6H       0xC86
 
-/* Custom machine CSRs, built */
+/* Custom machine CSRs */
+#define CSR_MBTICSEL           0x7C0
+#define CSR_MBTICTAG           0x7C1
 #define CSR_MTCMARB            0x7C8
 #define CSR_MITCMERR           0x7D0
 #define CSR_MITCMSYN           0x7D1
@@ -79,18 +81,7 @@
 #define CSR_MDTCMSYN           0x7D3
 #define CSR_MSLOTCNT           0xFC0
 
-/* Reserved for units not built yet; an access is an illegal instruction today */
-#define CSR_TSELECT            0x7A0
-#define CSR_DCSR               0x7B0
-#define CSR_DPC                0x7B1
-#define CSR_DSCRATCH0          0x7B2
-#define CSR_MBTICSEL           0x7C0
-#define CSR_MBTICTAG           0x7C1
-#define CSR_MBPADDR0           0x7E0
-#define CSR_MBPADDR1           0x7E1
-#define CSR_MBPADDR2           0x7E2
-#define CSR_MBPADDR3           0x7E3
-#define CSR_MBPCTRL            0x7E4
+/* Interrupt controller */
 #define CSR_MIRQEN0            0xBC0
 #define CSR_MIRQEN1            0xBC1
 #define CSR_MIRQPEND0          0xBC2
@@ -104,6 +95,17 @@
 #define CSR_MIRQPRIO0          0xBD0
 #define CSR_MIRQPRIO(n)        (0xBD0 + (n))
 #define CSR_MIRQPRIO7          0xBD7
+
+/* Debug, not built yet; an access is an illegal instruction today */
+#define CSR_TSELECT            0x7A0
+#define CSR_DCSR               0x7B0
+#define CSR_DPC                0x7B1
+#define CSR_DSCRATCH0          0x7B2
+#define CSR_MBPADDR0           0x7E0
+#define CSR_MBPADDR1           0x7E1
+#define CSR_MBPADDR2           0x7E2
+#define CSR_MBPADDR3           0x7E3
+#define CSR_MBPCTRL            0x7E4
 
 /* mstatus */
 #define MSTATUS_MIE_SHIFT      3
@@ -120,7 +122,7 @@
 /* misa, fixed */
 #define MISA_VALUE             0x40101104u
 
-/* mie and mip */
+/* mie and mip; mip.MEIP is read only and shows the controller's request */
 #define MIE_MEIE_SHIFT         11
 #define MIE_MEIE               (1u << MIE_MEIE_SHIFT)
 #define MIP_MEIP_SHIFT         11
@@ -144,6 +146,8 @@
 /* mcause */
 #define MCAUSE_INTERRUPT       0x80000000u
 #define MCAUSE_CODE_MASK       0x0000001Fu
+#define CAUSE_M_EXTERNAL       11u
+#define MCAUSE_M_EXTERNAL      (MCAUSE_INTERRUPT | CAUSE_M_EXTERNAL)
 #define CAUSE_INSTR_MISALIGNED 0u
 #define CAUSE_INSTR_ACCESS     1u
 #define CAUSE_ILLEGAL_INSTR    2u
@@ -186,18 +190,40 @@
 /* mitcmsyn and mdtcmsyn */
 #define TCMSYN_SYNDROME_MASK   0x000000FFu
 
-/* mbtictag write layout */
+/* mbticsel */
+#define AMS_BTIC_ENTRIES       16u
+#define MBTICSEL_INDEX_MASK    0x0000000Fu
+
+/* mbtictag: a write sets tag and lock and clears valid */
 #define MBTICTAG_LOCK          (1u << 0)
 #define MBTICTAG_TAG_MASK      0xFFFFFFFEu
+/* mbtictag read: tag bit 1 does not read back */
+#define MBTICTAG_VALID         (1u << 1)
+#define MBTICTAG_TAG_READ_MASK 0xFFFFFFFCu
 
-/* mirqlevel and mirqid */
+/* Interrupt sources; source n is bit n % 32 of the CSR pair's register n / 32 */
+#define AMS_NUM_IRQ            64u
+#define MIRQ_REG(n)            ((n) >> 5)
+#define MIRQ_BIT(n)            (1u << ((n) & 31u))
+
+/* mirqtrig; in mirqpend a written 1 clears an edge source's bit */
+#define MIRQTRIG_LEVEL         0u
+#define MIRQTRIG_EDGE          1u
+
+/* mirqthresh, mirqlevel, mirqvec and mirqid */
+#define MIRQTHRESH_MASK        0x0000000Fu
 #define MIRQLEVEL_CURRENT_MASK 0x0000000Fu
 #define MIRQLEVEL_SAVED_SHIFT  4
 #define MIRQLEVEL_SAVED_MASK   (0xFu << MIRQLEVEL_SAVED_SHIFT)
-#define MIRQTHRESH_MASK        0x0000000Fu
 #define MIRQVEC_BASE_MASK      0xFFFFFFFCu
+#define MIRQVEC_ENTRY(base, n) (((base) & MIRQVEC_BASE_MASK) + 4u * (n))
 #define MIRQID_MASK            0x0000003Fu
-#define MIRQPRIO_SHIFT(n)      (4u * ((n) & 7u))   /* within mirqprio(n / 8) */
+
+/* mirqprio: eight 4-bit priorities per CSR, 0 never requests */
+#define MIRQPRIO_CSR(n)        (CSR_MIRQPRIO0 + ((n) >> 3))
+#define MIRQPRIO_SHIFT(n)      (4u * ((n) & 7u))
+#define MIRQPRIO_MASK          0x0000000Fu
+#define MIRQPRIO_MAX           15u
 
 /* mslotcnt */
 #define MSLOTCNT_COUNT_MASK    0x0000000Fu
