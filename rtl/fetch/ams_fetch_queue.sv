@@ -155,10 +155,12 @@ module ams_fetch_queue
       if (pop_cnt_i != 2'd2 && head_valid_o[1]) begin
         entry_q[head_next_ptr].hw_valid <= head_hw_valid_i[1];
       end
+      // Late faults, selected per entry so that no index passes the last entry
       for (int unsigned p = 0; p < BTIC_PACKETS; p++) begin
-        if (supply_live_q[p] && supply_fault_i[p] != '0) begin
-          entry_q[supply_ptr_q[p]].hw_fault <= entry_q[supply_ptr_q[p]].hw_fault
-                                               | supply_fault_i[p];
+        for (int unsigned e = 0; e < DEPTH; e++) begin
+          if (supply_live_q[p] && supply_ptr_q[p] == PTR_W'(e) && supply_fault_i[p] != '0) begin
+            entry_q[e].hw_fault <= entry_q[e].hw_fault | supply_fault_i[p];
+          end
         end
       end
       if (tail_hit_we_i && count_q != '0) begin
