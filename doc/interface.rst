@@ -10,9 +10,9 @@ the CSRs, fully enough to verify the block from it. The cost of every
 instruction is specified in *Timing*, and the split into modules in
 *Microarchitecture*.
 
-Two units are not built into the top level yet: the AXI master and core-side
-debug. Where this page describes them it says so, and it gives what the block
-does meanwhile. Everything else on this page is built.
+One unit is not built into the top level yet, the AXI master. Where this
+page describes it, it says so and gives what the block does meanwhile.
+Everything else on this page is built.
 
 Parameters
 ----------
@@ -152,32 +152,31 @@ port                   dir    width
 ``s_axi_rlast_o``      out    1
 =====================  =====  ==========
 
-Debug (core side, not built yet)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Debug (core side)
+~~~~~~~~~~~~~~~~~
 
-========================  =====  =====  ========================================  ===========================
-port                      dir    width  meaning                                   today
-========================  =====  =====  ========================================  ===========================
-``dbg_halt_req_i``        in     1      halt request                              ignored
-``dbg_resume_req_i``      in     1      resume request                            ignored
-``dbg_halted_o``          out    1      the hart is halted                        0
-``dbg_running_o``         out    1      the hart is running                       see below
-``dbg_havereset_o``       out    1      the hart has been reset since the last    0
+========================  =====  =====  ===================================================
+port                      dir    width  meaning
+========================  =====  =====  ===================================================
+``dbg_halt_req_i``        in     1      halt request, a level
+``dbg_resume_req_i``      in     1      resume request
+``dbg_halted_o``          out    1      the hart is halted
+``dbg_running_o``         out    1      the hart's reset is released, its requests are
+                                        not blocked and it is not halted
+``dbg_havereset_o``       out    1      the hart has been reset since the last
                                         acknowledge
-``dbg_ackhavereset_i``    in     1      clears ``dbg_havereset_o``                ignored
-``dbg_reg_req_i``         in     1      register access request                   ignored
-``dbg_reg_we_i``          in     1      the access is a write                     ignored
-``dbg_reg_regno_i``       in     16     register number (debug specification      ignored
-                                        numbering)
-``dbg_reg_wdata_i``       in     32     write data                                ignored
-``dbg_reg_rdata_o``       out    32     read data, valid with ``done``            0
-``dbg_reg_done_o``        out    1      the access has finished                   0, a request never finishes
-``dbg_reg_error_o``       out    1      the access failed, with ``done``          0
-========================  =====  =====  ========================================  ===========================
+``dbg_ackhavereset_i``    in     1      clears ``dbg_havereset_o``
+``dbg_reg_req_i``         in     1      register access request
+``dbg_reg_we_i``          in     1      the access is a write
+``dbg_reg_regno_i``       in     16     register number (debug specification numbering)
+``dbg_reg_wdata_i``       in     32     write data
+``dbg_reg_rdata_o``       out    32     read data, valid with ``done``
+``dbg_reg_done_o``        out    1      one-cycle pulse, the access has finished
+``dbg_reg_error_o``       out    1      the access failed, valid with ``done``
+========================  =====  =====  ===================================================
 
-Today ``dbg_running_o`` is high while the hart's reset is released and its
-requests are not blocked (see the reset section below). That includes the
-cycles in which the hart waits for the TCM initializer.
+``dbg_running_o`` is also high in the cycles in which the hart waits for the
+TCM initializer. The section *Debug* below gives the behaviour.
 
 Status
 ~~~~~~
@@ -234,8 +233,9 @@ keep running through a core reset: the TCM contents, both arbiters, the
 initializer if it is still running, the scrubbers, the slot counter, the error
 capture registers and the slave port. Once the master port is built, a master
 transfer that is outstanding when the core reset asserts completes on the bus
-and its response is dropped. Once it is built, the debug state of the hart is
-reset with it.
+and its response is dropped. The debug state of the hart (halt, step,
+``dcsr``, ``dpc``, ``dscratch0`` and the breakpoint comparators) is reset
+with it, and every hart reset sets ``dbg_havereset_o``.
 
 Hart start
 ~~~~~~~~~~
@@ -262,8 +262,8 @@ after the one at which the initializer reports that it has finished.
 
 No port accepts a transfer while the logic behind it is in reset. The slave
 port holds ``awready``, ``wready`` and ``arready`` low during ``rst_ni`` and
-until the initializer has finished. The debug register access port will
-answer no request while the hart is in reset.
+until the initializer has finished. The debug register access port answers
+no request while the hart is in reset.
 
 Address map
 -----------
@@ -726,15 +726,16 @@ illegal in U-mode.
 Loads and stores use MPP as their privilege when MPRV is set and the hart is
 in M-mode, and the current privilege otherwise. This data privilege is what
 the PMP checks them with. ``ecall`` raises cause 8 from U-mode and 11 from
-M-mode. ``ebreak`` raises cause 3 with ``mtval`` = pc. ``wfi`` is illegal in
-U-mode, and in M-mode it waits as *Interrupts* describes.
+M-mode. ``ebreak`` raises cause 3 with ``mtval`` = pc, unless ``dcsr.ebreakm``
+(in M-mode) or ``dcsr.ebreaku`` (in U-mode) sends it to debug mode. ``wfi`` is
+illegal in U-mode, and in M-mode it waits as *Interrupts* describes.
 
 Bus ports
 ---------
 
-The AXI master and the debug register access port are not built yet. Their
-ports are final, and today they behave as the port tables above give. Their
-planned behaviour follows, so that the testbench models can be written now.
+The AXI master is not built yet. Its ports are final, and today they behave
+as the port table above gives. Its planned behaviour follows, so that the
+testbench's bus model can be written now.
 
 Master port (not built yet)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -768,14 +769,67 @@ Writes into ITCM are made only in slots, in both arbiter modes, and each one
 flushes the BTIC and makes the hart refetch (rule 5 below). *AXI4 slave port*
 gives the exact burst, response and reset behaviour.
 
-Debug register access (not built yet)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Debug register access
+~~~~~~~~~~~~~~~~~~~~~
 
 The debug module raises ``dbg_reg_req_i`` with the write flag, register number
-and data, and holds them until ``dbg_reg_done_o`` pulses for one cycle.
-Register numbers follow the RISC-V debug specification (0x0000 to 0x0FFF
-CSRs, 0x1000 to 0x101F GPRs). An access while the hart is not halted, or to a
-register that does not exist, finishes with ``dbg_reg_error_o``.
+and data, and holds them until ``dbg_reg_done_o`` pulses. The request is
+captured in its first cycle ``a``, the access is made in ``a+1`` and
+``dbg_reg_done_o`` is high for the single cycle ``a+2``, with the read data
+and the error flag beside it. Each frozen cycle delays it by one. The request
+must be low in the cycle after ``done``, or it starts a new access.
+
+Register numbers follow the RISC-V debug specification: 0x0000 to 0x0FFF are
+the CSRs, under the CSR file's rules in M-mode, and 0x1000 to 0x101F are
+``x0`` to ``x31``. An access finishes with ``dbg_reg_error_o`` while the hart
+is not halted, for a register that does not exist, or when the CSR file finds
+it illegal (a write to a read-only CSR, say). A failed access changes nothing
+and reads 0. A write has the effect of the matching ``csrrw`` without its
+refetch, because the resume refetches anyway.
+
+Debug
+-----
+
+The hart implements the core side of the RISC-V debug specification, without
+a program buffer, so a halted hart executes nothing. *Debug* gives the full
+rules. The ones seen at the ports are these:
+
+* ``dbg_halt_req_i`` raised in cycle ``c`` halts the hart at WB in ``c+1``,
+  and ``dbg_halted_o`` is high from ``c+2``. The halt cycle works like an
+  interrupt take: the instructions in WB commit unless one carries an
+  exception, which then neither commits nor traps, everything younger is
+  flushed and a running divide is abandoned. ``dpc`` gets the pc of the next
+  instruction that did not commit, ``dcsr.cause`` 3 and ``dcsr.prv`` the
+  privilege, and the hart runs in M-mode. ``mepc``, ``mcause`` and
+  ``mstatus`` stay.
+* A halt is held back by a slot cycle, by the cycle in which a slave write
+  into ITCM refetches, by an ``mret`` in WB and by an interrupt entry or tail
+  chain up to the handler's issue, and taken in the first cycle after them. A
+  halt request wins over an interrupt, which stays pending until after the
+  resume.
+* While halted nothing issues and no interrupt is taken. The counters run on,
+  and ``minstret`` stands still because nothing retires.
+* ``dbg_resume_req_i`` seen in cycle ``q`` while the hart is halted and no
+  register access runs gives the resume in the next unfrozen cycle ``r``,
+  normally ``q+1``. The privilege becomes ``dcsr.prv`` and the hart goes on
+  at ``dpc`` with a WB redirect anchored at ``r`` (K = 3), so the first
+  instruction issues in ``r+4`` without frozen cycles.
+* With ``dcsr.step`` set, a resume lets one instruction issue, alone and with
+  interrupts disabled. When it leaves WB in cycle ``w``, by committing or
+  trapping, the hart halts in ``w+1`` with ``dcsr.cause`` 4. A ``wfi`` in a
+  step retires at once.
+* ``ebreak`` with the matching ``ebreakm`` or ``ebreaku`` set, and a
+  breakpoint comparator whose action is debug mode, halt at WB with cause 1
+  or 2 and ``dpc`` at the instruction, which does not commit. A comparator
+  matches the address of an instruction's first halfword as it would issue,
+  the lowest-numbered matching comparator decides the action, and the match
+  comes ahead of an instruction access fault. The matched instruction issues
+  alone, and with action 0 it raises the breakpoint exception (``mcause`` 3,
+  ``mtval`` its pc).
+* When two causes meet, the instruction's own (1 or 2) is recorded ahead of
+  a halt request, and a halt request ahead of a step.
+* ``dbg_havereset_o`` is set by every hart reset and cleared in the cycle
+  after ``dbg_ackhavereset_i`` is seen high.
 
 Requests that meet
 ------------------
@@ -862,6 +916,13 @@ outcomes that matter at the ports are:
    * - PMP write and fetch
      - The write refetches, so every instruction after it is fetched and
        checked under the new settings, BTIC hits included.
+   * - debug halt request and an interrupt
+     - The halt wins. The interrupt stays pending and is taken after the
+       resume, unless its entry had begun, in which case the halt waits for
+       the handler's issue and ``dpc`` is the handler's address.
+   * - debug halt request and a slot, a slave ITCM write refetch or an
+       ``mret`` in WB
+     - The halt is taken in the first cycle after them.
    * - interrupt and a peripheral access (master port not built yet)
      - A take that would fall while the access waits for its response is
        taken in the response cycle, after the access commits.
