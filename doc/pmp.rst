@@ -189,8 +189,9 @@ top-level suite. They check their own traps and memory contents:
 * ``pmp_mprv``: M-mode data with MPRV and MPP = U or M, fetch unaffected, and
   ``mret`` into U-mode clearing MPRV.
 
-The reference model does not apply PMP checks yet, so the commit comparison
-of these programs fails at the first refused access.
+The reference model applies the same checks, so every refused access is also
+compared as a trap at its cycle, and ``make model-pmp`` runs the programs on
+the model alone.
 
 The checker ``ams_pmp_checker`` is bound to every copy in simulation. Since
 the module has no clock, its checks are deferred immediate assertions. They
