@@ -33,7 +33,8 @@ file                                contents
 ``dv/tb/tb.mk``                     make targets
 ==================================  ============================================
 
-The debug inputs are held idle, because debug is not built yet. The
+The debug inputs are held idle, and debug is tested on its own by ``make
+test-debug``. The
 peripheral bus model answers reads and writes of any burst type from a sparse
 memory, can add random ready delays (``+axi_delay``) and bus errors over an
 address range (``+axi_error_base``, ``+axi_error_last``), and asserts the AXI
