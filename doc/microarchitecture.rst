@@ -43,13 +43,17 @@ Hierarchy
           ams_pmp              data check in MEM
           ams_mul              two-stage multiplier
           ams_div              radix-4 divider, 18 cycles
-          ams_wb_commit        commit, traps, interrupt take and chain, wfi
+          ams_wb_commit        commit, traps, interrupt take and chain, wfi,
+                               debug entry and resume
           ams_csr              CSR file, privilege, traps
             ams_csr_counters   mcycle, minstret, mhpmcounter3 to 6
             ams_csr_pmp_regs   pmpcfg and pmpaddr with their locks
+          ams_debug            halt and step state, dcsr, dpc, dscratch0,
+                               have-reset, register access port
+            ams_debug_breakpoint  four comparators, mbpaddr and mbpctrl
 
-The AXI master and core-side debug are not built yet. ``ams_top`` ties their
-ports off as the interface specification gives.
+The AXI master is not built yet. ``ams_top`` ties its ports off as the
+interface specification gives.
 
 Every pipeline register of the hart holds while ``freeze_i`` is high. The slot
 counter's ``slot_o`` drives it, so the hart is frozen in every slot cycle.
@@ -123,6 +127,9 @@ port                        dir    meaning
 ``slot_used_i``             in     for ``mhpmcounter6``
 ``itcm_slave_write_i``      in     a slave write into ITCM is granted this cycle
 ``slot_hold_o``             out    hold off slots: interrupt entry or tail chain
+``dbg_*``                   both   the debug ports of ``ams_top`` except
+                                   ``dbg_running_o``, which ``ams_top`` forms from
+                                   ``dbg_halted_o``, the hart reset and the block
 ``sleep_o``                 out    a ``wfi`` waits in WB
 ``ecc_uncorrectable_o``     out    pulse with a trap caused by an uncorrectable
                                    error
@@ -226,6 +233,7 @@ ports                               dir    meaning
 ``vector_target_i``
 ``priv_o``, ``pmp_cfg_o``,          out    privilege and PMP settings for the fetch checks
 ``pmp_addr_o``
+``dbg_*``                           both   debug ports, to ``ams_debug``
 ==================================  =====  ====================================================
 
 Leaf module ports
@@ -244,8 +252,9 @@ both fetch slots and their decodes, ``redirect_valid_i``, ``div_busy_i``
 (an ITCM access in EX, which freezes the next one or two cycles),
 ``ex_redirect_i``, ``wb_redirect_i``, ``wb_anchor_early_i`` (the WB redirect
 of a slave write, anchored at the slot before it) and ``irq_entry_i`` (the WB
-redirect enters a handler, release count 6). Outputs are ``issue_o`` per
-slot, ``slot_a_pipe1_o`` (slot A goes to pipe 1), ``frozen_o`` and
+redirect enters a handler, release count 6), ``debug_hold_i`` (halted, or
+a step whose instruction has issued) and ``single_i`` (a step, slot A
+alone). Outputs are ``issue_o`` per slot, ``slot_a_pipe1_o`` (slot A goes to pipe 1), ``frozen_o`` and
 ``released_o``.
 
 ``ams_regfile``: ``clk_i``, ``rst_ni``, ``raddr_i[4]``, ``rdata_o[4]``
@@ -291,6 +300,9 @@ It drives the CSR access, trap entry and ``mret``, the register writes, the
 WB redirect (``redirect_irq_o`` when the target is a vector entry), the BTIC
 notices, the counter events, the take, chain and exception pulses for
 ``ams_irq``, ``irq_slot_hold_o`` and ``wfi_wait_o``, and the commit trace.
+It also takes debug entry (``debug_enter_o`` with its cause, from the halt
+request that ``ams_debug`` holds pending, the end of a step, an ``ebreak`` or
+a comparator) and the resume (``debug_resume_o``).
 
 ``ams_csr``: CSR access in WB (``valid``, ``op``, ``addr``, ``operand``,
 ``write``) answered in the same cycle with ``rdata``, ``illegal`` and
@@ -305,6 +317,18 @@ enabled), and the PMP settings; counter inputs ``retire_cnt`` and
 ``perf_events_t``; the arbiter mode, the slot counter and both error capture
 registers; the BTIC index, tag write and tag read; and the controller's CSR
 access (``irq_csr_valid_o``, ``irq_csr_wdata_o``, ``irq_csr_rdata_i``,
-``irq_csr_hit_i``) with ``irq_pending_i``, which ``mip.MEIP`` reads.
+``irq_csr_hit_i``) with ``irq_pending_i``, which ``mip.MEIP`` reads; and
+debug: ``debug_enter_i`` and ``debug_resume_i`` with the privilege to resume
+in, and the access to the debug CSRs and comparators (``debug_csr_hit_i``,
+``debug_csr_rdata_i``, ``debug_csr_we_o``, ``debug_csr_wdata_o``), which live
+in ``ams_debug``.
+
+``ams_debug``: the debug ports; entry and resume with WB (``halt_pending_o``
+and its cause, ``resume_ready_o``, ``enter_i`` with its cause and pc,
+``resume_i``, ``dpc_o``, the ``ebreak`` enables and ``irq_block_o``); issue
+control (``issue_hold_o``, ``issue_single_o``); the CSR access of an
+instruction; the register port's own access through the CSR file and the
+register file's first read and write ports; and the comparator match per
+ID slot (``bp_match_o``, ``bp_debug_o``).
 
 ``ams_irq``: the ports are listed in *Interrupt controller*.
