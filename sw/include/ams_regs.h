@@ -96,7 +96,8 @@
 #define CSR_MIRQPRIO(n)        (0xBD0 + (n))
 #define CSR_MIRQPRIO7          0xBD7
 
-/* Debug, not built yet; an access is an illegal instruction today */
+/* Debug; dcsr, dpc and dscratch0 exist only while the hart is halted, and
+   tselect is not implemented */
 #define CSR_TSELECT            0x7A0
 #define CSR_DCSR               0x7B0
 #define CSR_DPC                0x7B1
@@ -224,6 +225,36 @@
 #define MIRQPRIO_SHIFT(n)      (4u * ((n) & 7u))
 #define MIRQPRIO_MASK          0x0000000Fu
 #define MIRQPRIO_MAX           15u
+
+/* dcsr */
+#define DCSR_XDEBUGVER_SHIFT   28
+#define DCSR_XDEBUGVER_MASK    (0xFu << DCSR_XDEBUGVER_SHIFT)
+#define DCSR_XDEBUGVER         4u
+#define DCSR_EBREAKM           (1u << 15)
+#define DCSR_EBREAKU           (1u << 12)
+#define DCSR_CAUSE_SHIFT       6
+#define DCSR_CAUSE_MASK        (7u << DCSR_CAUSE_SHIFT)
+#define DCSR_CAUSE_EBREAK      1u
+#define DCSR_CAUSE_TRIGGER     2u
+#define DCSR_CAUSE_HALTREQ     3u
+#define DCSR_CAUSE_STEP        4u
+#define DCSR_STEP              (1u << 2)
+#define DCSR_PRV_MASK          3u
+#define DCSR_PRV_U             0u
+#define DCSR_PRV_M             3u
+
+/* dpc and mbpaddr0 to mbpaddr3 hold halfword addresses */
+#define DPC_MASK               0xFFFFFFFEu
+#define MBPADDR_MASK           0xFFFFFFFEu
+
+/* mbpctrl: enable and action of comparator n */
+#define AMS_BREAKPOINTS        4u
+#define MBPCTRL_ENABLE(n)      (1u << (n))
+#define MBPCTRL_DEBUG(n)       (1u << (4u + (n)))   /* 0 breakpoint exception */
+
+/* Debug register access numbers */
+#define DBG_REGNO_CSR(csr)     (csr)
+#define DBG_REGNO_GPR(n)       (0x1000u + (n))
 
 /* mslotcnt */
 #define MSLOTCNT_COUNT_MASK    0x0000000Fu
