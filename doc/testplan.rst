@@ -195,6 +195,20 @@ access that only partly overlaps the lowest matching entry, TOR with a base at
 or above its top, NAPOT of every size up to the whole space, and each
 privilege with each access type.
 
+Debug (``test-debug``)
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/debug/tb_debug.sv`` runs the whole core complex with a model of
+the debug module and a small loop program. It halts the program at random
+points and checks every latency of *Debug*, reads and writes registers and
+CSRs, and steps through the loop against its own model of the program.
+
+Cover points: ``ebreak`` into debug mode in both privilege modes, both
+comparator actions, an abandoned divide, an interrupt that becomes pending
+while the hart is halted, every error of the register port, and have-reset
+with its acknowledge. Slot mode is not used, so frozen cycles during a halt or
+an access are not covered.
+
 Top-level tests
 ---------------
 
@@ -294,8 +308,12 @@ runs every program below on fixed seeds, starting from a random state.
      - ``pmp_data.S``, ``pmp_exec.S``, ``pmp_lock.S``, ``pmp_mprv.S`` in
        ``dv/tests/cases/pmp/``
      - covered
-   * - master port, debug
-     - directed programs and bus models, once the units are wired in
+   * - debug halt, resume, step, ``ebreak``, breakpoints, register access
+     - ``dv/unit/debug/tb_debug.sv`` on the whole core complex. The top-level
+       suite holds the debug ports idle.
+     - covered by the unit test
+   * - master port
+     - peripheral programs and the bus model, once the port is wired in
      - not built yet
 
 Top-level cover points:
