@@ -20,6 +20,7 @@ pages describe the units to their designers and verifiers.
    lsu_csr
    pmp
    irq
+   debug
    slave
    verification
    formal
