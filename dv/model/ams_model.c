@@ -45,6 +45,16 @@
 #define CSR_MTCMARB 0x7C8u
 #define CSR_MSLOTCNT 0xFC0u
 
+/* Debug CSRs and breakpoint comparators */
+#define CSR_DCSR 0x7B0u
+#define CSR_DPC 0x7B1u
+#define CSR_DSCRATCH0 0x7B2u
+#define CSR_MBPADDR0 0x7E0u
+#define CSR_MBPADDR3 0x7E3u
+#define CSR_MBPCTRL 0x7E4u
+#define BP_COMPARATORS 4
+#define MBPCTRL_MASK 0xFFu
+
 #define MISA_VALUE 0x40101104u
 #define MIMPID_VALUE 1u
 #define COUNTER_MASK 0x7Du /* CY, IR, HPM3 to HPM6 */
@@ -188,6 +198,8 @@ typedef struct {
   uint32_t mscratch, mepc, mcause, mtval, mtcmarb;
   uint8_t pmpcfg[16];
   uint32_t pmpaddr[16];
+  uint32_t mbpaddr[BP_COMPARATORS];
+  uint32_t mbpctrl;
 
   /* Counters: mcycle is kept as a value valid at cycle mcycle_at */
   uint64_t mcycle;
@@ -1006,6 +1018,7 @@ static int csr_exists(uint32_t csr) {
   if (csr >= 0x3A0 && csr <= 0x3A3) return 1;
   if (csr >= 0x3B0 && csr <= 0x3BF) return 1;
   if (csr >= 0x323 && csr <= 0x33F) return 1;
+  if (csr >= CSR_MBPADDR0 && csr <= CSR_MBPCTRL) return 1;
   if ((csr >= 0xB03 && csr <= 0xB1F) || (csr >= 0xB83 && csr <= 0xB9F)) return 1;
   if ((csr >= 0xC03 && csr <= 0xC1F) || (csr >= 0xC83 && csr <= 0xC9F)) return 1;
   switch (csr) {
@@ -1065,6 +1078,7 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
            (uint32_t)m->pmpcfg[base + 3] << 24;
   }
   if (csr >= 0x3B0 && csr <= 0x3BF) return m->pmpaddr[csr - 0x3B0];
+  if (csr >= CSR_MBPADDR0 && csr <= CSR_MBPADDR3) return m->mbpaddr[csr - CSR_MBPADDR0];
   if (m->irq_present && irq_csr(csr)) return irq_csr_read(csr);
   if (csr >= 0x323 && csr <= 0x326) return csr - 0x322;
   if (csr >= 0x327 && csr <= 0x33F) return 0;
@@ -1093,6 +1107,7 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
       return (entry->tag & ~3u) | (uint32_t)entry->valid << 1 | (uint32_t)entry->lock;
     }
     case CSR_MTCMARB: return m->mtcmarb;
+    case CSR_MBPCTRL: return m->mbpctrl;
     case CSR_MSLOTCNT:
       if (m->slot_phase_known) return slot_count(cycle);
       *unknown = 1;
@@ -1182,6 +1197,10 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
     case 0x342: m->mcause = value & 0x8000001Fu; break;
     case 0x343: m->mtval = value; break;
     case CSR_MBTICSEL: m->mbticsel = value & (BTIC_ENTRIES - 1); break;
+    case CSR_MBPADDR0: case CSR_MBPADDR0 + 1: case CSR_MBPADDR0 + 2: case CSR_MBPADDR3:
+      m->mbpaddr[csr - CSR_MBPADDR0] = value & ~1u;
+      break;
+    case CSR_MBPCTRL: m->mbpctrl = value & MBPCTRL_MASK; break;
     case CSR_MBTICTAG: {
       btic_entry_t *entry = &m->btic[m->mbticsel];
       entry->tag = value & ~1u;

@@ -71,9 +71,9 @@ TEST_BEGIN
   csrrsi a0, mimpid, 1
   EXPECT_TRAP 2, (0xF13 << 20) | (1 << 15) | 0x6573, 26
 
-  # CSRs that do not exist, or not yet
-  READ_ILLEGAL 0x7E0, 32
-  READ_ILLEGAL 0x7E4, 33
+  # CSRs that do not exist, and the debug CSRs outside debug mode
+  READ_ILLEGAL 0x7E5, 32
+  READ_ILLEGAL 0x7E8, 33
   READ_ILLEGAL 0x7A0, 37
   READ_ILLEGAL 0x7B0, 38
   READ_ILLEGAL 0x7B1, 39
@@ -181,6 +181,27 @@ user_done_2:
   READ_ILLEGAL 0xBCF, 117
   WRITE_ILLEGAL 0xBD8, 118
   READ_ILLEGAL 0xBDF, 119
+
+  # breakpoint comparators, after the controller because an ISA simulator
+  # has neither; no enabled address is ever fetched
+  WRITE_READ 0x7E0, -1, 0xFFFFFFFE, 120
+  WRITE_READ 0x7E1, 0x80000001, 0x80000000, 121
+  WRITE_READ 0x7E2, 0x12345677, 0x12345676, 122
+  WRITE_READ 0x7E3, 0x00000002, 0x00000002, 123
+  WRITE_READ 0x7E4, 0xFFFFFF00, 0, 124
+  WRITE_READ 0x7E4, 0x000000A0, 0xA0, 125
+  li a1, 0x5A
+  csrs 0x7E4, a1
+  READ_IS 0x7E4, 0xFA, 126
+  csrc 0x7E4, 0xF
+  READ_IS 0x7E4, 0xF0, 127
+  READ_IS 0x7E0, 0xFFFFFFFE, 128
+  csrw 0x7E4, zero
+  csrw 0x7E0, zero
+  csrw 0x7E1, zero
+  csrw 0x7E2, zero
+  csrw 0x7E3, zero
+  READ_IS 0x7E1, 0, 129
 
   # wfi retires in M-mode once an enabled source is pending, here source 5
   # at priority 0, which never requests
