@@ -58,3 +58,20 @@ synth:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Mutants: every row of dv/mutants/mutants.tsv applied to a copy and run
+# against its test, rows side by side. The tests themselves must have passed
+# on the unmutated tree first (make test).
+MUTANT_JOBS ?= 4
+.PHONY: mutants
+mutants:
+	@mkdir -p $(BUILD_DIR)/mutants
+	@tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
+	  MUTANT_BASELINE_DONE=1 BUILD_DIR=$(abspath $(BUILD_DIR)) xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh \
+	  > $(BUILD_DIR)/mutants/summary.txt 2>&1 || true
+	@grep -v '^mutants:' $(BUILD_DIR)/mutants/summary.txt | sort -V
+	@killed=$$(grep -c ': killed' $(BUILD_DIR)/mutants/summary.txt); \
+	  waived=$$(grep -c ': waived' $(BUILD_DIR)/mutants/summary.txt); \
+	  rows=$$(tail -n +2 dv/mutants/mutants.tsv | wc -l); \
+	  echo "mutants: $$killed killed, $$waived waived, $$rows rows"; \
+	  [ $$((killed + waived)) -eq $$rows ]

@@ -83,7 +83,11 @@ for id in "${ids[@]}"; do
       ;;
   esac
 
-  # Each test must pass on the unmutated copy first
+  # Each test must pass on the unmutated copy first, unless the caller has just
+  # run it on the unmutated tree (MUTANT_BASELINE_DONE=1)
+  if [ "${MUTANT_BASELINE_DONE:-0}" = 1 ]; then
+    baseline[$test]=pass
+  fi
   if [ -z "${baseline[$test]:-}" ]; then
     tag="$(echo "$test" | tr ' /=' '___')"
     tree="$work/baseline/$tag/tree"
