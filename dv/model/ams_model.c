@@ -54,6 +54,20 @@
 #define CSR_MBPCTRL 0x7E4u
 #define BP_COMPARATORS 4
 #define MBPCTRL_MASK 0xFFu
+#define MBPCTRL_ACTION_SHIFT 4
+#define DCSR_XDEBUGVER (4u << 28)
+#define DCSR_EBREAKM (1u << 15)
+#define DCSR_EBREAKU (1u << 12)
+#define DCSR_CAUSE_SHIFT 6
+#define DCSR_CAUSE (7u << DCSR_CAUSE_SHIFT)
+#define DCSR_STEP (1u << 2)
+#define DCSR_PRV 3u
+#define DCSR_WRITABLE (DCSR_EBREAKM | DCSR_EBREAKU | DCSR_STEP)
+#define DEBUG_CAUSE_EBREAK 1u
+#define DEBUG_CAUSE_TRIGGER 2u
+#define DEBUG_CAUSE_HALT 3u
+#define DEBUG_CAUSE_STEP 4u
+#define EBREAK_BITS 0x00100073u
 
 #define MISA_VALUE 0x40101104u
 #define MIMPID_VALUE 1u
@@ -122,7 +136,8 @@ typedef enum {
   CLASS_FENCE,
   CLASS_FENCE_I,
   CLASS_ILLEGAL,
-  CLASS_FETCH_FAULT
+  CLASS_FETCH_FAULT,
+  CLASS_TRIGGER
 } insn_class_t;
 
 typedef enum { SYS_ECALL, SYS_EBREAK, SYS_MRET, SYS_WFI } sys_op_t;
@@ -135,6 +150,7 @@ typedef struct {
   int rd, rs1, rs2;
   int reads_rs1, reads_rs2, writes_rd;
   uint32_t fetch_tval;
+  int trigger_debug; /* a matched comparator asks for debug mode */
 } insn_t;
 
 typedef enum { REDIRECT_NONE, REDIRECT_TAKEN, REDIRECT_EX, REDIRECT_WB } redirect_t;
@@ -200,6 +216,17 @@ typedef struct {
   uint32_t pmpaddr[16];
   uint32_t mbpaddr[BP_COMPARATORS];
   uint32_t mbpctrl;
+
+  /* Debug. dcsr keeps ebreakm, ebreaku, cause, step and prv; xdebugver is
+     added on reads. Cycles are real cycles. */
+  uint32_t dcsr, dpc, dscratch0;
+  int halted;
+  int64_t halt_request;    /* the debug module raises a halt request in this cycle, -1 none */
+  int64_t debug_hold_until; /* an interrupt entry holds a halt back up to this cycle */
+  int stepping;            /* a single step runs */
+  int step_left;           /* and its instruction has left WB */
+  int64_t step_wb;         /* in this cycle */
+  int64_t decided;         /* commits and halts are decided up to this cycle */
 
   /* Counters: mcycle is kept as a value valid at cycle mcycle_at */
   uint64_t mcycle;
@@ -631,7 +658,30 @@ static int fetch_half(uint32_t addr, uint32_t *half) {
   return pmp_allow(addr & ~3u, m->priv, PMP_X) ? 0 : 3;
 }
 
+/* Lowest enabled comparator on the instruction's first halfword, -1 none */
+static int breakpoint_match(uint32_t pc) {
+  for (int i = 0; i < BP_COMPARATORS; i++)
+    if (((m->mbpctrl >> i) & 1u) && m->mbpaddr[i] == (pc & ~1u)) return i;
+  return -1;
+}
+
+/* A match replaces the instruction, ahead of a fetch fault */
+static void apply_breakpoint(uint32_t pc, insn_t *in) {
+  int comparator = breakpoint_match(pc);
+  if (comparator < 0) return;
+  in->cls = CLASS_TRIGGER;
+  in->trigger_debug = (m->mbpctrl >> (MBPCTRL_ACTION_SHIFT + comparator)) & 1u;
+  in->reads_rs1 = in->reads_rs2 = in->writes_rd = 0;
+}
+
+static void fetch_decode_raw(uint32_t pc, insn_t *in);
+
 static void fetch_decode(uint32_t pc, insn_t *in) {
+  fetch_decode_raw(pc, in);
+  apply_breakpoint(pc, in);
+}
+
+static void fetch_decode_raw(uint32_t pc, insn_t *in) {
   memset(in, 0, sizeof(*in));
   uint32_t low, high;
   int low_status = fetch_half(pc, &low);
@@ -987,6 +1037,7 @@ static void irq_enter(int64_t n, int source, int chained) {
   m->div_block_until = -1;
   m->prev_valid = 1;
   m->prev_issue = hart + IRQ_HANDLER_ISSUE - 1;
+  m->debug_hold_until = n + IRQ_HANDLER_ISSUE;
   m->prev_pairable = 0;
   m->slot_b = 0;
   m->new_stream = 1;
@@ -1019,6 +1070,7 @@ static int csr_exists(uint32_t csr) {
   if (csr >= 0x3B0 && csr <= 0x3BF) return 1;
   if (csr >= 0x323 && csr <= 0x33F) return 1;
   if (csr >= CSR_MBPADDR0 && csr <= CSR_MBPCTRL) return 1;
+  if (csr >= CSR_DCSR && csr <= CSR_DSCRATCH0) return m->halted;
   if ((csr >= 0xB03 && csr <= 0xB1F) || (csr >= 0xB83 && csr <= 0xB9F)) return 1;
   if ((csr >= 0xC03 && csr <= 0xC1F) || (csr >= 0xC83 && csr <= 0xC9F)) return 1;
   switch (csr) {
@@ -1108,6 +1160,9 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
     }
     case CSR_MTCMARB: return m->mtcmarb;
     case CSR_MBPCTRL: return m->mbpctrl;
+    case CSR_DCSR: return DCSR_XDEBUGVER | m->dcsr;
+    case CSR_DPC: return m->dpc;
+    case CSR_DSCRATCH0: return m->dscratch0;
     case CSR_MSLOTCNT:
       if (m->slot_phase_known) return slot_count(cycle);
       *unknown = 1;
@@ -1201,6 +1256,15 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
       m->mbpaddr[csr - CSR_MBPADDR0] = value & ~1u;
       break;
     case CSR_MBPCTRL: m->mbpctrl = value & MBPCTRL_MASK; break;
+    case CSR_DCSR: {
+      uint32_t prv = value & DCSR_PRV;
+      uint32_t next = (m->dcsr & (DCSR_CAUSE | DCSR_PRV)) | (value & DCSR_WRITABLE);
+      if (prv == PRIV_U || prv == PRIV_M) next = (next & ~DCSR_PRV) | prv;
+      m->dcsr = next;
+      break;
+    }
+    case CSR_DPC: m->dpc = value & ~1u; break;
+    case CSR_DSCRATCH0: m->dscratch0 = value; break;
     case CSR_MBTICTAG: {
       btic_entry_t *entry = &m->btic[m->mbticsel];
       entry->tag = value & ~1u;
@@ -1245,7 +1309,7 @@ static void freeze(int64_t cycle) { m->freeze_cycle[(uint64_t)cycle % FREEZE_RIN
 static int issues_alone(const insn_t *in) {
   switch (in->cls) {
     case CLASS_CSR: case CLASS_FENCE: case CLASS_FENCE_I: case CLASS_SYSTEM:
-    case CLASS_ILLEGAL: case CLASS_FETCH_FAULT:
+    case CLASS_ILLEGAL: case CLASS_FETCH_FAULT: case CLASS_TRIGGER:
       return 1;
     default:
       return 0;
@@ -1406,6 +1470,9 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       return;
     case CLASS_ILLEGAL:
       raise_trap(out, CAUSE_ILLEGAL, in->bits);
+      return;
+    case CLASS_TRIGGER:
+      raise_trap(out, CAUSE_BREAKPOINT, pc);
       return;
     case CLASS_ALU: {
       int opcode = w & 0x7F;
@@ -1612,6 +1679,72 @@ static void take_trap(outcome_t *out) {
 }
 
 /* ------------------------------------------------------------------------ */
+/* Debug                                                                    */
+/* ------------------------------------------------------------------------ */
+
+static int is_ebreak(const insn_t *in) { return in->cls == CLASS_SYSTEM && in->expanded == EBREAK_BITS; }
+
+/* Cause of a debug-mode entry that the instruction itself makes at WB, 0
+   for none */
+static uint32_t debug_entry_cause(const insn_t *in) {
+  if (in->cls == CLASS_TRIGGER && in->trigger_debug) return DEBUG_CAUSE_TRIGGER;
+  if (!is_ebreak(in)) return 0;
+  if (m->priv == PRIV_M && (m->dcsr & DCSR_EBREAKM)) return DEBUG_CAUSE_EBREAK;
+  if (m->priv == PRIV_U && (m->dcsr & DCSR_EBREAKU)) return DEBUG_CAUSE_EBREAK;
+  return 0;
+}
+
+/* First cycle at or after n that is not a slot */
+static int64_t unfrozen_from(int64_t n) {
+  while (m->slot_phase_known && is_slot(n)) n++;
+  return n;
+}
+
+/* Cycle in which the pending halt request is taken, -1 for none. It is
+   registered, and an interrupt entry holds it back until the handler has
+   issued. An mret in WB moves it on when it meets one. */
+static int64_t halt_take_cycle(void) {
+  if (m->halt_request < 0) return -1;
+  int64_t n = m->halt_request + 1;
+  if (n <= m->debug_hold_until) n = m->debug_hold_until + 1;
+  return unfrozen_from(n);
+}
+
+/* Debug-mode entry in real cycle n. m->pc is the next instruction in program
+   order that did not commit. */
+static void debug_enter(int64_t n, uint32_t cause) {
+  int64_t hart = hart_at(n);
+  m->halted = 1;
+  m->dpc = m->pc & ~1u;
+  m->dcsr = (m->dcsr & ~(DCSR_CAUSE | DCSR_PRV)) | cause << DCSR_CAUSE_SHIFT | m->priv;
+  m->priv = PRIV_M;
+  m->stepping = 0;
+  m->step_left = 0;
+  m->halt_request = -1;
+  m->decided = n;
+
+  /* Everything younger is flushed: its freezes, a running divide */
+  for (int i = 0; i < FREEZE_RING; i++)
+    if (m->freeze_cycle[i] > hart) m->freeze_cycle[i] = -1;
+  m->div_block_until = -1;
+  if (m->irq_checked < n) m->irq_checked = n;
+}
+
+/* The step result for a debug-mode entry */
+static int report_halt(unsigned *cycle, unsigned *pc, unsigned *instr, int *rd_we, int *rd,
+                       unsigned *rd_wdata, int *mem_we, unsigned *mem_addr, int *mem_strb,
+                       unsigned *mem_wdata, int *trap, unsigned *cause, unsigned *tval) {
+  *cycle = (unsigned)m->decided;
+  *pc = m->dpc;
+  *instr = 0;
+  *rd_we = *rd = *mem_we = *mem_strb = *trap = 0;
+  *rd_wdata = *mem_addr = *mem_wdata = *tval = 0;
+  *cause = (m->dcsr & DCSR_CAUSE) >> DCSR_CAUSE_SHIFT;
+  m->last_rd_unknown = m->last_taint = m->last_diverge = 0;
+  return AMS_MODEL_HALTED;
+}
+
+/* ------------------------------------------------------------------------ */
 /* DPI interface                                                            */
 /* ------------------------------------------------------------------------ */
 
@@ -1639,6 +1772,10 @@ int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   m->irq_block = -1;
   m->enable_cycle = -1;
   for (int i = 0; i < IRQ_HISTORY; i++) m->irq_history[i].cycle = -100;
+  m->dcsr = PRIV_M;
+  m->halt_request = -1;
+  m->debug_hold_until = -1;
+  m->decided = -1;
   m->inited = 1;
   return 0;
 }
@@ -1722,6 +1859,84 @@ void ams_model_last_flags(int *rd_unknown, int *iss_taint, int *iss_diverge) {
 
 int ams_model_rd_unknown(void) { return m ? m->last_rd_unknown : 0; }
 
+void ams_model_debug_halt_request(unsigned cycle) {
+  if (!m || !m->inited) {
+    model_error("debug_halt_request called before a successful init");
+    return;
+  }
+  if ((int64_t)cycle + 1 <= m->decided) {
+    model_error("debug_halt_request: a request in cycle %u comes after the model decided "
+                "cycle %lld", cycle, (long long)m->decided);
+    return;
+  }
+  m->halt_request = cycle;
+}
+
+int ams_model_debug_resume(unsigned cycle) {
+  if (!m || !m->halted) {
+    model_error("debug_resume: the hart is not halted");
+    return -1;
+  }
+  if ((int64_t)cycle < m->decided) {
+    model_error("debug_resume: request in cycle %u, before the halt in %lld", cycle,
+                (long long)m->decided);
+    return -1;
+  }
+
+  /* The restart at dpc is a WB redirect anchored in the resume cycle */
+  int64_t r = unfrozen_from((int64_t)cycle + 1);
+  int64_t hart = hart_at(r);
+  m->halted = 0;
+  m->priv = m->dcsr & DCSR_PRV;
+  m->pc = m->dpc;
+  m->stepping = (m->dcsr & DCSR_STEP) != 0;
+  m->step_left = 0;
+  m->prev_valid = 1;
+  m->prev_issue = hart;
+  m->prev_pairable = 0;
+  m->slot_b = 0;
+  m->new_stream = 1;
+  m->stream_anchor = hart;
+  m->stream_k = K_WB_REDIRECT;
+  m->div_block_until = -1;
+  m->decided = r;
+  if (m->irq_checked < r) m->irq_checked = r;
+  return (int)r;
+}
+
+int ams_model_debug_halted(void) { return m ? m->halted : 0; }
+
+int ams_model_debug_access(unsigned cycle, int write, unsigned regno, unsigned wdata,
+                           unsigned *rdata, int *unknown) {
+  *rdata = 0;
+  *unknown = 0;
+  if (!m || !m->halted) return 1;
+
+  /* General-purpose registers */
+  if (regno >= 0x1000 && regno <= 0x101F) {
+    int index = (int)(regno - 0x1000);
+    *rdata = index ? m->x[index] : 0;
+    if (write && index) {
+      m->x[index] = wdata;
+      m->x_taint[index] = 0;
+    }
+    return 0;
+  }
+  if (regno > 0xFFF) return 1;
+
+  /* CSRs under the CSR file's rules in M-mode; a write is a csrrw */
+  if (!csr_legal(regno, write)) return 1;
+  if (m->irq_present) irq_advance((int64_t)cycle);
+  int taint;
+  *rdata = csr_read(regno, (int64_t)cycle, unknown, &taint);
+  if (write) {
+    int counted = 0;
+    m->wb_hart = hart_at((int64_t)cycle);
+    csr_write(regno, wdata, (int64_t)cycle, &counted);
+  }
+  return 0;
+}
+
 unsigned ams_model_reg(int index) { return (m && index > 0 && index < 32) ? m->x[index] : 0; }
 
 int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
@@ -1737,11 +1952,26 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     return -2;
   }
 
+  if (m->halted) {
+    model_error("step called while the hart is halted");
+    return -4;
+  }
+
   insn_t in;
   int64_t issue, wb, wb_real;
   int counter_inhibit;
   outcome_t out;
   for (;;) {
+    /* A single step halts in the cycle after its instruction left WB, unless
+       a halt request is taken in that cycle */
+    if (m->stepping && m->step_left) {
+      int64_t n = unfrozen_from(m->step_wb + 1);
+      int64_t request = halt_take_cycle();
+      debug_enter(n, request == n ? DEBUG_CAUSE_HALT : DEBUG_CAUSE_STEP);
+      return report_halt(cycle, pc, instr, rd_we, rd, rd_wdata, mem_we, mem_addr, mem_strb,
+                         mem_wdata, trap, cause, tval);
+    }
+
     /* Fetch, decode and place in an issue cycle */
     fetch_decode(m->pc, &in);
     int slot_b_before = m->slot_b;
@@ -1753,39 +1983,57 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     int64_t wb_first = real_cycle(wb - 1) + 1;
     wb_real = real_cycle(wb);
 
+    /* A halt request wins over interrupts in its cycle, and a step runs with
+       interrupts disabled */
+    int64_t halt_at = halt_take_cycle();
+    int64_t irq_last = wb_first - 1;
+    if (halt_at >= 0 && halt_at - 1 < irq_last) irq_last = halt_at - 1;
+
     /* An interrupt taken before this instruction reaches WB flushes it */
     int source;
-    int64_t taken = irq_scan(wb_first - 1, &source);
+    int64_t taken = m->stepping ? -1 : irq_scan(irq_last, &source);
     if (taken >= 0) {
       m->slot_b = slot_b_before;
       irq_enter(taken, source, 0);
       continue;
     }
 
+    /* A halt before it reaches WB flushes it as well */
+    if (halt_at >= 0 && halt_at < wb_first) {
+      m->slot_b = slot_b_before;
+      debug_enter(halt_at, DEBUG_CAUSE_HALT);
+      return report_halt(cycle, pc, instr, rd_we, rd, rd_wdata, mem_we, mem_addr, mem_strb,
+                         mem_wdata, trap, cause, tval);
+    }
+
     /* A take or chain while it waits in WB holds off the slot, so it
        commits in that cycle */
     int take_now = 0;
-    if (m->irq_present) {
+    if (m->irq_present && !m->stepping) {
       int64_t from = wb_first > m->irq_checked + 1 ? wb_first : m->irq_checked + 1;
+      int64_t take_last = wb_real;
+      if (halt_at >= 0 && halt_at - 1 < take_last) take_last = halt_at - 1;
       if (is_wfi(&in) && m->priv == PRIV_M) {
         wb_real = irq_wfi_commit(wb_first);
+        /* A halt while the wfi waits lets it commit (a model choice) */
+        if (halt_at >= 0 && (wb_real < 0 || halt_at < wb_real)) wb_real = halt_at;
         if (wb_real < 0) {
           model_error("wfi at %08x waits for ever: no interrupt source can wake it", m->pc);
           return -3;
         }
         wb = hart_at(wb_real);
-        take_now = irq_take_at(wb_real, &source);
+        take_now = wb_real <= take_last && irq_take_at(wb_real, &source);
       } else if (is_mret(&in) && m->priv == PRIV_M) {
         uint32_t mpp = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
         int enabled = ((m->mstatus & MSTATUS_MPIE) || mpp == PRIV_U) && (m->mie & MIE_MEIE);
-        for (int64_t n = wb_first; enabled && n < wb_real; n++) {
+        for (int64_t n = wb_first; enabled && n < wb_real && n <= take_last; n++) {
           if (irq_offered(n, 1, &source)) {
             wb_real = n;
             break;
           }
         }
       } else if (!blocks_take(&in)) {
-        for (int64_t n = from; n <= wb_real; n++) {
+        for (int64_t n = from; n <= take_last; n++) {
           if (irq_take_at(n, &source)) {
             wb_real = n;
             take_now = 1;
@@ -1795,6 +2043,25 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       }
       irq_advance(wb_real);
     }
+
+    /* ebreak into debug mode and a comparator with the debug action enter
+       at WB without committing, and their cause goes ahead of a halt request */
+    uint32_t entry_cause = debug_entry_cause(&in);
+    if (entry_cause) {
+      m->slot_b = slot_b_before;
+      debug_enter(wb_real, entry_cause);
+      return report_halt(cycle, pc, instr, rd_we, rd, rd_wdata, mem_we, mem_addr, mem_strb,
+                         mem_wdata, trap, cause, tval);
+    }
+
+    /* A halt in this instruction's WB cycle lets it commit, unless it carries
+       an exception, which then neither commits nor traps. An mret holds the
+       halt off by a cycle. */
+    int halt_now = halt_at >= 0 && halt_at == wb_real;
+    if (halt_now && is_mret(&in) && m->priv == PRIV_M) {
+      m->debug_hold_until = wb_real;
+      halt_now = 0;
+    }
     if (m->enable_cycle != wb_real) {
       m->enable_cycle = wb_real;
       m->enable_at_start = hart_irq_enabled();
@@ -1803,7 +2070,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     /* Execute in WB order. An interrupt taken in this WB cycle lets the
        instruction commit unless it carries an exception, so only then is
        it tried on a copy of the model. */
-    if (take_now) {
+    if (take_now || halt_now) {
       if (!m_backup) m_backup = (model_t *)malloc(sizeof(*m));
       if (!m_backup) return -1;
       memcpy(m_backup, m, sizeof(*m));
@@ -1812,6 +2079,13 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     /* A CSR write that starts a slot-mode segment needs this WB cycle */
     m->wb_hart = wb;
     execute(&in, wb_real, &out);
+    if (halt_now && out.trap) {
+      memcpy(m, m_backup, sizeof(*m));
+      m->slot_b = slot_b_before;
+      debug_enter(wb_real, DEBUG_CAUSE_HALT);
+      return report_halt(cycle, pc, instr, rd_we, rd, rd_wdata, mem_we, mem_addr, mem_strb,
+                         mem_wdata, trap, cause, tval);
+    }
     if (take_now && out.trap) {
       memcpy(m, m_backup, sizeof(*m));
       m->slot_b = slot_b_before;
@@ -1819,6 +2093,11 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       continue;
     }
     break;
+  }
+  m->decided = wb_real;
+  if (m->stepping) {
+    m->step_left = 1;
+    m->step_wb = wb_real;
   }
   m->steps++;
   m->wb_hart = wb;

@@ -54,6 +54,29 @@ int ams_model_rd_unknown(void);
 /* Architectural register, for debug prints */
 unsigned ams_model_reg(int index);
 
+/* ams_model_step returns this when the hart enters debug mode instead of
+   committing: cycle is the cycle the entry is taken in (the hart is halted
+   from the next one), pc is dpc and cause is dcsr.cause. */
+#define AMS_MODEL_HALTED 2
+
+/* The debug module raises dbg_halt_req_i in `cycle` and holds it until the
+   hart is halted. Call before the model has decided cycle + 1. */
+void ams_model_debug_halt_request(unsigned cycle);
+
+/* The debug module raises dbg_resume_req_i in `cycle` while the hart is
+   halted. Returns the cycle the resume is taken in, or -1. */
+int ams_model_debug_resume(unsigned cycle);
+
+/* 1 while the model's hart is halted */
+int ams_model_debug_halted(void);
+
+/* A register access through the debug port, made in `cycle` while the hart
+   is halted. regno numbers as the debug specification does. Returns 1 when
+   the access fails (nothing changes and rdata is 0). unknown is set when the
+   value read cannot be predicted. */
+int ams_model_debug_access(unsigned cycle, int write, unsigned regno, unsigned wdata,
+                           unsigned *rdata, int *unknown);
+
 #ifdef __cplusplus
 }
 #endif

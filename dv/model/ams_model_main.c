@@ -80,6 +80,11 @@ int main(int argc, char **argv) {
     int status = ams_model_step(&cycle, &pc, &instr, &rd_we, &rd, &rd_wdata, &mem_we, &mem_addr,
                                 &mem_strb, &mem_wdata, &trap, &cause, &tval);
     if (status < 0) return 2;
+    if (status == AMS_MODEL_HALTED) {
+      fprintf(stderr, "ams_model: the hart enters debug mode in cycle %u (cause %u, dpc %08x), "
+                      "and there is no debug module here to resume it\n", cycle, cause, pc);
+      return 3;
+    }
     int unknown, taint, diverge;
     ams_model_last_flags(&unknown, &taint, &diverge);
     if (!quiet) {
