@@ -11,6 +11,9 @@ module ams_tb;
   // The first instruction issues in cycle 3 and commits three cycles later
   localparam int unsigned FIRST_COMMIT_CYCLE = 6;
 
+  // ams_model_step's answer for a debug-mode entry
+  localparam int MODEL_HALTED = 2;
+
   // ---------------------------------------------------------------------------
   // Clock, resets and configuration
   // ---------------------------------------------------------------------------
@@ -101,6 +104,13 @@ module ams_tb;
   logic [           1:0] s_rresp;
   logic                  s_rlast;
 
+  logic                  dbg_halt_req;
+  logic                  dbg_resume_req;
+  logic                  dbg_ackhavereset;
+  logic                  dbg_reg_req;
+  logic                  dbg_reg_we;
+  logic [          15:0] dbg_reg_regno;
+  logic [          31:0] dbg_reg_wdata;
   logic                  dbg_halted;
   logic                  dbg_running;
   logic                  dbg_havereset;
@@ -191,16 +201,16 @@ module ams_tb;
       .s_axi_rdata_o      (s_rdata),
       .s_axi_rresp_o      (s_rresp),
       .s_axi_rlast_o      (s_rlast),
-      .dbg_halt_req_i     (1'b0),
-      .dbg_resume_req_i   (1'b0),
+      .dbg_halt_req_i     (dbg_halt_req),
+      .dbg_resume_req_i   (dbg_resume_req),
       .dbg_halted_o       (dbg_halted),
       .dbg_running_o      (dbg_running),
       .dbg_havereset_o    (dbg_havereset),
-      .dbg_ackhavereset_i (1'b0),
-      .dbg_reg_req_i      (1'b0),
-      .dbg_reg_we_i       (1'b0),
-      .dbg_reg_regno_i    ('0),
-      .dbg_reg_wdata_i    ('0),
+      .dbg_ackhavereset_i (dbg_ackhavereset),
+      .dbg_reg_req_i      (dbg_reg_req),
+      .dbg_reg_we_i       (dbg_reg_we),
+      .dbg_reg_regno_i    (dbg_reg_regno),
+      .dbg_reg_wdata_i    (dbg_reg_wdata),
       .dbg_reg_rdata_o    (dbg_reg_rdata),
       .dbg_reg_done_o     (dbg_reg_done),
       .dbg_reg_error_o    (dbg_reg_error),
@@ -604,6 +614,7 @@ module ams_tb;
       $fatal(1, "ams_tb: the model could not load %s", hex_path);
     end
     u_irq.tell_model();
+    u_debug.tell_model();
     have_pending = 1'b0;
     offset_known = 1'b0;
     late_reported = 1'b0;
@@ -647,6 +658,11 @@ module ams_tb;
         pending.tval
     );
     if (pending.status < 0) $fatal(1, "ams_tb: model error after %0d commits", commit_count);
+    // A debug-mode entry is no commit: the debug module checks it
+    if (pending.status == MODEL_HALTED) begin
+      u_debug.halt_predicted(pending.cycle, pending.pc, pending.cause);
+      return;
+    end
     pending.rd_unknown = ams_model_rd_unknown();
     have_pending = 1'b1;
     late_reported = 1'b0;
@@ -663,7 +679,14 @@ module ams_tb;
   function automatic void check_lane(commit_lane_t lane, logic [31:0] trace_cycle, int lane_index);
     int design_cycle;
 
-    if (!have_pending) fetch_pending();
+    if (!have_pending && !u_debug.model_halted) fetch_pending();
+    if (!have_pending) begin
+      error_count++;
+      $error("ams_tb: %s pc %08h commits in cycle %0d, but the model has the hart in debug mode",
+             hex_path, lane.pc, trace_cycle);
+      if (error_count >= max_errors) $fatal(1, "ams_tb: %0d errors, stopping", error_count);
+      return;
+    end
     commit_count++;
 
     if (trace_on) begin
@@ -769,9 +792,9 @@ module ams_tb;
     if (trace.lane1.valid && !program_done) check_lane(trace.lane1, trace.cycle, 1);
 
     // A predicted commit that has not come
-    if (!program_done && !trace.lane0.valid && offset_known && !in_reset) begin
+    if (!program_done && !trace.lane0.valid && offset_known && !in_reset && !u_debug.model_halted) begin
       if (!have_pending) fetch_pending();
-      if (run_cycle - cycle_offset > int'(pending.cycle) && !late_reported) begin
+      if (have_pending && run_cycle - cycle_offset > int'(pending.cycle) && !late_reported) begin
         late_reported = 1'b1;
         error_count++;
         $error("ams_tb: %s no commit of pc %08h, predicted in cycle %0d", hex_path, pending.pc,
@@ -780,6 +803,27 @@ module ams_tb;
       end
     end
   endfunction
+
+  // Debug module, from the same cycle numbering
+  ams_tb_debug u_debug (
+      .clk_i          (clk),
+      .cycle_known_i  (offset_known && running),
+      .cycle_i        (run_cycle - cycle_offset),
+      .hart_in_reset_i(in_reset),
+      .halt_req_o     (dbg_halt_req),
+      .resume_req_o   (dbg_resume_req),
+      .ackhavereset_o (dbg_ackhavereset),
+      .reg_req_o      (dbg_reg_req),
+      .reg_we_o       (dbg_reg_we),
+      .reg_regno_o    (dbg_reg_regno),
+      .reg_wdata_o    (dbg_reg_wdata),
+      .halted_i       (dbg_halted),
+      .running_i      (dbg_running),
+      .havereset_i    (dbg_havereset),
+      .reg_rdata_i    (dbg_reg_rdata),
+      .reg_done_i     (dbg_reg_done),
+      .reg_error_i    (dbg_reg_error)
+  );
 
   // Interrupt sources, from the cycle numbering of the commit check
   ams_tb_irq #(
@@ -859,6 +903,8 @@ module ams_tb;
     if (check_memory) check_memory_contents();
     error_count += u_dma.error_count;
     error_count += u_irq.error_count;
+    u_debug.report();
+    error_count += u_debug.error_count;
     dump_words();
     if (error_count == 0) begin
       $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",
@@ -947,6 +993,7 @@ module ams_tb;
       run_cycle++;
       total_cycles++;
       check_cycle();
+      u_debug.check_cycle();
       if (preload_active) begin
         if (offset_known) preload_active = 1'b0;
         else write_image();

@@ -2,4 +2,5 @@ dv/tb/ams_tb_pkg.sv
 dv/tb/ams_tb_axi_responder.sv
 dv/tb/ams_tb_dma.sv
 dv/tb/ams_tb_irq.sv
+dv/tb/ams_tb_debug.sv
 dv/tb/ams_tb.sv

@@ -1,0 +1,492 @@
+// Debug module model: runs the +dbg script on the hart's debug ports and checks them
+module ams_tb_debug (
+    input  logic        clk_i,
+    input  logic        cycle_known_i,
+    input  int          cycle_i,
+    input  logic        hart_in_reset_i,
+    output logic        halt_req_o,
+    output logic        resume_req_o,
+    output logic        ackhavereset_o,
+    output logic        reg_req_o,
+    output logic        reg_we_o,
+    output logic [15:0] reg_regno_o,
+    output logic [31:0] reg_wdata_o,
+    input  logic        halted_i,
+    input  logic        running_i,
+    input  logic        havereset_i,
+    input  logic [31:0] reg_rdata_i,
+    input  logic        reg_done_i,
+    input  logic        reg_error_i
+);
+
+  import "DPI-C" function void ams_model_debug_halt_request(input int unsigned cycle);
+  import "DPI-C" function int ams_model_debug_resume(input int unsigned cycle);
+  import "DPI-C" function int ams_model_debug_access(
+    input  int unsigned cycle,
+    input  int          write,
+    input  int unsigned regno,
+    input  int unsigned wdata,
+    output int unsigned rdata,
+    output int          unknown
+  );
+
+  // The register port answers in the second cycle after the request
+  localparam int unsigned ACCESS_LATENCY = 2;
+  localparam int unsigned WAIT_LIMIT = 20000;
+  localparam int unsigned GPR_BASE = 32'h1000;
+
+  // A request raised this many cycles into a core reset, when the hart's own
+  // reset is certainly asserted
+  localparam int unsigned RESET_SETTLE = 4;
+
+  typedef enum int {
+    ITEM_HALT,
+    ITEM_HALT_AFTER,
+    ITEM_WAIT,
+    ITEM_READ,
+    ITEM_WRITE,
+    ITEM_RESUME,
+    ITEM_ACK,
+    ITEM_AT,
+    ITEM_IDLE,
+    ITEM_READ_IN_RESET
+  } item_kind_e;
+
+  typedef struct {
+    item_kind_e  kind;
+    int unsigned number;
+    int unsigned regno;
+    int unsigned value;
+    string       text;
+  } item_t;
+
+  item_t       script[$];
+  int unsigned error_count;
+  int unsigned accesses;
+  int unsigned halts;
+
+  // What the ports must show, from the model's halts and the script's resumes
+  bit          model_halted;
+  int          halted_from;
+  int          running_from;
+  bit          havereset_expected;
+  int          havereset_low_from;
+  bit          access_open;
+  bit          checks_on;
+
+  function automatic void fail(string text);
+    error_count++;
+    $error("ams_tb_debug: %s", text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Script
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned register_number(string name);
+    int unsigned number;
+
+    case (name)
+      "dcsr":      return 32'h07B0;
+      "dpc":       return 32'h07B1;
+      "dscratch0": return 32'h07B2;
+      "tselect":   return 32'h07A0;
+      "mbpaddr0":  return 32'h07E0;
+      "mbpaddr1":  return 32'h07E1;
+      "mbpaddr2":  return 32'h07E2;
+      "mbpaddr3":  return 32'h07E3;
+      "mbpctrl":   return 32'h07E4;
+      "mstatus":   return 32'h0300;
+      "misa":      return 32'h0301;
+      "mtvec":     return 32'h0305;
+      "mscratch":  return 32'h0340;
+      "mepc":      return 32'h0341;
+      "mcause":    return 32'h0342;
+      "mtval":     return 32'h0343;
+      "mcycle":    return 32'h0B00;
+      "minstret":  return 32'h0B02;
+      "mimpid":    return 32'h0F13;
+      default:     ;
+    endcase
+    if (name.len() > 1 && name[0] == "x" && $sscanf(name.substr(1, name.len() - 1), "%d", number) == 1)
+      return GPR_BASE + number;
+    if ($sscanf(name, "%h", number) != 1) $fatal(1, "ams_tb_debug: unknown register '%s'", name);
+    return number;
+  endfunction
+
+  // Items are separated by commas, fields by colons
+  function automatic void parse_script(string text);
+    string fields[$];
+    int    start;
+
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) begin
+          item_t item;
+          string word;
+          int    field_start;
+
+          word = text.substr(start, i - 1);
+          fields.delete();
+          field_start = 0;
+          for (int j = 0; j <= word.len(); j++) begin
+            if (j == word.len() || word[j] == ":") begin
+              fields.push_back(j > field_start ? word.substr(field_start, j - 1) : "");
+              field_start = j + 1;
+            end
+          end
+          item.text = word;
+          item.number = 0;
+          item.regno = 0;
+          item.value = 0;
+          case (fields[0])
+            "halt": begin
+              if (fields.size() != 2) $fatal(1, "ams_tb_debug: bad item '%s'", word);
+              if (fields[1][0] == "+") begin
+                item.kind = ITEM_HALT_AFTER;
+                item.number = fields[1].substr(1, fields[1].len() - 1).atoi();
+              end else begin
+                item.kind = ITEM_HALT;
+                item.number = fields[1].atoi();
+              end
+            end
+            "wait":   item.kind = ITEM_WAIT;
+            "rr": begin
+              if (fields.size() != 2) $fatal(1, "ams_tb_debug: bad item '%s'", word);
+              item.kind  = ITEM_READ_IN_RESET;
+              item.regno = register_number(fields[1]);
+            end
+            "resume": item.kind = ITEM_RESUME;
+            "ack":    item.kind = ITEM_ACK;
+            "r": begin
+              if (fields.size() != 2) $fatal(1, "ams_tb_debug: bad item '%s'", word);
+              item.kind  = ITEM_READ;
+              item.regno = register_number(fields[1]);
+            end
+            "w": begin
+              if (fields.size() != 3 || $sscanf(fields[2], "%h", item.value) != 1)
+                $fatal(1, "ams_tb_debug: bad item '%s'", word);
+              item.kind  = ITEM_WRITE;
+              item.regno = register_number(fields[1]);
+            end
+            "at": begin
+              if (fields.size() != 2) $fatal(1, "ams_tb_debug: bad item '%s'", word);
+              item.kind   = ITEM_AT;
+              item.number = fields[1].atoi();
+            end
+            "idle": begin
+              if (fields.size() != 2) $fatal(1, "ams_tb_debug: bad item '%s'", word);
+              item.kind   = ITEM_IDLE;
+              item.number = fields[1].atoi();
+            end
+            default: $fatal(1, "ams_tb_debug: unknown item '%s'", word);
+          endcase
+          script.push_back(item);
+        end
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  int unsigned next_item;
+  int          last_resume;
+
+  initial begin
+    string text;
+
+    halt_req_o = 1'b0;
+    resume_req_o = 1'b0;
+    ackhavereset_o = 1'b0;
+    reg_req_o = 1'b0;
+    reg_we_o = 1'b0;
+    reg_regno_o = '0;
+    reg_wdata_o = '0;
+    error_count = 0;
+    accesses = 0;
+    halts = 0;
+    next_item = 0;
+    last_resume = -1;
+    access_open = 1'b0;
+    text = "";
+    void'($value$plusargs("dbg=%s", text));
+    parse_script(text);
+    if (script.size() > 0) $display("ams_tb_debug: %0d script items", script.size());
+  end
+
+  // The model learns of the next halt request as soon as it is known: an
+  // absolute cycle, or one counted from the last resume. Items that the hart
+  // runs through (waits, accesses, acknowledges) may come before it.
+  function automatic void tell_next_request(int unsigned first);
+    for (int unsigned index = first; index < script.size(); index++) begin
+      case (script[index].kind)
+        ITEM_HALT: begin
+          ams_model_debug_halt_request(script[index].number);
+          return;
+        end
+        ITEM_HALT_AFTER: begin
+          if (last_resume < 0)
+            $fatal(1, "ams_tb_debug: '%s' comes before any resume", script[index].text);
+          ams_model_debug_halt_request(last_resume + script[index].number);
+          return;
+        end
+        ITEM_WAIT, ITEM_RESUME: return;
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Called right after every model init: a hart reset sets have-reset and
+  // the hart runs
+  function automatic void tell_model();
+    model_halted = 1'b0;
+    halted_from = -1;
+    running_from = 0;
+    havereset_expected = 1'b1;
+    havereset_low_from = -1;
+    last_resume = -1;
+    tell_next_request(next_item);
+  endfunction
+
+  // The model enters debug mode in cycle `cycle`: halted from the next one
+  function automatic void halt_predicted(int unsigned cycle, int unsigned dpc, int unsigned cause);
+    model_halted = 1'b1;
+    halted_from = int'(cycle) + 1;
+    halts++;
+    $display("ams_tb_debug: the model halts the hart in cycle %0d, cause %0d, dpc %08h", cycle, cause,
+             dpc);
+  endfunction
+
+  function automatic bit halted_expected(int cycle);
+    return halted_from >= 0 && cycle >= halted_from && !(running_from > halted_from && cycle >= running_from);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle checks, called at the falling edge after the commit check
+  // ---------------------------------------------------------------------------
+
+  function automatic void check_cycle();
+    bit halted;
+
+    if (!cycle_known_i || hart_in_reset_i) return;
+    halted = halted_expected(cycle_i);
+    if (halted_i !== halted)
+      fail($sformatf("cycle %0d: dbg_halted_o expected %0b seen %0b", cycle_i, halted, halted_i));
+    if (running_i !== !halted)
+      fail($sformatf("cycle %0d: dbg_running_o expected %0b seen %0b", cycle_i, !halted, running_i));
+    if (havereset_low_from >= 0 && cycle_i >= havereset_low_from) havereset_expected = 1'b0;
+    if (havereset_i !== havereset_expected) begin
+      fail($sformatf("cycle %0d: dbg_havereset_o expected %0b seen %0b", cycle_i,
+                     havereset_expected, havereset_i));
+    end
+    if (reg_done_i !== 1'b0 && !access_open)
+      fail($sformatf("cycle %0d: dbg_reg_done_o without a request", cycle_i));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Script execution, one action 1 ns after the edge that begins a cycle
+  // ---------------------------------------------------------------------------
+
+  // Cycle that began at the last rising edge
+  function automatic int now();
+    return cycle_i + 1;
+  endfunction
+
+  task automatic next_cycle();
+    @(posedge clk_i);
+    #1;
+  endtask
+
+  task automatic wait_halted(string what);
+    int unsigned waited;
+
+    waited = 0;
+    while (!(halted_i === 1'b1 && model_halted)) begin
+      next_cycle();
+      if (cycle_known_i) waited++;
+      if (waited > WAIT_LIMIT) $fatal(1, "ams_tb_debug: %s: the hart never halted", what);
+    end
+  endtask
+
+  task automatic run_halt(int unsigned cycle, string what);
+    while (!cycle_known_i || now() < int'(cycle)) next_cycle();
+    if (now() != int'(cycle)) fail($sformatf("%s: cycle %0d already passed (now %0d)", what, cycle, now()));
+    halt_req_o = 1'b1;
+    // Drop the request once the hart shows halted
+    do next_cycle(); while (halted_i !== 1'b1 && now() < int'(cycle) + int'(WAIT_LIMIT));
+    halt_req_o = 1'b0;
+    wait_halted(what);
+  endtask
+
+  task automatic run_resume();
+    int resume_cycle;
+    int unsigned waited;
+
+    if (!model_halted) fail($sformatf("resume in cycle %0d while the model has the hart running", now()));
+    resume_req_o = 1'b1;
+    last_resume  = now();
+    resume_cycle = ams_model_debug_resume(now());
+    if (resume_cycle < 0) $fatal(1, "ams_tb_debug: the model cannot resume in cycle %0d", now());
+    model_halted = 1'b0;
+    running_from = resume_cycle + 1;
+    $display("ams_tb_debug: resume requested in cycle %0d, taken in %0d", now(), resume_cycle);
+    tell_next_request(next_item + 1);
+    waited = 0;
+    do begin
+      next_cycle();
+      waited++;
+    end while (running_i !== 1'b1 && waited < WAIT_LIMIT);
+    resume_req_o = 1'b0;
+  endtask
+
+  // One access: captured in a, made in a+1, done in a+2
+  task automatic run_access(bit write, int unsigned regno, int unsigned value);
+    int          start;
+    bit          expect_error;
+    int unsigned expect_rdata;
+    int          unknown;
+    int unsigned waited;
+
+    while (!cycle_known_i) next_cycle();
+    start = now();
+    unknown = 0;
+    expect_rdata = 0;
+    if (halted_expected(start) && halted_expected(start + 1) && model_halted) begin
+      int unsigned model_rdata;
+
+      expect_error = ams_model_debug_access(start + 1, int'(write), regno, value, model_rdata,
+                                            unknown) != 0;
+      expect_rdata = model_rdata;
+    end else begin
+      expect_error = 1'b1;
+    end
+    reg_req_o = 1'b1;
+    reg_we_o = write;
+    reg_regno_o = regno[15:0];
+    reg_wdata_o = value;
+    access_open = 1'b1;
+    accesses++;
+
+    // done is sampled at the falling edges
+    waited = 0;
+    forever begin
+      @(negedge clk_i);
+      if (reg_done_i === 1'b1) break;
+      waited++;
+      if (waited > 64) begin
+        fail($sformatf("%s %04h from cycle %0d: no dbg_reg_done_o", write ? "write" : "read", regno,
+                       start));
+        break;
+      end
+    end
+    if (reg_done_i === 1'b1) begin
+      if (cycle_i != start + int'(ACCESS_LATENCY))
+        fail($sformatf("%s %04h requested in cycle %0d: done in cycle %0d, expected %0d",
+                       write ? "write" : "read", regno, start, cycle_i, start + ACCESS_LATENCY));
+      if (reg_error_i !== expect_error)
+        fail($sformatf("%s %04h in cycle %0d: error expected %0b seen %0b", write ? "write" : "read",
+                       regno, start, expect_error, reg_error_i));
+      else if (expect_error && reg_rdata_i !== 32'h0)
+        fail($sformatf("failed %s %04h in cycle %0d: rdata expected 0 seen %08h",
+                       write ? "write" : "read", regno, start, reg_rdata_i));
+      else if (!write && unknown == 0 && reg_rdata_i !== expect_rdata)
+        fail($sformatf("read %04h in cycle %0d: rdata expected %08h seen %08h", regno, start,
+                       expect_rdata, reg_rdata_i));
+      $display("ams_tb_debug: %s %04h in cycle %0d: data %08h error %0b", write ? "write" : "read",
+               regno, start, write ? value : reg_rdata_i, reg_error_i);
+    end
+
+    // The request falls in the cycle after done, and done lasts one cycle
+    next_cycle();
+    reg_req_o = 1'b0;
+    reg_we_o = 1'b0;
+    @(negedge clk_i);
+    if (reg_done_i !== 1'b0) fail($sformatf("dbg_reg_done_o high for more than one cycle (cycle %0d)", cycle_i));
+    access_open = 1'b0;
+    next_cycle();
+  endtask
+
+  // A read raised during a core reset: no answer while the hart is in reset,
+  // then the error of a running hart
+  task automatic run_read_in_reset(int unsigned regno);
+    int unsigned waited;
+
+    while (hart_in_reset_i !== 1'b1) next_cycle();
+    repeat (RESET_SETTLE) next_cycle();
+    if (hart_in_reset_i !== 1'b1) $fatal(1, "ams_tb_debug: the core reset is too short for 'rr'");
+    reg_req_o = 1'b1;
+    reg_we_o = 1'b0;
+    reg_regno_o = regno[15:0];
+    reg_wdata_o = '0;
+    access_open = 1'b1;
+    accesses++;
+    waited = 0;
+    forever begin
+      @(negedge clk_i);
+      if (reg_done_i === 1'b1) break;
+      if (hart_in_reset_i !== 1'b1) waited++;
+      if (waited > 64) break;
+    end
+    if (reg_done_i !== 1'b1) begin
+      fail($sformatf("read %04h raised in reset: no dbg_reg_done_o after the reset", regno));
+    end else if (hart_in_reset_i === 1'b1) begin
+      fail($sformatf("read %04h raised in reset: answered while the hart is in reset", regno));
+    end else begin
+      if (reg_error_i !== 1'b1 || reg_rdata_i !== 32'h0)
+        fail($sformatf("read %04h raised in reset: error expected 1 seen %0b, rdata %08h", regno,
+                       reg_error_i, reg_rdata_i));
+      $display("ams_tb_debug: read %04h raised in reset, answered %0d cycles after it: error %0b",
+               regno, waited, reg_error_i);
+    end
+    next_cycle();
+    reg_req_o = 1'b0;
+    @(negedge clk_i);
+    access_open = 1'b0;
+    next_cycle();
+  endtask
+
+  task automatic run_ack();
+    int cycle;
+
+    cycle = now();
+    ackhavereset_o = 1'b1;
+    havereset_low_from = cycle + 1;
+    next_cycle();
+    ackhavereset_o = 1'b0;
+  endtask
+
+  initial begin
+    @(posedge clk_i);
+    #1;
+    while (next_item < script.size()) begin
+      item_t item;
+
+      // next_item stays on the item while it runs
+      item = script[next_item];
+      case (item.kind)
+        ITEM_HALT: run_halt(item.number, item.text);
+        ITEM_HALT_AFTER: run_halt(last_resume + item.number, item.text);
+        ITEM_WAIT: wait_halted(item.text);
+        ITEM_READ: run_access(1'b0, item.regno, 0);
+        ITEM_WRITE: run_access(1'b1, item.regno, item.value);
+        ITEM_RESUME: run_resume();
+        ITEM_ACK: run_ack();
+        ITEM_AT: while (!cycle_known_i || now() < int'(item.number)) next_cycle();
+        ITEM_IDLE: repeat (item.number) next_cycle();
+        ITEM_READ_IN_RESET: run_read_in_reset(item.regno);
+        default: ;
+      endcase
+      next_item++;
+    end
+    if (script.size() > 0) $display("ams_tb_debug: script done, %0d halts, %0d accesses", halts, accesses);
+  end
+
+  // Every item must have run by the end of the program
+  function automatic void report();
+    if (next_item < script.size() || access_open)
+      fail($sformatf("the program ended before script item %0d ('%s')", next_item,
+                     next_item < script.size() ? script[next_item].text : "access"));
+    if (model_halted) fail("the program ended with the hart halted");
+  endfunction
+
+endmodule
