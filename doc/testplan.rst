@@ -41,10 +41,9 @@ target                 what it runs
 ``coverage-build``     the top-level testbench under Verilator with line coverage.
                        A target that runs the suite on it and reports the figures
                        is planned.
+``mutants``            every row of the mutant table against its test, side by
+                       side. The table has not been drawn yet (see *Mutants*).
 =====================  ==============================================================
-
-The mutant runner (``dv/mutants/run.sh``) has no make target. It runs the rows
-of the mutant table, which has not been drawn yet (see *Mutants*).
 
 Unit tests
 ----------
