@@ -1904,8 +1904,6 @@ int ams_model_debug_resume(unsigned cycle) {
   return (int)r;
 }
 
-int ams_model_debug_halted(void) { return m ? m->halted : 0; }
-
 int ams_model_debug_access(unsigned cycle, int write, unsigned regno, unsigned wdata,
                            unsigned *rdata, int *unknown) {
   *rdata = 0;

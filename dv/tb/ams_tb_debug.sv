@@ -114,7 +114,21 @@ module ams_tb_debug (
     return number;
   endfunction
 
-  // Items are separated by commas, fields by colons
+  // Items are separated by commas, fields by colons. Cycles are decimal,
+  // register numbers and data hex, and registers may also go by name:
+  //   halt:N       raise dbg_halt_req_i in cycle N until the hart is halted
+  //   halt:+N      the same, N cycles after the last resume request
+  //   wait         until the hart is halted (ebreak, comparator, step)
+  //   r:REG        read through the port and compare with the model
+  //   w:REG:DATA   write through the port
+  //   resume       raise dbg_resume_req_i until the hart runs
+  //   ack          dbg_ackhavereset_i for one cycle
+  //   at:N         until cycle N
+  //   idle:N       N cycles
+  //   rr:REG       a read raised during a core reset
+  // A halt item must follow a resume, or begin the script, with only items
+  // that the hart runs through in between, because the model has to learn
+  // of the request before it decides that cycle.
   function automatic void parse_script(string text);
     string fields[$];
     int    start;
