@@ -45,6 +45,7 @@ module ams_tb_debug (
     ITEM_WAIT,
     ITEM_READ,
     ITEM_WRITE,
+    ITEM_HIDDEN_WRITE,
     ITEM_RESUME,
     ITEM_ACK,
     ITEM_AT,
@@ -126,6 +127,8 @@ module ams_tb_debug (
   //   at:N         until cycle N
   //   idle:N       N cycles
   //   rr:REG       a read raised during a core reset
+  //   hw:REG:DATA  a write the model is not told of, only to show that the
+  //                checks see it
   // A halt item must follow a resume, or begin the script, with only items
   // that the hart runs through in between, because the model has to learn
   // of the request before it decides that cycle.
@@ -182,6 +185,12 @@ module ams_tb_debug (
               if (fields.size() != 3 || $sscanf(fields[2], "%h", item.value) != 1)
                 $fatal(1, "ams_tb_debug: bad item '%s'", word);
               item.kind  = ITEM_WRITE;
+              item.regno = register_number(fields[1]);
+            end
+            "hw": begin
+              if (fields.size() != 3 || $sscanf(fields[2], "%h", item.value) != 1)
+                $fatal(1, "ams_tb_debug: bad item '%s'", word);
+              item.kind  = ITEM_HIDDEN_WRITE;
               item.regno = register_number(fields[1]);
             end
             "at": begin
@@ -354,7 +363,7 @@ module ams_tb_debug (
   endtask
 
   // One access: captured in a, made in a+1, done in a+2
-  task automatic run_access(bit write, int unsigned regno, int unsigned value);
+  task automatic run_access(bit write, int unsigned regno, int unsigned value, bit hidden);
     int          start;
     bit          expect_error;
     int unsigned expect_rdata;
@@ -365,7 +374,10 @@ module ams_tb_debug (
     start = now();
     unknown = 0;
     expect_rdata = 0;
-    if (halted_expected(start) && halted_expected(start + 1) && model_halted) begin
+    if (hidden) begin
+      expect_error = 1'b0;
+      unknown = 1;
+    end else if (halted_expected(start) && halted_expected(start + 1) && model_halted) begin
       int unsigned model_rdata;
 
       expect_error = ams_model_debug_access(start + 1, int'(write), regno, value, model_rdata,
@@ -481,8 +493,9 @@ module ams_tb_debug (
         ITEM_HALT: run_halt(item.number, item.text);
         ITEM_HALT_AFTER: run_halt(last_resume + item.number, item.text);
         ITEM_WAIT: wait_halted(item.text);
-        ITEM_READ: run_access(1'b0, item.regno, 0);
-        ITEM_WRITE: run_access(1'b1, item.regno, item.value);
+        ITEM_READ: run_access(1'b0, item.regno, 0, 1'b0);
+        ITEM_WRITE: run_access(1'b1, item.regno, item.value, 1'b0);
+        ITEM_HIDDEN_WRITE: run_access(1'b1, item.regno, item.value, 1'b1);
         ITEM_RESUME: run_resume();
         ITEM_ACK: run_ack();
         ITEM_AT: while (!cycle_known_i || now() < int'(item.number)) next_cycle();

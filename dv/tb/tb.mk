@@ -143,6 +143,22 @@ $(TB_BUILD)/run/tb_catches_dma_data_error.result: $(SW_BUILD)/dma_strict_busy.he
 TOP_RESULTS += $(TB_BUILD)/run/tb_catches_dma_interference.result \
                $(TB_BUILD)/run/tb_catches_dma_data_error.result
 
+# The debug module's register check must be able to fail: a write through
+# the port that the model is not told of must show in the next read
+$(TB_BUILD)/run/tb_catches_debug_hidden_write.result: $(SW_BUILD)/debug_halt.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@log=$(@D)/tb_catches_debug_hidden_write.log; \
+	$(SIM) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$< +dbg=halt:65,hw:x10:12345678,r:x10,resume > $$log 2>&1 || true; \
+	if grep -q "^ERROR.*ams_tb_debug: read 100a .*rdata expected 000186a0 seen 12345678" $$log && \
+	   ! grep -q "^ams_tb: PASS" $$log; then \
+	  echo "PASS tb_catches_debug_hidden_write" > $@; \
+	else \
+	  echo "FAIL tb_catches_debug_hidden_write (the hidden register write was not reported)" > $@; \
+	fi
+
+TOP_RESULTS += $(TB_BUILD)/run/tb_catches_debug_hidden_write.result
+
 # Boot by DMA for programs with initialized data in DTCM: the FOC step and
 # the load and store program
 $(TB_BUILD)/run/%_dma_boot.result: $(SW_BUILD)/%.hex $(TB_DEPS)
