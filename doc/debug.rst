@@ -229,5 +229,6 @@ program, and covers ``ebreak`` in both modes, both comparator actions, an
 abandoned divide, an interrupt that becomes pending while the hart is halted
 (not taken while halted or in a step, taken once after the resume), the
 register port's errors and have-reset. The test does not use slot mode, so
-the latencies it checks are those without frozen cycles. The top-level
-suite runs with the debug ports idle.
+the latencies it checks are those without frozen cycles. The programs in
+``dv/tests/cases/debug`` drive the debug ports in the top-level suite,
+checked against the reference model.

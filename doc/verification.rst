@@ -33,8 +33,9 @@ file                                contents
 ``dv/tb/tb.mk``                     make targets
 ==================================  ============================================
 
-The debug inputs are held idle, and debug is tested on its own by ``make
-test-debug``. The
+The debug ports are driven by ``ams_tb_debug``, a debug module model that
+runs the ``+dbg`` script of a program and checks the hart against the
+reference model. Without a script they are held idle. The
 peripheral bus model answers reads and writes of any burst type from a sparse
 memory, can add random ready delays (``+axi_delay``) and bus errors over an
 address range (``+axi_error_base``, ``+axi_error_last``), and asserts the AXI
