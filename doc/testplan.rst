@@ -307,10 +307,13 @@ runs every program below on fixed seeds, starting from a random state.
      - ``pmp_data.S``, ``pmp_exec.S``, ``pmp_lock.S``, ``pmp_mprv.S`` in
        ``dv/tests/cases/pmp/``
      - covered
-   * - debug halt, resume, step, ``ebreak``, breakpoints, register access
-     - ``dv/unit/debug/tb_debug.sv`` on the whole core complex. The top-level
-       suite holds the debug ports idle.
-     - covered by the unit test
+   * - debug halt, resume, step, ``ebreak``, breakpoints, register access,
+       have-reset, halts held back by an entry or an ``mret``
+     - ``debug_halt.S``, ``debug_step.S``, ``debug_ebreak.S``,
+       ``debug_trigger.S``, ``debug_havereset.S``, ``debug_holdback.S`` in
+       ``dv/tests/cases/debug/`` with the testbench's debug module model, and
+       ``dv/unit/debug/tb_debug.sv``
+     - covered, without slot mode
    * - master port
      - peripheral programs and the bus model, once the port is wired in
      - not built yet
