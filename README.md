@@ -11,11 +11,11 @@ ASAP7 at 400 MHz.
                    irq_i     dbg_*
                      |         |
         +------------v---------v------------------------------------+
-        |  ams_core                                                 |
+        |  ams_core        interrupt controller, debug, PMP         |
         |                                                           |
         |  IF1 -> IF2 -> IF3 -> queue -> ID -> EX -> MEM -> WB      |
         |  BTIC   ITCM   SECDED  aligner  issue ALUs  LSU   CSRs    |
-        |               lookahead         x2    mul   load  traps   |
+        |         PMP   lookahead         x2    mul   load  traps   |
         |               decoder                 div   store commit  |
         +------+--------------------------------+-----------+-------+
                | fetch (both banks)             | data      | m_axi_*
@@ -35,28 +35,28 @@ ASAP7 at 400 MHz.
 
 ## Features
 
-Built means the RTL is in the repository and passes its own unit test where it
-has one. Built as a unit means it is not yet wired into the top level.
+Built means the RTL is in the repository, wired into the top level, and
+passes its own unit test where it has one.
 
 | feature | status |
 |---|---|
 | shared package, top level with its final ports | built |
 | reset control (system reset, core reset synchronized on both edges) | built |
 | SECDED encoder, syndrome and correction | built |
-| TCM arbiters, initializer, scrubber, error capture, RAM wrapper | built |
+| TCM arbiters, initializer, scrubber, error capture, RAM wrapper, slot counter | built |
 | fetch, lookahead decoder, fetch queue and aligner | built |
+| BTIC (16 lockable entries, pending fills, flushes, `mbticsel` and `mbtictag`) | built |
 | RV32IMC decoder with RVC expansion | built |
 | ALU, branch compare, register file | built |
 | two-stage multiplier, 18-cycle divider | built |
 | issue, pairing, scoreboard, release rule, trap and commit | built |
 | load-store unit (TCM read-modify-write, misalignment traps) | built |
-| CSR file, counters, PMP registers | built |
-| BTIC (16 lockable entries, pending fills, flushes) | built |
-| PMP checks on fetch and data | built as a unit |
-| interrupt controller | built as a unit |
-| debug, core side | not built yet |
+| CSR file and counters (`mhpmcounter3` to `6`) | built |
+| PMP registers and checks on fetch, BTIC hits, loads and stores | built |
+| interrupt controller (64 sources, priorities, nesting, tail chains, `wfi`) | built |
+| debug, core side (halt, resume, step, breakpoints, register access) | built |
+| AXI4 slave (TCM access for DMA and boot, ITCM writes in slots) | built |
 | AXI4 master (peripheral bus) | not built yet |
-| AXI4 slave (TCM access for DMA and boot) | built |
 
 ## Building and testing
 
@@ -67,6 +67,8 @@ Every command runs from the repository root, and outputs go to `build/`
 make lint     # Verilator -Wall and slang, full size and the small proof sizes
 make test     # unit tests and top-level programs, with assertions on
 make elab     # synthesis front end: latches, loops, undriven and multiply driven nets
+make synth    # synthesis of the full-size design with a timing estimate
+make formal   # proofs at small sizes
 make ipc      # instructions per cycle of the FOC step
 make qemu-check   # ISA programs on the reference model and on QEMU, commit by commit
 ```
@@ -81,28 +83,50 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
-Measured at commit 5323d59.
+Measured from a clean export of commit 2a9b9f2 (`make test-top`, `make ipc`)
+and of c9e867b (`make synth`, `make formal`), whose RTL, proofs and
+constraints are the same as those of 2a9b9f2.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| IPC on the FOC step | at least 1.25 | 1.058 (2906 instructions in 2747 cycles over 16 steps), target missed | `make ipc` |
-| branch costs (BTIC hit, miss, mispredict or jalr) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, jalr), and on `btic_loops.S` and `btic_offsets.S` (hits) | `make test`, and `make run-top PROGRAM=...` for the BTIC programs |
-| `mcycle` against the reference model | equal on every program | equal on 75 of 86 top-level programs, the 11 interrupt programs fail | `make test` |
-| interrupt entry | 10 cycles | not measured yet (interrupt controller not wired in) | `make test` (`irq_latency.S`) |
+| top-level runs against the reference model, every commit and its cycle | all pass | 103 of 109 pass. The six debug programs fail (see the known issues) | `make test-top` |
+| IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
+| branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`) and on `btic_loops.S` and `btic_offsets.S` (hits) | `make test-top` |
+| interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset) and in `irq_dma_strict.S` (DMA traffic in strict mode), one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` (handler issued seven unfrozen cycles after every take and chain) held in every run | `make test-top` |
+| worst slack at 2.5 ns, ASAP7 slow corner, before layout | at least 0 | -367 ps (total -262 ns), area 51,964 µm². Before the debug merge (270887d) it was +210 ps | `make synth` |
+| formal proofs | all pass | 14 of 14 tasks and the 4 simulations of their checkers pass (*Formal proofs* gives the depths) | `make formal` |
+| line and branch coverage of the top-level suite | | not measured yet | |
 
 ## Known issues
 
-- The master port is tied off in `ams_top`. It never starts a transfer, and a
-  load or store to peripheral space raises an access fault.
-- Debug is tied off in `ams_top`. The hart never halts, and a register access
-  request never finishes.
-- The interrupt controller is not wired in. `irq_i` is ignored, the `mirq*`
-  CSRs are illegal, and `wfi` retires as a no-op, so the 11 programs in
-  `dv/tests/cases/irq/` fail in `make test`.
-- The BTIC programs in `dv/tests/cases/btic/` are not part of `make test` yet.
-- The PMP checker is not wired in. The PMP registers hold their values, but
-  no access is checked against them.
-- `mhpmcounter6` (slave slots used) is not driven and reads 0.
-- The FOC step runs at 1.058 IPC, below the 1.25 target. Of its 2747 cycles,
-  132 mispredicts or `jalr` at 4 cycles each cost about a fifth.
-- The mutant table has not been drawn yet.
+- The six debug programs in `dv/tests/cases/debug/` fail in `make test-top`.
+  The ports show the halt and the end of a register access one cycle before
+  the testbench's debug module expects them, so either the model of the
+  debug module or the design is off by a cycle.
+- The AXI4 master is not built into the top level. Its ports are tied off in
+  `ams_top`, and a load or store to peripheral space raises an access fault.
+- Synthesis misses 2.5 ns at the slow corner since debug was merged: worst
+  slack -367 ps on paths from fetch's IF1 state through the ITCM bank read
+  select and into the fetch queue. Before the merge it was +210 ps.
+- Place and route has not been run, so every timing figure is a pre-layout
+  estimate.
+- A BTIC fill cut short by a redirect that does not flush its transfer leaves
+  an entry with fewer than 16 bytes. Later hits on it can offer the target up
+  to 2 cycles after the model's prediction. The fetch unit test counts and
+  excuses these hits, and the top-level suite has not produced one.
+- Fetch ordering is proved only to a bounded depth (7 to 9 cycles from reset,
+  10 in one run outside `make formal`), because the proof does not close by
+  induction.
+- The interrupt entry proof on the whole hart (`formal/irq/core.sby`) is
+  written but not run. In simulation `ams_irq_entry_checker` checks the entry
+  in every run.
+- The reference model does not predict the refetch after a slave write into
+  ITCM while the hart runs, so top-level DMA traffic writes ITCM only while
+  the hart is in reset.
+- QEMU disagrees with the hart on two PMP points (a misaligned access in a
+  refused region, and a 32-bit fetch at a halfword offset), so the PMP
+  programs are not cross-checked with QEMU.
+- Debug is tested without slot mode, so no test halts, resumes or accesses
+  registers around a slot cycle.
+- Line and branch coverage of the top-level suite has not been measured yet.
+- The mutant table has not been drawn, so `make mutants` has nothing to run.
