@@ -19,6 +19,8 @@
 #define DTCM_BYTES 0x8000u
 #define TCM_WORD_BYTES 8u
 #define TOHOST_ADDR 0x80107FF8u
+#define PERIPH_BASE 0x40000000u
+#define PERIPH_BYTES 0x40000000u
 
 /* Exception causes */
 #define CAUSE_FETCH_ACCESS 1u
@@ -96,6 +98,16 @@
 #define SLOT_CYCLE 15
 #define SEGMENT_RING 64
 
+/* Peripheral bus: a sparse word memory and the responses of the testbench's
+   responder, which accepts an address at once and answers a fixed number of
+   cycles later */
+#define BUS_WORDS 8192
+#define BUS_QUEUE 64
+#define BUS_RESP_OKAY 0
+#define BUS_RESP_SLVERR 2
+#define BUS_RESP_DECERR 3
+#define BUS_DEFAULT_LATENCY 2
+
 typedef enum {
   CLASS_ALU,
   CLASS_BRANCH,
@@ -145,6 +157,19 @@ typedef struct {
   int source;
   int level;
 } irq_event_t;
+
+/* One access on the master port, as the model predicts it */
+typedef struct {
+  int write;
+  uint32_t addr;
+  int size; /* AxSIZE */
+  int prot;
+  int strb;
+  uint32_t wdata; /* in the lanes of the aligned word */
+  int resp;
+  int64_t cycle;    /* the WB cycle in which it goes out */
+  int64_t response; /* the cycle in which the response is taken */
+} bus_access_t;
 
 /* Controller registers as they stand in one cycle */
 typedef struct {
@@ -235,6 +260,26 @@ typedef struct {
   int64_t enable_cycle;
   int enable_at_start; /* interrupts enabled before the commits of enable_cycle */
   int irq_slot_warned;
+  int64_t irq_forced; /* a take moved to the end of a peripheral access */
+  int irq_forced_source;
+
+  /* Peripheral bus. A stall begins at hart cycle stall_hart, the WB cycle
+     of an access, which is real cycle stall_start, and the hart cycle
+     continues in stall_start + latency. */
+  int bus_present;
+  int bus_latency;
+  uint32_t bus_mem_base, bus_mem_last;
+  uint32_t bus_slverr_base, bus_slverr_last;
+  uint32_t bus_decerr_base, bus_decerr_last;
+  uint32_t bus_key[BUS_WORDS];
+  uint32_t bus_data[BUS_WORDS];
+  uint8_t bus_used[BUS_WORDS];
+  int bus_fill;
+  bus_access_t bus_queue[BUS_QUEUE];
+  int bus_head, bus_count;
+  int stall_valid;
+  int64_t stall_hart, stall_start;
+  int bus_slot_warned;
 
   /* Run control */
   int inited;
@@ -287,6 +332,51 @@ static uint32_t mem_read(uint32_t addr, int bytes) {
 
 static void mem_write(uint32_t addr, int bytes, uint32_t value) {
   for (int i = 0; i < bytes; i++) *byte_ptr(addr + i) = (uint8_t)(value >> (8 * i));
+}
+
+/* Peripheral memory, one slot per aligned word, linear probing */
+static int in_periph(uint32_t addr) { return addr - PERIPH_BASE < PERIPH_BYTES; }
+
+static int bus_slot(uint32_t word_addr, int create) {
+  uint32_t index = (word_addr >> 2) * 2654435761u % BUS_WORDS;
+  for (int probe = 0; probe < BUS_WORDS; probe++) {
+    uint32_t at = (index + probe) % BUS_WORDS;
+    if (m->bus_used[at] && m->bus_key[at] == word_addr) return (int)at;
+    if (!m->bus_used[at]) {
+      if (!create) return -1;
+      if (m->bus_fill >= BUS_WORDS - 1) {
+        model_error("peripheral memory full (%d words)", BUS_WORDS);
+        return -1;
+      }
+      m->bus_used[at] = 1;
+      m->bus_key[at] = word_addr;
+      m->bus_data[at] = 0;
+      m->bus_fill++;
+      return (int)at;
+    }
+  }
+  return -1;
+}
+
+static uint32_t bus_word(uint32_t word_addr) {
+  int at = bus_slot(word_addr, 0);
+  return at < 0 ? 0 : m->bus_data[at];
+}
+
+static void bus_set_word(uint32_t word_addr, uint32_t value, uint32_t mask) {
+  int at = bus_slot(word_addr, 1);
+  if (at >= 0) m->bus_data[at] = (m->bus_data[at] & ~mask) | (value & mask);
+}
+
+static int in_range(uint32_t addr, uint32_t base, uint32_t last) {
+  return base <= last && addr >= base && addr <= last;
+}
+
+static int bus_response(uint32_t addr) {
+  if (in_range(addr, m->bus_slverr_base, m->bus_slverr_last)) return BUS_RESP_SLVERR;
+  if (in_range(addr, m->bus_decerr_base, m->bus_decerr_last)) return BUS_RESP_DECERR;
+  if (in_range(addr, m->bus_mem_base, m->bus_mem_last)) return BUS_RESP_OKAY;
+  return BUS_RESP_DECERR;
 }
 
 static int load_image_byte(uint32_t addr, uint8_t value) {
@@ -638,6 +728,40 @@ static int64_t real_cycle(int64_t hart) {
   return found->real + k + (k + slot_count(found->real)) / SLOT_CYCLE;
 }
 
+/* Hart cycle of a real cycle at or after the newest segment that starts by
+   then. The interrupt controller runs in real cycles, the issue timing in
+   hart cycles. */
+static int64_t hart_cycle(int64_t real) {
+  const segment_t *found = NULL;
+  for (int i = 1; i <= m->segments && i <= SEGMENT_RING; i++) {
+    const segment_t *s = &m->segment[(m->segments - i) % SEGMENT_RING];
+    if (s->real <= real) {
+      found = s;
+      break;
+    }
+  }
+  if (!found) return real;
+  int64_t hart = found->hart + (real - found->real);
+  if (found->slot)
+    for (int64_t c = found->real; c < real; c++) hart -= slot_count(c) == SLOT_CYCLE;
+  return hart;
+}
+
+/* The hart stands still from real cycle `start`, in which hart cycle `hart`
+   would have begun, until start + latency */
+static void bus_stall(int64_t hart, int64_t start) {
+  int slot = m->slot_phase_known && m->mtcmarb;
+  if (slot && !m->bus_slot_warned) {
+    m->bus_slot_warned = 1;
+    fprintf(stderr, "ams_model: warning: slot mode and peripheral accesses together are not "
+                    "modelled\n");
+  }
+  segment_start(hart, start + m->bus_latency, slot);
+  m->stall_valid = 1;
+  m->stall_hart = hart;
+  m->stall_start = start;
+}
+
 /* ------------------------------------------------------------------------ */
 /* BTIC                                                                     */
 /* ------------------------------------------------------------------------ */
@@ -765,10 +889,41 @@ static int irq_take_at(int64_t n, int *source) {
 static int64_t irq_scan(int64_t last, int *source) {
   if (!m->irq_present) return -1;
   for (int64_t n = m->irq_checked + 1; n <= last; n++) {
+    if (n == m->irq_forced) {
+      *source = m->irq_forced_source;
+      return n;
+    }
     if (irq_take_at(n, source)) return n;
     m->irq_checked = n;
   }
   return -1;
+}
+
+/* A take in the WB cycle `last` of an instruction. When a peripheral access
+   holds that WB cycle from `first` on, a take that would fall in first to
+   last - 1 happens in last instead, with the source requested then. */
+static int irq_take_window(int64_t first, int64_t last, int *source) {
+  if (!m->irq_present) return 0;
+  if (m->irq_forced == last) {
+    *source = m->irq_forced_source;
+    return 1;
+  }
+  if (first == last) return irq_take_at(last, source);
+
+  int found = 0;
+  for (int64_t n = first > m->irq_checked ? first : m->irq_checked + 1; n < last; n++)
+    if (!found && irq_take_at(n, source)) found = 1;
+  if (m->irq_checked < last - 1) m->irq_checked = last - 1;
+  int at_end;
+  if (irq_take_at(last, &at_end)) {
+    *source = at_end;
+    found = 1;
+  }
+  if (found) {
+    m->irq_forced = last;
+    m->irq_forced_source = *source;
+  }
+  return found;
 }
 
 /* Commit cycle of a wfi that reaches WB in `first`: wake_o seen two cycles
@@ -859,6 +1014,7 @@ static void irq_enter(int64_t n, int source, int chained) {
   m->irq_clear |= 1ull << source;
   irq_mark_event();
   m->irq_checked = n;
+  m->irq_forced = -1;
 
   uint32_t status = m->mstatus & ~(MSTATUS_MIE | MSTATUS_MPIE | MSTATUS_MPP);
   if (m->mstatus & MSTATUS_MIE) status |= MSTATUS_MPIE;
@@ -880,15 +1036,16 @@ static void irq_enter(int64_t n, int source, int chained) {
   }
 
   /* Everything younger is flushed: its freezes, a running divide */
+  int64_t hart = hart_cycle(n);
   for (int i = 0; i < FREEZE_RING; i++)
-    if (m->freeze_cycle[i] > n) m->freeze_cycle[i] = -1;
+    if (m->freeze_cycle[i] > hart) m->freeze_cycle[i] = -1;
   m->div_block_until = -1;
   m->prev_valid = 1;
-  m->prev_issue = n + IRQ_HANDLER_ISSUE - 1;
+  m->prev_issue = hart + IRQ_HANDLER_ISSUE - 1;
   m->prev_pairable = 0;
   m->slot_b = 0;
   m->new_stream = 1;
-  m->stream_anchor = n + IRQ_HANDLER_ISSUE - 1;
+  m->stream_anchor = hart + IRQ_HANDLER_ISSUE - 1;
   m->stream_k = 0;
 }
 
@@ -1175,21 +1332,25 @@ static int released(int64_t cycle) {
   return unfrozen >= m->stream_k;
 }
 
+/* The instruction joins the previous one as slot B */
+static int pairs_with_previous(const insn_t *in) {
+  if (!m->prev_valid || !m->prev_pairable || m->new_stream || issues_alone(in)) return 0;
+  int64_t cycle = m->prev_issue;
+  int conflict = (is_mem(in) && m->prev_mem) || (is_muldiv(in) && m->prev_muldiv) ||
+                 (is_transfer(in) && m->prev_branch);
+  if (m->prev_rd) {
+    if (in->reads_rs1 && in->rs1 == m->prev_rd) conflict = 1;
+    if (in->reads_rs2 && in->rs2 == m->prev_rd) conflict = 1;
+    if (in->writes_rd && in->rd == m->prev_rd) conflict = 1;
+  }
+  return !conflict && sources_ready(in, cycle) && store_rule_ok(in, cycle);
+}
+
 /* Issue cycle of the next instruction in program order */
 static int64_t schedule(const insn_t *in) {
-  if (m->prev_valid && m->prev_pairable && !m->new_stream && !issues_alone(in)) {
-    int64_t cycle = m->prev_issue;
-    int conflict = (is_mem(in) && m->prev_mem) || (is_muldiv(in) && m->prev_muldiv) ||
-                   (is_transfer(in) && m->prev_branch);
-    if (m->prev_rd) {
-      if (in->reads_rs1 && in->rs1 == m->prev_rd) conflict = 1;
-      if (in->reads_rs2 && in->rs2 == m->prev_rd) conflict = 1;
-      if (in->writes_rd && in->rd == m->prev_rd) conflict = 1;
-    }
-    if (!conflict && sources_ready(in, cycle) && store_rule_ok(in, cycle)) {
-      m->slot_b = 1;
-      return cycle;
-    }
+  if (pairs_with_previous(in)) {
+    m->slot_b = 1;
+    return m->prev_issue;
   }
 
   int64_t cycle = m->prev_issue + 1;
@@ -1223,6 +1384,8 @@ typedef struct {
   int btic_flush;
   int mret;         /* an mret that returns */
   int mret_enabled; /* and would return with interrupts enabled */
+  int bus;          /* it went out on the master port */
+  bus_access_t bus_access;
 } outcome_t;
 
 static uint32_t mul_high(int64_t a, int64_t b) { return (uint32_t)((uint64_t)(a * b) >> 32); }
@@ -1277,6 +1440,65 @@ static void raise_trap(outcome_t *out, uint32_t cause, uint32_t tval) {
   out->trap = 1;
   out->cause = cause;
   out->tval = tval;
+}
+
+/* Address of a load or store that goes out on the master port: aligned, in
+   peripheral space and with the bus built in */
+static int bus_access_of(const insn_t *in, uint32_t *addr) {
+  uint32_t w = in->expanded;
+  int32_t offset;
+  if (!m->bus_present) return 0;
+  if (in->cls == CLASS_LOAD) offset = sign_extend(bits(w, 31, 20), 12);
+  else if (in->cls == CLASS_STORE) offset = sign_extend(bits(w, 31, 25) << 5 | bits(w, 11, 7), 12);
+  else return 0;
+  int size = 1 << (bits(w, 14, 12) & 3);
+  *addr = m->x[in->rs1] + (uint32_t)offset;
+  return !(*addr & (size - 1)) && in_periph(*addr);
+}
+
+/* Privilege of data accesses, as AxPROT[0] shows it */
+static int data_privileged(void) {
+  uint32_t priv = m->priv;
+  if (priv == PRIV_M && (m->mstatus & MSTATUS_MPRV))
+    priv = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
+  return priv == PRIV_M;
+}
+
+/* A load or store on the master port; its error is an access fault */
+static void bus_execute(const insn_t *in, uint32_t addr, outcome_t *out) {
+  uint32_t w = in->expanded;
+  int f3 = bits(w, 14, 12);
+  int size = 1 << (f3 & 3);
+  int shift = 8 * (addr & 3);
+  uint32_t mask = (size == 4 ? 0xFFFFFFFFu : (1u << (8 * size)) - 1u) << shift;
+  bus_access_t *access = &out->bus_access;
+
+  out->bus = 1;
+  access->write = in->cls == CLASS_STORE;
+  access->addr = addr;
+  access->size = f3 & 3;
+  access->prot = data_privileged();
+  access->strb = access->write ? ((1 << size) - 1) << (addr & 3) : 0;
+  access->wdata = access->write ? (m->x[in->rs2] << shift) & mask : 0;
+  access->resp = bus_response(addr);
+  if (access->resp != BUS_RESP_OKAY) {
+    raise_trap(out, access->write ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS, addr);
+    return;
+  }
+  if (access->write) {
+    bus_set_word(addr & ~3u, access->wdata, mask);
+    out->mem_we = 1;
+    out->mem_addr = addr;
+    out->mem_strb = access->strb;
+    out->mem_data = access->wdata;
+    return;
+  }
+  uint32_t value = (bus_word(addr & ~3u) & mask) >> shift;
+  if (f3 == 0) value = (uint32_t)sign_extend(value, 8);
+  if (f3 == 1) value = (uint32_t)sign_extend(value, 16);
+  out->rd_value = value;
+  out->rd_we = in->writes_rd;
+  out->rd_taint = 1;
 }
 
 static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
@@ -1364,6 +1586,10 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
         raise_trap(out, CAUSE_LOAD_MISALIGNED, addr);
         return;
       }
+      if (in_periph(addr) && m->bus_present) {
+        bus_execute(in, addr, out);
+        return;
+      }
       if (!in_itcm(addr) && !in_dtcm(addr)) {
         raise_trap(out, CAUSE_LOAD_ACCESS, addr);
         return;
@@ -1387,6 +1613,10 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       out->diverge = m->x_taint[in->rs1];
       if (addr & (size - 1)) {
         raise_trap(out, CAUSE_STORE_MISALIGNED, addr);
+        return;
+      }
+      if (in_periph(addr) && m->bus_present) {
+        bus_execute(in, addr, out);
         return;
       }
       if (!in_itcm(addr) && !in_dtcm(addr)) {
@@ -1489,6 +1719,70 @@ static void take_trap(outcome_t *out) {
 /* DPI interface                                                            */
 /* ------------------------------------------------------------------------ */
 
+static void bus_record(const bus_access_t *access, int64_t cycle, int64_t response) {
+  if (m->bus_count == BUS_QUEUE) {
+    model_error("more than %d bus accesses not taken by the testbench; the oldest is dropped",
+                BUS_QUEUE);
+    m->bus_head = (m->bus_head + 1) % BUS_QUEUE;
+    m->bus_count--;
+  }
+  bus_access_t *entry = &m->bus_queue[(m->bus_head + m->bus_count) % BUS_QUEUE];
+  *entry = *access;
+  entry->cycle = cycle;
+  entry->response = response;
+  m->bus_count++;
+}
+
+void ams_model_set_bus(int latency, unsigned mem_base, unsigned mem_last, unsigned slverr_base,
+                       unsigned slverr_last, unsigned decerr_base, unsigned decerr_last) {
+  if (!m || !m->inited || m->steps) {
+    model_error("set_bus must come after init and before the first step");
+    return;
+  }
+  if (latency < 1) {
+    model_error("set_bus: a response comes one cycle after the address at the earliest");
+    return;
+  }
+  m->bus_present = 1;
+  m->bus_latency = latency;
+  m->bus_mem_base = mem_base;
+  m->bus_mem_last = mem_last;
+  m->bus_slverr_base = slverr_base;
+  m->bus_slverr_last = slverr_last;
+  m->bus_decerr_base = decerr_base;
+  m->bus_decerr_last = decerr_last;
+}
+
+void ams_model_bus_write(unsigned addr, unsigned word) {
+  if (!m || !m->inited) {
+    model_error("bus_write called before a successful init");
+    return;
+  }
+  if ((addr & 3) || !in_periph(addr)) {
+    model_error("bus_write: 0x%08x is not an aligned peripheral address", addr);
+    return;
+  }
+  bus_set_word(addr, word, 0xFFFFFFFFu);
+}
+
+int ams_model_bus_next(int *write, unsigned *addr, int *size, int *prot, int *strb,
+                       unsigned *wdata, int *resp, unsigned *cycle, unsigned *response) {
+  if (!m || !m->bus_count) return 0;
+  const bus_access_t *entry = &m->bus_queue[m->bus_head];
+  *write = entry->write;
+  *addr = entry->addr;
+  *size = entry->size;
+  *prot = entry->prot;
+  *strb = entry->strb;
+  *wdata = entry->wdata;
+  *resp = entry->resp;
+  *cycle = (unsigned)entry->cycle;
+  *response = (unsigned)entry->response;
+  m->bus_head = (m->bus_head + 1) % BUS_QUEUE;
+  m->bus_count--;
+  return 1;
+}
+
 int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   if (!m) m = (model_t *)malloc(sizeof(*m));
   if (!m) return -1;
@@ -1512,6 +1806,9 @@ int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   m->irq_checked = -1;
   m->irq_block = -1;
   m->enable_cycle = -1;
+  m->irq_forced = -1;
+  m->bus_latency = BUS_DEFAULT_LATENCY;
+  m->bus_mem_base = m->bus_slverr_base = m->bus_decerr_base = 1;
   for (int i = 0; i < IRQ_HISTORY; i++) m->irq_history[i].cycle = -100;
   m->inited = 1;
   return 0;
@@ -1612,8 +1909,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   }
 
   insn_t in;
-  int64_t issue, wb, wb_real;
-  int counter_inhibit;
+  int64_t issue, wb, wb_first, wb_real;
+  int stalled, counter_inhibit;
   outcome_t out;
   for (;;) {
     /* Fetch, decode and place in an issue cycle */
@@ -1622,33 +1919,47 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     issue = schedule(&in);
     wb = issue + (in.cls == CLASS_DIV ? DIV_WB_OFFSET : WB_OFFSET);
 
+    /* The real cycle in which WB begins. An older partner may already have
+       found that its younger partner stalls this WB cycle on the bus. */
+    stalled = m->stall_valid && m->stall_hart == wb;
+    wb_first = stalled ? m->stall_start : real_cycle(wb);
+
     /* An interrupt taken before this instruction reaches WB flushes it */
     int source;
-    int64_t taken = irq_scan(wb - 1, &source);
+    int64_t taken = irq_scan(wb_first - 1, &source);
     if (taken >= 0) {
       m->slot_b = slot_b_before;
       irq_enter(taken, source, 0);
       continue;
     }
     if (m->irq_present && in.cls == CLASS_SYSTEM && in.expanded == WFI_BITS && m->priv == PRIV_M) {
-      wb = irq_wfi_commit(wb);
-      if (wb < 0) {
+      int64_t woken = irq_wfi_commit(wb_first);
+      if (woken < 0) {
         model_error("wfi at %08x waits for ever: no interrupt source can wake it", m->pc);
         return -3;
       }
-      m->irq_checked = wb - 1;
+      wb += woken - wb_first;
+      wb_first = woken;
+      m->irq_checked = woken - 1;
     }
-    if (m->irq_present) irq_advance(wb);
-    if (m->enable_cycle != wb) {
-      m->enable_cycle = wb;
+
+    /* A peripheral access holds WB until its response */
+    uint32_t bus_addr;
+    if (!stalled && bus_access_of(&in, &bus_addr)) {
+      bus_stall(wb, wb_first);
+      stalled = 1;
+    }
+    wb_real = stalled ? real_cycle(wb) : wb_first;
+    if (m->irq_present) irq_advance(wb_first);
+    if (m->enable_cycle != wb_real) {
+      m->enable_cycle = wb_real;
       m->enable_at_start = hart_irq_enabled();
     }
-    wb_real = real_cycle(wb);
 
     /* Execute in WB order. An interrupt taken in this WB cycle lets the
        instruction commit unless it carries an exception, so only then is
        it tried on a copy of the model. */
-    int take_now = m->irq_present && irq_take_at(wb, &source);
+    int take_now = irq_take_window(wb_first, wb_real, &source);
     if (take_now) {
       if (!m_backup) m_backup = (model_t *)malloc(sizeof(*m));
       if (!m_backup) return -1;
@@ -1659,20 +1970,23 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     m->wb_hart = wb;
     execute(&in, wb_real, &out);
     if (take_now && out.trap) {
+      /* The access that lost to the interrupt was on the bus all the same */
       memcpy(m, m_backup, sizeof(*m));
+      if (out.bus) bus_record(&out.bus_access, wb_first, wb_real);
       m->slot_b = slot_b_before;
-      irq_enter(wb, source, 0);
+      irq_enter(wb_real, source, 0);
       continue;
     }
     break;
   }
   m->steps++;
   m->wb_hart = wb;
+  if (out.bus) bus_record(&out.bus_access, wb_first, wb_real);
   if (out.trap) {
     out.rd_we = 0;
     out.mem_we = 0;
     take_trap(&out);
-    if (m->irq_checked < wb) m->irq_checked = wb;
+    if (m->irq_checked < wb_real) m->irq_checked = wb_real;
   }
 
   /* Results */
@@ -1753,12 +2067,24 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   m->pc = out.next_pc;
   if (end) m->finished = 1;
 
+  /* A younger partner that goes out on the bus holds this WB cycle too, so
+     this instruction commits with it at the response */
+  if (!end && !out.trap && !stalled && m->prev_pairable) {
+    insn_t next;
+    uint32_t next_addr;
+    fetch_decode(m->pc, &next);
+    if (pairs_with_previous(&next) && bus_access_of(&next, &next_addr)) {
+      bus_stall(wb, wb_real);
+      *cycle = (unsigned)real_cycle(wb);
+    }
+  }
+
   /* An mret restores the level or chains into the source offered now */
   if (m->irq_present && out.mret) {
     int source;
-    m->irq_block = wb;
-    if (out.mret_enabled && (m->mie & MIE_MEIE) && irq_offered(wb, 1, &source)) {
-      irq_enter(wb, source, 1);
+    m->irq_block = wb_real;
+    if (out.mret_enabled && (m->mie & MIE_MEIE) && irq_offered(wb_real, 1, &source)) {
+      irq_enter(wb_real, source, 1);
     } else {
       m->irq_next.level = m->irq_now.saved;
       irq_mark_event();

@@ -30,6 +30,28 @@ void ams_model_irq_present(int on);
    Call after init, before the model has passed that cycle. */
 void ams_model_irq_event(unsigned cycle0, int source, int level);
 
+/* The master port is built and answers like the testbench's responder: an
+   address is accepted at once and answered `latency` cycles later (1 or
+   more). Addresses in [slverr_base, slverr_last] answer SLVERR, then those in
+   [decerr_base, decerr_last] DECERR, then those in [mem_base, mem_last] OKAY
+   from a memory that starts at zero, and all others DECERR. A range with base
+   above last is empty. Call after init and before the first step. Without
+   it, peripheral accesses fault as they do while the port is not built. */
+void ams_model_set_bus(int latency, unsigned mem_base, unsigned mem_last, unsigned slverr_base,
+                       unsigned slverr_last, unsigned decerr_base, unsigned decerr_last);
+
+/* Put a word into the peripheral memory (aligned address), for example what
+   the responder holds when the model starts again after a core reset */
+void ams_model_bus_write(unsigned addr, unsigned word);
+
+/* Oldest bus access the model predicts and the testbench has not taken yet,
+   accesses that lost to an interrupt included. Returns 0 when there is none.
+   size is AxSIZE, prot AxPROT, strb and wdata the lanes of the aligned word
+   (0 for a read), resp the response, cycle the WB cycle in which it goes out
+   and response the cycle in which its response is taken. */
+int ams_model_bus_next(int *write, unsigned *addr, int *size, int *prot, int *strb,
+                       unsigned *wdata, int *resp, unsigned *cycle, unsigned *response);
+
 /* Next instruction in program order that retires or traps. Returns 0
    normally, 1 for the store to tohost, negative on a model error. cycle is
    the predicted WB cycle. For an instruction access fault, instr is 0 when

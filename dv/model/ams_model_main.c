@@ -9,7 +9,9 @@ static void usage(const char *name) {
   fprintf(stderr,
           "usage: %s PROGRAM.hex [--boot ADDR] [--hart ID] [--max-steps N] "
           "[--uncorrectable ADDR]... [--slot-phase COUNT] [--slot-mode]\n"
-          "       [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--quiet]\n",
+          "       [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--bus-latency N]\n"
+          "       [--bus-mem BASE:LAST] [--bus-slverr BASE:LAST] [--bus-decerr BASE:LAST]\n"
+          "       [--bus-off] [--bus-trace] [--bus-write ADDR:WORD]... [--quiet]\n",
           name);
 }
 
@@ -24,6 +26,11 @@ int main(int argc, char **argv) {
   unsigned irq_cycle[256];
   int irq_source[256], irq_level[256];
   int irq_count = 0, irq_on = 0;
+  /* The testbench's responder without options: DECERR everywhere */
+  int bus_on = 1, bus_trace = 0, bus_latency = 2;
+  unsigned bus_range[3][2] = {{1, 0}, {1, 0}, {1, 0}};
+  unsigned bus_poke[64][2];
+  int bus_pokes = 0;
 
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--boot") && i + 1 < argc) {
@@ -49,6 +56,25 @@ int main(int argc, char **argv) {
       irq_count++;
     } else if (!strcmp(argv[i], "--irq-on")) {
       irq_on = 1;
+    } else if (!strcmp(argv[i], "--bus-latency") && i + 1 < argc) {
+      bus_latency = (int)strtol(argv[++i], NULL, 0);
+    } else if ((!strcmp(argv[i], "--bus-mem") || !strcmp(argv[i], "--bus-slverr") ||
+                !strcmp(argv[i], "--bus-decerr")) && i + 1 < argc) {
+      int which = argv[i][6] == 'm' ? 0 : argv[i][6] == 's' ? 1 : 2;
+      if (sscanf(argv[++i], "%x:%x", &bus_range[which][0], &bus_range[which][1]) != 2) {
+        usage(argv[0]);
+        return 2;
+      }
+    } else if (!strcmp(argv[i], "--bus-write") && i + 1 < argc && bus_pokes < 64) {
+      if (sscanf(argv[++i], "%x:%x", &bus_poke[bus_pokes][0], &bus_poke[bus_pokes][1]) != 2) {
+        usage(argv[0]);
+        return 2;
+      }
+      bus_pokes++;
+    } else if (!strcmp(argv[i], "--bus-off")) {
+      bus_on = 0;
+    } else if (!strcmp(argv[i], "--bus-trace")) {
+      bus_trace = 1;
     } else if (!strcmp(argv[i], "--quiet")) {
       quiet = 1;
     } else if (argv[i][0] != '-' && !hex) {
@@ -72,6 +98,11 @@ int main(int argc, char **argv) {
   if (irq_on) ams_model_irq_present(1);
   for (int i = 0; i < irq_count; i++)
     ams_model_irq_event(irq_cycle[i] + 2, irq_source[i], irq_level[i]);
+  if (bus_on) {
+    ams_model_set_bus(bus_latency, bus_range[0][0], bus_range[0][1], bus_range[1][0],
+                      bus_range[1][1], bus_range[2][0], bus_range[2][1]);
+    for (int i = 0; i < bus_pokes; i++) ams_model_bus_write(bus_poke[i][0], bus_poke[i][1]);
+  }
 
   /* Columns: cycle pc instr rd value store-address strobe store-data cause tval flags */
   for (unsigned long step = 0; step < max_steps; step++) {
@@ -80,6 +111,14 @@ int main(int argc, char **argv) {
     int status = ams_model_step(&cycle, &pc, &instr, &rd_we, &rd, &rd_wdata, &mem_we, &mem_addr,
                                 &mem_strb, &mem_wdata, &trap, &cause, &tval);
     if (status < 0) return 2;
+    int write, size, prot, strb, resp;
+    unsigned addr, wdata, out_cycle, response;
+    while (ams_model_bus_next(&write, &addr, &size, &prot, &strb, &wdata, &resp, &out_cycle,
+                              &response)) {
+      if (bus_trace && !quiet)
+        printf("%8u bus %s %08x size %d prot %d strb %x data %08x resp %d response %u\n",
+               out_cycle, write ? "write" : "read ", addr, size, prot, strb, wdata, resp, response);
+    }
     int unknown, taint, diverge;
     ams_model_last_flags(&unknown, &taint, &diverge);
     if (!quiet) {

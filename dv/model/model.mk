@@ -112,3 +112,21 @@ model-irq: $(MODEL_BIN) $(IRQ_HEX)
 	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
 	  fi; \
 	done; exit $$status
+
+# Peripheral programs: each must pass on the model with the responder set up
+# as its tb-args line says
+PERIPH_SOURCES = $(wildcard dv/tests/cases/periph/*.S dv/tests/cases/periph/*.c)
+PERIPH_PROGRAMS = $(sort $(basename $(notdir $(PERIPH_SOURCES))))
+PERIPH_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(PERIPH_PROGRAMS)))
+
+.PHONY: model-periph
+model-periph: $(MODEL_BIN) $(PERIPH_HEX)
+	@status=0; for program in $(PERIPH_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
+TOP_TESTS += model-periph

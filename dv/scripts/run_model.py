@@ -4,8 +4,10 @@
 A source line "tb-args: ..." may carry +double=ADDR,... (uncorrectable words,
 @symbol for a symbol's address) and +hart_id=HEX, the same as for the testbench,
 +slot_phase=N, the slot counter's value in cycle 0, and the interrupt schedule
-+irq=CYCLE:SOURCE:LEVEL,... or +irq_on. For +slot_phase=random
-the program must pass at every phase, so the model runs it 16 times.
++irq=CYCLE:SOURCE:LEVEL,... or +irq_on, and the peripheral bus
++periph_latency=N, +periph_mem, +periph_slverr and +periph_decerr=BASE:LAST or
++periph_off. For +slot_phase=random the program must pass at every phase, so
+the model runs it 16 times.
 """
 
 import argparse
@@ -75,6 +77,12 @@ def main():
             command += ["--irq-on"]
         elif key == "+hart_id":
             command += ["--hart", hex(int(value, 16))]
+        elif key == "+periph_latency":
+            command += ["--bus-latency", value]
+        elif key in ("+periph_mem", "+periph_slverr", "+periph_decerr"):
+            command += ["--bus-" + key[len("+periph_"):], value]
+        elif key == "+periph_off":
+            command += ["--bus-off"]
         elif key == "+slot_phase":
             phases = range(16) if value == "random" else [int(value, 0) % 16]
     for phase in phases:

@@ -208,44 +208,6 @@ module ams_tb;
       .ecc_uncorrectable_o(ecc_uncorrectable)
   );
 
-  // Peripheral bus
-  ams_tb_axi_responder #(
-      .ID_W  (1),
-      .DATA_W(32)
-  ) u_periph (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .awvalid_i(m_awvalid),
-      .awready_o(m_awready),
-      .awid_i   (m_awid),
-      .awaddr_i (m_awaddr),
-      .awlen_i  (m_awlen),
-      .awsize_i (m_awsize),
-      .awburst_i(m_awburst),
-      .wvalid_i (m_wvalid),
-      .wready_o (m_wready),
-      .wdata_i  (m_wdata),
-      .wstrb_i  (m_wstrb),
-      .wlast_i  (m_wlast),
-      .bvalid_o (m_bvalid),
-      .bready_i (m_bready),
-      .bid_o    (m_bid),
-      .bresp_o  (m_bresp),
-      .arvalid_i(m_arvalid),
-      .arready_o(m_arready),
-      .arid_i   (m_arid),
-      .araddr_i (m_araddr),
-      .arlen_i  (m_arlen),
-      .arsize_i (m_arsize),
-      .arburst_i(m_arburst),
-      .rvalid_o (m_rvalid),
-      .rready_i (m_rready),
-      .rid_o    (m_rid),
-      .rdata_o  (m_rdata),
-      .rresp_o  (m_rresp),
-      .rlast_o  (m_rlast)
-  );
-
   // DMA master on the slave port
   ams_tb_dma #(
       .ID_W(S_AXI_ID_W)
@@ -319,6 +281,7 @@ module ams_tb;
   bit          dma_used;
   bit          check_memory;
   int          slot_phase;
+  bit          periph_off;
 
   // ---------------------------------------------------------------------------
   // TCM backdoor
@@ -592,6 +555,8 @@ module ams_tb;
   int unsigned   commit_count;
   int unsigned   total_cycles;
   int unsigned   restarts;
+  bus_access_t   model_bus     [$];
+  int unsigned   bus_checked;
 
   // The reset whose release starts the count
   function automatic string reset_name();
@@ -600,10 +565,14 @@ module ams_tb;
   endfunction
 
   function automatic void model_start();
+    // Accesses of the run that ends are compared as far as both sides got
+    check_bus(1'b0);
+    model_bus.delete();
     if (ams_model_init(hex_path, BOOT_ADDR, hart_id) != 0) begin
       $fatal(1, "ams_tb: the model could not load %s", hex_path);
     end
     u_irq.tell_model();
+    if (!periph_off) u_periph.tell_model();
     have_pending = 1'b0;
     offset_known = 1'b0;
     late_reported = 1'b0;
@@ -751,6 +720,100 @@ module ams_tb;
     have_pending = 1'b0;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Bus check: every access the responder completed against the model's
+  // predictions, in order
+  // ---------------------------------------------------------------------------
+
+  function automatic void bus_mismatch(string field, bus_access_t seen, logic [31:0] expected,
+                                       logic [31:0] value);
+    error_count++;
+    $error("ams_tb: %s bus %s at %08h taken in cycle %0d: %s expected %08h seen %08h", hex_path,
+           seen.write ? "write" : "read", seen.addr, seen.cycle, field, expected, value);
+    if (error_count >= max_errors) $fatal(1, "ams_tb: %0d errors, stopping", error_count);
+  endfunction
+
+  function automatic void compare_bus(bus_access_t expected, bus_access_t seen);
+    if (seen.write != expected.write)
+      bus_mismatch("write", seen, 32'(expected.write), 32'(seen.write));
+    if (seen.addr !== expected.addr) bus_mismatch("address", seen, expected.addr, seen.addr);
+    if (seen.size !== expected.size) bus_mismatch("size", seen, 32'(expected.size), 32'(seen.size));
+    if (seen.prot !== expected.prot) bus_mismatch("prot", seen, 32'(expected.prot), 32'(seen.prot));
+    if (expected.write) begin
+      if (seen.strb !== expected.strb)
+        bus_mismatch("wstrb", seen, 32'(expected.strb), 32'(seen.strb));
+      if (seen.wdata !== expected.wdata) bus_mismatch("wdata", seen, expected.wdata, seen.wdata);
+    end
+    if (seen.resp !== expected.resp)
+      bus_mismatch("response", seen, 32'(expected.resp), 32'(seen.resp));
+    if (seen.cycle != expected.cycle)
+      bus_mismatch("address cycle", seen, expected.cycle, seen.cycle);
+    if (seen.response != expected.response)
+      bus_mismatch("response cycle", seen, expected.response, seen.response);
+  endfunction
+
+  function automatic void check_bus(bit final_check);
+    bus_access_t entry;
+    int          write;
+    int unsigned addr;
+    int          size;
+    int          prot;
+    int          strb;
+    int unsigned wdata;
+    int          resp;
+    int unsigned cycle;
+    int unsigned response;
+
+    while (ams_model_bus_next(
+        write, addr, size, prot, strb, wdata, resp, cycle, response
+    ) != 0) begin
+      entry = '{
+          write: write[0],
+          addr: addr,
+          size: size[2:0],
+          prot: prot[2:0],
+          strb: strb[3:0],
+          wdata: wdata,
+          resp: resp[1:0],
+          cycle: int'(cycle),
+          response: int'(response),
+          epoch: int'(restarts)
+      };
+      model_bus.push_back(entry);
+    end
+
+    // The response of an access that a core reset cut off is dropped
+    while (u_periph.log_done.size() > 0 && u_periph.log_done[0].epoch != int'(restarts)) begin
+      entry = u_periph.log_done.pop_front();
+      $display("ams_tb: bus %s at %08h from before the restart completed in cycle %0d",
+               entry.write ? "write" : "read", entry.addr, entry.response);
+    end
+
+    while (u_periph.log_done.size() > 0 && model_bus.size() > 0) begin
+      compare_bus(model_bus.pop_front(), u_periph.log_done.pop_front());
+      bus_checked++;
+    end
+
+    if (final_check) begin
+      if (bus_checked > 0) $display("ams_tb: %0d bus accesses checked", bus_checked);
+      foreach (u_periph.log_done[i]) begin
+        error_count++;
+        $error("ams_tb: %s bus %s at %08h in cycle %0d that the model does not predict", hex_path,
+               u_periph.log_done[i].write ? "write" : "read", u_periph.log_done[i].addr,
+               u_periph.log_done[i].cycle);
+      end
+      foreach (model_bus[i]) begin
+        error_count++;
+        $error("ams_tb: %s no bus %s at %08h, predicted in cycle %0d", hex_path,
+               model_bus[i].write ? "write" : "read", model_bus[i].addr, model_bus[i].cycle);
+      end
+      if (u_periph.busy()) begin
+        error_count++;
+        $error("ams_tb: %s a bus access is still open at the end", hex_path);
+      end
+    end
+  endfunction
+
   // Lanes in order, lane 0 the older
   function automatic void check_cycle();
     commit_trace_t trace;
@@ -767,6 +830,7 @@ module ams_tb;
     end
     if (trace.lane0.valid) check_lane(trace.lane0, trace.cycle, 0);
     if (trace.lane1.valid && !program_done) check_lane(trace.lane1, trace.cycle, 1);
+    check_bus(1'b0);
 
     // A predicted commit that has not come
     if (!program_done && !trace.lane0.valid && offset_known && !in_reset) begin
@@ -789,6 +853,66 @@ module ams_tb;
       .cycle_known_i(offset_known && running),
       .cycle_i      (run_cycle - cycle_offset),
       .irq_o        (irq)
+  );
+
+  // The hart's bus requests are blocked from the second edge that sees the
+  // core reset asserted, and no address may be taken from then on
+  logic [1:0] core_reset_sync;
+  logic       hart_blocked;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) core_reset_sync <= '0;
+    else core_reset_sync <= {core_reset_sync[0], core_rst_n};
+  end
+
+  assign hart_blocked = !core_reset_sync[1];
+
+  // Peripheral bus, with the same cycle numbering
+  ams_tb_axi_responder #(
+      .ID_W  (1),
+      .DATA_W(32)
+  ) u_periph (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cycle_known_i (offset_known && running),
+      .cycle_i       (run_cycle - cycle_offset),
+      .epoch_i       (int'(restarts)),
+      .hart_blocked_i(hart_blocked),
+      .awvalid_i     (m_awvalid),
+      .awready_o     (m_awready),
+      .awid_i        (m_awid),
+      .awaddr_i      (m_awaddr),
+      .awlen_i       (m_awlen),
+      .awsize_i      (m_awsize),
+      .awburst_i     (m_awburst),
+      .awlock_i      (m_awlock),
+      .awcache_i     (m_awcache),
+      .awprot_i      (m_awprot),
+      .wvalid_i      (m_wvalid),
+      .wready_o      (m_wready),
+      .wdata_i       (m_wdata),
+      .wstrb_i       (m_wstrb),
+      .wlast_i       (m_wlast),
+      .bvalid_o      (m_bvalid),
+      .bready_i      (m_bready),
+      .bid_o         (m_bid),
+      .bresp_o       (m_bresp),
+      .arvalid_i     (m_arvalid),
+      .arready_o     (m_arready),
+      .arid_i        (m_arid),
+      .araddr_i      (m_araddr),
+      .arlen_i       (m_arlen),
+      .arsize_i      (m_arsize),
+      .arburst_i     (m_arburst),
+      .arlock_i      (m_arlock),
+      .arcache_i     (m_arcache),
+      .arprot_i      (m_arprot),
+      .rvalid_o      (m_rvalid),
+      .rready_i      (m_rready),
+      .rid_o         (m_rid),
+      .rdata_o       (m_rdata),
+      .rresp_o       (m_rresp),
+      .rlast_o       (m_rlast)
   );
 
   // ---------------------------------------------------------------------------
@@ -857,6 +981,8 @@ module ams_tb;
       u_dma.report();
     end
     if (check_memory) check_memory_contents();
+    check_bus(1'b1);
+    error_count += u_periph.error_count;
     error_count += u_dma.error_count;
     error_count += u_irq.error_count;
     dump_words();
@@ -879,6 +1005,7 @@ module ams_tb;
     error_count = 0;
     total_cycles = 0;
     restarts = 0;
+    bus_checked = 0;
 
     if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "ams_tb: no +hex=<program>");
     hart_id = 0;
@@ -920,6 +1047,7 @@ module ams_tb;
     void'($value$plusargs("dma_readback=%s", dma_readback));
     dma_used = dma_boot || dma_traffic || dma_early || dma_hold > 0 || dma_readback != "";
     check_memory = !$test$plusargs("no_check_memory");
+    periph_off = $test$plusargs("periph_off");
     begin
       string phase_text;
 

@@ -41,6 +41,54 @@ package ams_tb_pkg;
   // captures, corrected-error and slot event counters)
   import "DPI-C" function int ams_model_rd_unknown();
 
+  // Peripheral bus: the responder's decode and latency, its memory, and the
+  // accesses the model predicts, in order
+  import "DPI-C" function void ams_model_set_bus(
+    input int          latency,
+    input int unsigned mem_base,
+    input int unsigned mem_last,
+    input int unsigned slverr_base,
+    input int unsigned slverr_last,
+    input int unsigned decerr_base,
+    input int unsigned decerr_last
+  );
+  import "DPI-C" function void ams_model_bus_write(
+    input int unsigned addr,
+    input int unsigned word
+  );
+  import "DPI-C" function int ams_model_bus_next(
+    output int          write,
+    output int unsigned addr,
+    output int          size,
+    output int          prot,
+    output int          strb,
+    output int unsigned wdata,
+    output int          resp,
+    output int unsigned cycle,
+    output int unsigned response
+  );
+
+  localparam int unsigned BUS_DEFAULT_LATENCY = 2;
+  localparam logic [1:0] BUS_RESP_OKAY = 2'b00;
+  localparam logic [1:0] BUS_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] BUS_RESP_DECERR = 2'b11;
+
+  // One access on the master port. cycle is the cycle in which the address
+  // is taken and response the one in which the response is, -1 before the
+  // cycle numbering is known. epoch counts hart restarts.
+  typedef struct {
+    bit          write;
+    logic [31:0] addr;
+    logic [2:0]  size;
+    logic [2:0]  prot;
+    logic [3:0]  strb;
+    logic [31:0] wdata;
+    logic [1:0]  resp;
+    int          cycle;
+    int          response;
+    int          epoch;
+  } bus_access_t;
+
   localparam int unsigned DATA_W = 64;
   localparam int unsigned CHECK_W = 8;
   localparam int unsigned WORD_W = DATA_W + CHECK_W;

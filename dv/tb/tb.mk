@@ -8,7 +8,7 @@ TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 # Extra plusargs for every run (for example +trace)
 TB_PLUSARGS ?=
 
-TOP_GROUPS = timing isa btic reset dma irq
+TOP_GROUPS = timing isa btic reset dma irq periph
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
 TOP_PROGRAMS = $(sort $(basename $(notdir $(TOP_SOURCES)))) $(RANDOM_PROGRAMS)
 TOP_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix .result,$(TOP_PROGRAMS)))
@@ -142,6 +142,21 @@ $(TB_BUILD)/run/tb_catches_dma_data_error.result: $(SW_BUILD)/dma_strict_busy.he
 
 TOP_RESULTS += $(TB_BUILD)/run/tb_catches_dma_interference.result \
                $(TB_BUILD)/run/tb_catches_dma_data_error.result
+
+# The bus check must be able to fail: a model told one cycle more than the
+# responder's latency must see every response come early
+$(TB_BUILD)/run/tb_catches_bus_latency.result: $(SW_BUILD)/periph_lat3.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@log=$(@D)/tb_catches_bus_latency.log; \
+	$(SIM) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$< +periph_mem=40000000:40000fff +periph_latency=3 +periph_model_latency=4 > $$log 2>&1 || true; \
+	if grep -q "^ERROR.*ams_tb: .*response cycle expected" $$log && ! grep -q "^ams_tb: PASS" $$log; then \
+	  echo "PASS tb_catches_bus_latency" > $@; \
+	else \
+	  echo "FAIL tb_catches_bus_latency (no early response reported)" > $@; \
+	fi
+
+TOP_RESULTS += $(TB_BUILD)/run/tb_catches_bus_latency.result
 
 # Boot by DMA for programs with initialized data in DTCM: the FOC step and
 # the load and store program
