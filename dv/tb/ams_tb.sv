@@ -785,7 +785,7 @@ module ams_tb;
     // The response of an access that a core reset cut off is dropped
     while (u_periph.log_done.size() > 0 && u_periph.log_done[0].epoch != int'(restarts)) begin
       entry = u_periph.log_done.pop_front();
-      $display("ams_tb: bus %s at %08h from before the restart completed in cycle %0d",
+      $display("ams_tb: bus %s at %08h from before the restart completed in cycle %0d of the rerun",
                entry.write ? "write" : "read", entry.addr, entry.response);
     end
 
