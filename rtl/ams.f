@@ -31,6 +31,7 @@ rtl/core/ams_lsu.sv
 rtl/core/ams_csr_counters.sv
 rtl/core/ams_csr_pmp_regs.sv
 rtl/core/ams_csr.sv
+rtl/master/ams_master_pkg.sv
 rtl/core/ams_backend_pkg.sv
 rtl/core/ams_issue.sv
 rtl/core/ams_ex_bypass.sv
@@ -44,6 +45,7 @@ rtl/slave/ams_axi_slave_burst.sv
 rtl/slave/ams_axi_slave_read.sv
 rtl/slave/ams_axi_slave_write.sv
 rtl/slave/ams_axi_slave.sv
+rtl/master/ams_axi_master.sv
 rtl/top/ams_reset_ctrl.sv
 rtl/top/ams_core.sv
 rtl/top/ams_top.sv

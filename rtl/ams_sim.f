@@ -26,3 +26,5 @@ rtl/slave/ams_axi_slave_checker.sv
 rtl/slave/ams_axi_slave_write_checker.sv
 rtl/slave/ams_axi_slave_read_checker.sv
 rtl/slave/ams_axi_slave_bind.sv
+rtl/master/ams_axi_master_checker.sv
+rtl/master/ams_axi_master_bind.sv

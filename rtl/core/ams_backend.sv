@@ -5,16 +5,19 @@
 // write-back, resolves branches and jalr and starts memory ops, and WB
 // commits, writes registers, accesses CSRs and takes traps and interrupts.
 // An interrupt entry redirects fetch to the vector table entry, and fetch
-// reads the handler address from it on its own.
+// reads the handler address from it on its own. A peripheral access goes to
+// the master port from WB and holds the whole hart until its response.
 module ams_backend
   import ams_pkg::*;
   import ams_backend_pkg::*;
+  import ams_master_pkg::*;
 #(
     parameter  int unsigned BTIC_ENTRIES = ams_pkg::BTIC_ENTRIES_DEFAULT,
     localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES)
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    // Slot cycle or peripheral wait: every state holds
     input  logic                                freeze_i,
     input  logic                                start_i,
     input  logic             [            31:0] boot_addr_i,
@@ -75,7 +78,12 @@ module ams_backend
     input  logic                                vector_done_i = 1'b0,
     input  logic                                vector_fault_i = 1'b0,
     input  logic                                vector_ecc_i = 1'b0,
-    input  logic             [            31:0] vector_target_i = '0
+    input  logic             [            31:0] vector_target_i = '0,
+    // Peripheral access, held in WB until the hart takes its response
+    output periph_req_t                         periph_req_o,
+    input  periph_rsp_t                         periph_rsp_i = '0,
+    output logic                                periph_ack_o,
+    output logic                                periph_stall_o
 );
 
   localparam int unsigned NUM_PIPES = 2;
@@ -100,6 +108,8 @@ module ams_backend
   logic                   redirect_vector_d;
   logic                   slave_pending_q;
   logic                   slave_refetch;
+  logic                   slave_refetch_late;
+  logic                   periph_live;
   logic            [31:0] commit_pc_q;
   logic                   commit_pc_we;
   logic            [31:0] commit_pc;
@@ -128,7 +138,8 @@ module ams_backend
     // A slave write into ITCM refetches from the next commit point. Its
     // redirect goes out at once, from a frozen slot cycle too, so that the
     // refetch is anchored at the write.
-    if (running_q && slave_write_i && !(stage_en && wb_redirect && !slave_refetch)) begin
+    if (running_q && slave_write_i && !periph_live &&
+        !(stage_en && wb_redirect && !slave_refetch)) begin
       redirect_d = '{valid: 1'b1, target: commit_pc};
       redirect_vector_d = 1'b0;
     end
@@ -161,7 +172,11 @@ module ams_backend
     end
   end
 
-  assign slave_refetch = slave_pending_q && stage_en;
+  // A peripheral access in WB may already be on the bus, so it must commit.
+  // The refetch then waits for it and leaves from its response cycle as a WB
+  // redirect to the pc after it.
+  assign slave_refetch      = slave_pending_q && stage_en && !periph_live;
+  assign slave_refetch_late = slave_pending_q && stage_en && periph_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,6 +352,9 @@ module ams_backend
   pipe_entry_t [NUM_PIPES-1:0]       mem_d;
   pipe_entry_t [NUM_PIPES-1:0]       wb_q;
   pipe_entry_t [NUM_PIPES-1:0]       wb_d;
+  pipe_entry_t [NUM_PIPES-1:0]       wb_view;
+  logic                              periph_blocking;
+  logic        [         31:0]       periph_load_data;
   write_t      [NUM_PIPES-1:0]       last_write_q;
   logic        [NUM_PIPES-1:0][31:0] ex_rs1;
   logic        [NUM_PIPES-1:0][31:0] ex_rs2;
@@ -355,6 +373,7 @@ module ams_backend
   logic                              lsu_misaligned;
   logic                              lsu_fault;
   logic                              lsu_itcm;
+  logic                              lsu_periph;
   logic        [         31:0]       lsu_load_data;
   logic                              lsu_ecc_fault;
   priv_e                             csr_data_priv;
@@ -364,7 +383,7 @@ module ams_backend
         .rs_i           (ex_q[pipe].dec.rs1),
         .regfile_value_i(ex_q[pipe].rs1_value),
         .mem_i          (mem_q),
-        .wb_i           (wb_q),
+        .wb_i           (wb_view),
         .last_write_i   (last_write_q),
         .value_o        (ex_rs1[pipe])
     );
@@ -373,7 +392,7 @@ module ams_backend
         .rs_i           (ex_q[pipe].dec.rs2),
         .regfile_value_i(ex_q[pipe].rs2_value),
         .mem_i          (mem_q),
-        .wb_i           (wb_q),
+        .wb_i           (wb_view),
         .last_write_i   (last_write_q),
         .value_o        (ex_rs2[pipe])
     );
@@ -455,6 +474,7 @@ module ams_backend
       .ex_misaligned_o  (lsu_misaligned),
       .ex_fault_o       (lsu_fault),
       .ex_itcm_o        (lsu_itcm),
+      .ex_periph_o      (lsu_periph),
       .mem_kill_i       (wb_redirect),
       .mem_load_data_o  (lsu_load_data),
       .mem_ecc_fault_o  (lsu_ecc_fault),
@@ -576,6 +596,8 @@ module ams_backend
       if (pipe == 1) begin
         mem_d[pipe].mem_addr   = ex_mem_addr;
         mem_d[pipe].store_data = ex_rs2[pipe];
+        mem_d[pipe].periph     = lsu_ex_valid && lsu_periph;
+        mem_d[pipe].priv_m     = csr_data_priv == PRIV_M;
         if (lsu_ex_valid && lsu_misaligned) begin
           mem_d[pipe].exc = '{
               valid: 1'b1,
@@ -641,6 +663,53 @@ module ams_backend
   end
 
   // ---------------------------------------------------------------------------
+  // WB: peripheral access
+  // ---------------------------------------------------------------------------
+
+  // The access goes out unless it or the older instruction of its pair traps.
+  // Pipe 0 can hold only an instruction without a memory op beside it.
+  assign periph_live = wb_q[1].valid && wb_q[1].periph && !wb_q[1].exc.valid &&
+      !(wb_q[1].slot_b && wb_q[0].valid && wb_q[0].exc.valid);
+  assign periph_blocking = periph_live && !periph_rsp_i.valid;
+  assign periph_stall_o = periph_blocking;
+  assign periph_ack_o = periph_live && periph_rsp_i.valid && !freeze_i;
+
+  always_comb begin
+    periph_req_o        = '0;
+    periph_req_o.valid  = periph_live;
+    periph_req_o.write  = wb_q[1].dec.cls == CLASS_STORE;
+    periph_req_o.addr   = wb_q[1].mem_addr;
+    periph_req_o.size   = wb_q[1].dec.mem_size;
+    periph_req_o.priv_m = wb_q[1].priv_m;
+    if (periph_req_o.write) begin
+      periph_req_o.wdata =
+          lane_data(wb_q[1].dec.mem_size, wb_q[1].mem_addr[1:0], wb_q[1].store_data);
+      periph_req_o.wstrb = lane_strobe(wb_q[1].dec.mem_size, wb_q[1].mem_addr[1:0]);
+    end
+  end
+
+  // WB as commit and the EX bypass see it: a peripheral load carries the bus
+  // data in its response cycle, and an error response is an access fault
+  assign periph_load_data = load_extend(
+      wb_q[1].dec.mem_size, wb_q[1].dec.mem_unsigned, wb_q[1].mem_addr[1:0], periph_rsp_i.rdata
+  );
+
+  always_comb begin
+    wb_view = wb_q;
+    if (wb_q[1].periph && (wb_q[1].dec.cls == CLASS_LOAD)) begin
+      wb_view[1].result = periph_load_data;
+    end
+    if (periph_live && periph_rsp_i.valid && periph_rsp_i.error) begin
+      wb_view[1].exc = '{
+          valid: 1'b1,
+          cause: (wb_q[1].dec.cls == CLASS_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS,
+          tval: wb_q[1].mem_addr,
+          ecc: 1'b0
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // WB
   // ---------------------------------------------------------------------------
 
@@ -684,11 +753,12 @@ module ams_backend
   ams_wb_commit u_wb_commit (
       .hold_i             (freeze_i),
       .cycle_i            (cycle_q),
-      .wb_i               (wb_q),
+      .wb_i               (wb_view),
       .wb_btic_hit_i      (wb_btic_hit_q),
       .wb_next_pc_i       (wb_next_pc_q),
       .wb_itcm_store_i    (wb_itcm_store_q),
       .slave_refetch_i    (slave_refetch),
+      .refetch_after_i    (slave_refetch_late),
       .commit_pc_i        (commit_pc_q),
       .mul_result_i       (mul_result_wb),
       .div_entry_i        (div_entry_q),
@@ -783,7 +853,9 @@ module ams_backend
     end
   end
 
-  assign slot_hold_o = irq_slot_hold || (irq_window_q != '0);
+  // A take due during a peripheral wait happens in the response cycle, so
+  // slots are held only from then on
+  assign slot_hold_o = (irq_slot_hold && !periph_blocking) || (irq_window_q != '0);
 
   // pc after the last commit; the boot address before the first
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -44,6 +44,8 @@ package ams_backend_pkg;
     logic [31:0] operand;      // CSR operand
     logic [31:0] mem_addr;
     logic [31:0] store_data;
+    logic        periph;       // aligned load or store to peripheral space
+    logic        priv_m;       // data privilege of the access is M
     exc_t        exc;
   } pipe_entry_t;
 

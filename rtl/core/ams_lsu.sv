@@ -4,6 +4,8 @@
 // load, and for a store merges the bytes, encodes and writes the word back in
 // the same cycle. A word that waits across frozen cycles is held and follows
 // every write that another requester makes to it, so it is never read again.
+// A peripheral access makes no TCM request here and goes on to the master
+// port from WB.
 module ams_lsu
   import ams_pkg::*;
 (
@@ -25,6 +27,7 @@ module ams_lsu
     output logic             ex_misaligned_o,
     output logic             ex_fault_o,
     output logic             ex_itcm_o,
+    output logic             ex_periph_o,
 
     // MEM
     input  logic        mem_kill_i,
@@ -74,6 +77,7 @@ module ams_lsu
   logic                   ex_aligned;
   logic                   ex_hit_itcm;
   logic                   ex_hit_dtcm;
+  logic                   ex_hit_periph;
   logic                   ex_access;
   logic [TCM_WORD_AW-1:0] ex_word_addr;
 
@@ -85,13 +89,15 @@ module ams_lsu
     endcase
   end
 
-  assign ex_hit_itcm     = in_itcm(ex_addr_i);
-  assign ex_hit_dtcm     = in_dtcm(ex_addr_i);
+  assign ex_hit_itcm = in_itcm(ex_addr_i);
+  assign ex_hit_dtcm = in_dtcm(ex_addr_i);
+  assign ex_hit_periph = in_periph(ex_addr_i);
 
   assign ex_misaligned_o = ex_valid_i && !ex_aligned;
-  assign ex_fault_o      = ex_valid_i && ex_aligned && !ex_hit_itcm && !ex_hit_dtcm;
-  assign ex_itcm_o       = ex_valid_i && ex_aligned && ex_hit_itcm;
-  assign ex_access       = ex_valid_i && ex_aligned && (ex_hit_itcm || ex_hit_dtcm);
+  assign ex_fault_o = ex_valid_i && ex_aligned && !ex_hit_itcm && !ex_hit_dtcm && !ex_hit_periph;
+  assign ex_itcm_o = ex_valid_i && ex_aligned && ex_hit_itcm;
+  assign ex_periph_o = ex_valid_i && ex_aligned && ex_hit_periph;
+  assign ex_access = ex_valid_i && ex_aligned && (ex_hit_itcm || ex_hit_dtcm);
 
   // ITCM word address bit 0 is the bank; DTCM has one bank and one bit less
   always_comb begin

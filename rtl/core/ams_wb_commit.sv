@@ -17,6 +17,7 @@ module ams_wb_commit
     input logic [1:0][31:0] wb_next_pc_i,  // pc after the instruction in program flow
     input logic wb_itcm_store_i,  // pipe 1 holds a store into ITCM
     input logic slave_refetch_i,  // a slave write into ITCM was seen
+    input logic refetch_after_i,  // the same, behind a peripheral access that commits now
     input logic [31:0] commit_pc_i,  // pc after the last commit
     input logic [31:0] mul_result_i,
     // Only the commit fields of the waiting divide are read
@@ -226,7 +227,7 @@ module ams_wb_commit
     div_flush_o = 1'b0;
     for (int unsigned pipe = 0; pipe < 2; pipe++) begin
       if (!hold && wb_i[pipe].valid && is_div[pipe]) begin
-        if (take) begin
+        if (take || refetch_after_i) begin
           div_flush_o = 1'b1;
         end else if (store_older && pipe_retire[1] && wb_itcm_store_i && pipe == 0) begin
           div_flush_o = 1'b1;
@@ -273,7 +274,7 @@ module ams_wb_commit
 
   always_comb begin
     redirect_o = trap_o || lane0_mret || lane0_refetch || store_refetch
-               || (slave_refetch_i && !hold_i);
+               || (slave_refetch_i && !hold_i) || refetch_after_i;
     redirect_irq_o = take || chain;
     if (take || chain) begin
       redirect_target_o = irq_vector_i;
@@ -285,6 +286,8 @@ module ams_wb_commit
       redirect_target_o = wb_i[1].pc + instr_length(wb_i[1].dec.compressed);
     end else if (lane0_refetch) begin
       redirect_target_o = lane0_next_pc;
+    end else if (refetch_after_i) begin
+      redirect_target_o = commit_pc_o;
     end else begin
       redirect_target_o = commit_pc_i;
     end

@@ -5,8 +5,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ams_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ams_pkg.sv" -match "*'addr'*"
 // Parameters kept for units that are not built yet
 lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*BTIC_ENTRIES*"
-// Inputs of units not built yet: master port, debug
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'m_axi_*"
+// Inputs of units not built yet: debug
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'dbg_*"
 // The commit trace is a simulation-visible point that the testbench reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'commit_trace'*"

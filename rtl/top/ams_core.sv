@@ -2,7 +2,8 @@
 // Fetch runs ahead of issue into its queue, and the back end applies the
 // release rule, so the timing seen at commit follows the program alone.
 // Interrupts are taken at WB and enter through the vector table, which fetch
-// reads in the cycles the release rule waits anyway.
+// reads in the cycles the release rule waits anyway. A peripheral access in
+// WB freezes fetch and the back end alike until its response.
 module ams_core #(
   parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
   parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
@@ -50,6 +51,11 @@ module ams_core #(
   // Slots held off during an interrupt entry
   output logic                           slot_hold_o,
 
+  // Peripheral access to the master port
+  output ams_master_pkg::periph_req_t    periph_req_o,
+  input  ams_master_pkg::periph_rsp_t    periph_rsp_i,
+  output logic                           periph_ack_o,
+
   // Status and trace
   output logic                           sleep_o,
   output logic                           ecc_uncorrectable_o,
@@ -60,6 +66,12 @@ module ams_core #(
   import ams_fetch_pkg::*;
 
   localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES);
+
+  // The whole hart holds in a slot cycle and while WB waits for the bus
+  logic                            backend_periph_stall;
+  logic                            hart_freeze;
+
+  assign hart_freeze = freeze_i || backend_periph_stall;
 
   fetch_instr_t [1:0]              fetch_id_instr;
   logic [1:0]                      id_fetch_issue_cnt;
@@ -143,7 +155,7 @@ module ams_core #(
   ) u_fetch (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .freeze_i         (freeze_i),
+    .freeze_i         (hart_freeze),
     .redirect_i       (backend_fetch_redirect),
     .itcm_req_o       (itcm_fetch_req_o),
     .itcm_gnt_i       (itcm_fetch_gnt_i),
@@ -175,7 +187,7 @@ module ams_core #(
   ) u_backend (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
-    .freeze_i            (freeze_i),
+    .freeze_i            (hart_freeze),
     .start_i             (tcm_ready_i),
     .boot_addr_i         (boot_addr_i),
     .hart_id_i           (hart_id_i),
@@ -231,7 +243,11 @@ module ams_core #(
     .vector_done_i       (fetch_backend_vector_done),
     .vector_fault_i      (fetch_backend_vector_fault),
     .vector_ecc_i        (fetch_backend_vector_ecc),
-    .vector_target_i     (fetch_backend_vector_target)
+    .vector_target_i     (fetch_backend_vector_target),
+    .periph_req_o        (periph_req_o),
+    .periph_rsp_i        (periph_rsp_i),
+    .periph_ack_o        (periph_ack_o),
+    .periph_stall_o      (backend_periph_stall)
   );
 
 endmodule

@@ -2,7 +2,8 @@
 // The hart fetches from ITCM and reaches both TCMs through one arbiter per
 // TCM. The TCMs, their arbiters, the slot counter and the slave port run on
 // rst_ni alone, so a DMA master can load firmware while core_rst_ni holds the
-// hart in reset.
+// hart in reset. So does the peripheral bus master, so that a transfer in
+// flight when the hart's reset asserts still completes on the bus.
 module ams_top #(
   parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
   parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
@@ -288,9 +289,12 @@ module ams_top #(
   );
 
   // Hart
-  logic          tcm_ready;
-  logic [1:0]    ecc_corrected_count;
-  commit_trace_t commit_trace;
+  logic                        tcm_ready;
+  logic [1:0]                  ecc_corrected_count;
+  commit_trace_t               commit_trace;
+  ams_master_pkg::periph_req_t core_master_req;
+  ams_master_pkg::periph_rsp_t master_core_rsp;
+  logic                        core_master_ack;
 
   assign tcm_ready           = itcm_init_done && dtcm_init_done && !hart_block;
   assign ecc_corrected_count = 2'(itcm_corrected) + 2'(dtcm_corrected);
@@ -331,36 +335,59 @@ module ams_top #(
     .ecc_corrected_i      (ecc_corrected_count),
     .itcm_slave_write_i   (itcm_slave_write_done),
     .slot_hold_o          (core_slot_hold),
+    .periph_req_o         (core_master_req),
+    .periph_rsp_i         (master_core_rsp),
+    .periph_ack_o         (core_master_ack),
     .sleep_o              (sleep_o),
     .ecc_uncorrectable_o  (ecc_uncorrectable_o),
     .commit_trace_o       (commit_trace)
   );
 
-  // Master port not built yet: idle, every response accepted
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awid_o    = '0;
-  assign m_axi_awaddr_o  = '0;
-  assign m_axi_awlen_o   = '0;
-  assign m_axi_awsize_o  = '0;
-  assign m_axi_awburst_o = '0;
-  assign m_axi_awlock_o  = 1'b0;
-  assign m_axi_awcache_o = '0;
-  assign m_axi_awprot_o  = '0;
-  assign m_axi_wvalid_o  = 1'b0;
-  assign m_axi_wdata_o   = '0;
-  assign m_axi_wstrb_o   = '0;
-  assign m_axi_wlast_o   = 1'b0;
-  assign m_axi_bready_o  = 1'b1;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_arid_o    = '0;
-  assign m_axi_araddr_o  = '0;
-  assign m_axi_arlen_o   = '0;
-  assign m_axi_arsize_o  = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_arlock_o  = 1'b0;
-  assign m_axi_arcache_o = '0;
-  assign m_axi_arprot_o  = '0;
-  assign m_axi_rready_o  = 1'b1;
+  // Peripheral bus master, on the system reset so that a transfer in flight
+  // completes across a hart reset
+  ams_axi_master u_master (
+    .clk_i          (clk_i),
+    .rst_ni         (sys_rst_n),
+    .hart_block_i   (hart_block),
+    .req_i          (core_master_req),
+    .rsp_o          (master_core_rsp),
+    .ack_i          (core_master_ack),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_awid_o   (m_axi_awid_o),
+    .m_axi_awaddr_o (m_axi_awaddr_o),
+    .m_axi_awlen_o  (m_axi_awlen_o),
+    .m_axi_awsize_o (m_axi_awsize_o),
+    .m_axi_awburst_o(m_axi_awburst_o),
+    .m_axi_awlock_o (m_axi_awlock_o),
+    .m_axi_awcache_o(m_axi_awcache_o),
+    .m_axi_awprot_o (m_axi_awprot_o),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_wdata_o  (m_axi_wdata_o),
+    .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .m_axi_bid_i    (m_axi_bid_i),
+    .m_axi_bresp_i  (m_axi_bresp_i),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_arid_o   (m_axi_arid_o),
+    .m_axi_araddr_o (m_axi_araddr_o),
+    .m_axi_arlen_o  (m_axi_arlen_o),
+    .m_axi_arsize_o (m_axi_arsize_o),
+    .m_axi_arburst_o(m_axi_arburst_o),
+    .m_axi_arlock_o (m_axi_arlock_o),
+    .m_axi_arcache_o(m_axi_arcache_o),
+    .m_axi_arprot_o (m_axi_arprot_o),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_o (m_axi_rready_o),
+    .m_axi_rid_i    (m_axi_rid_i),
+    .m_axi_rdata_i  (m_axi_rdata_i),
+    .m_axi_rresp_i  (m_axi_rresp_i),
+    .m_axi_rlast_i  (m_axi_rlast_i)
+  );
 
   // Debug not built yet: the hart never halts
   assign dbg_halted_o    = 1'b0;
