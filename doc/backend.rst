@@ -2,10 +2,12 @@ Back end
 ========
 
 The back end takes instructions from the two fetch slots and runs them through
-ID, EX, MEM and WB in two pipes. Nothing below ID ever stalls, so every cost
-in the timing page is decided in ID, by ``ams_issue``. The stages are
-registered per pipe, and every stage register, the scoreboard and the release
-counter hold while ``freeze_i`` is high.
+ID, EX, MEM and WB in two pipes. Nothing below ID ever stalls for TCM code, so
+every cost in the timing page is decided in ID, by ``ams_issue``, except the
+wait of a peripheral access. The stages are registered per pipe, and every
+stage register, the scoreboard and the release counter hold while
+``freeze_i`` is high. ``freeze_i`` is high in a slot cycle and while a
+peripheral access in WB waits for its response.
 
 ===================  ============================================================
 file                 contents
@@ -33,8 +35,8 @@ EX          bypass, two ALUs, branch and ``jalr`` resolve in pipe 0, address
             add and TCM request in pipe 1, multiplier operands, divider start
 MEM         load data from the load-store unit, store write, multiplier
             stage 1
-WB          multiplier stage 2, CSR access, commit, traps and interrupts,
-            register write
+WB          multiplier stage 2, CSR access, peripheral access, commit, traps
+            and interrupts, register write
 ==========  ==================================================================
 
 The EX, MEM and WB registers are held in pipe order, not slot order. Each
@@ -162,7 +164,12 @@ that cycle, as the boot redirect is. In the first unfrozen cycle after it the
 back end commits nothing, flushes WB, MEM and EX and drops a waiting divide.
 That cycle already counts for the release rule, so the count starts at 2, and
 the first instruction of the new stream issues in the fourth cycle after the
-write when no other cycle is frozen. The pc after each instruction in program
+write when no other cycle is frozen.
+
+A peripheral access in WB may already be on the bus, so a slave write that
+finds one there does not redirect at once. The access commits in its response
+cycle, and the refetch leaves in that cycle as an ordinary WB redirect to the
+pc after it (``refetch_after_i`` of ``ams_wb_commit``), with a count of 3. The pc after each instruction in program
 flow, branch and ``jalr`` targets included, runs down pipe 0 beside the stage
 registers for this.
 
@@ -186,10 +193,11 @@ stage       exceptions
 ==========  =================================================================
 ID          instruction access fault (``mtval`` is ``pc`` or ``pc + 2``),
             illegal encoding
-EX          load or store misaligned, access fault outside the TCMs
+EX          load or store misaligned, access fault outside the TCMs and
+            peripheral space
 MEM         uncorrectable TCM error on a load or a store's read
 WB          illegal CSR access, ``mret`` or ``wfi`` in U-mode, ``ecall``,
-            ``ebreak``
+            ``ebreak``, error response to a peripheral access
 ==========  =================================================================
 
 An instruction carries at most one of them, since faulting and illegal
@@ -202,6 +210,23 @@ from pipe 0's WB entry. ``mret``, ``fence.i``, a store into ITCM and a CSR
 write that ``ams_csr`` flags as refetching give a WB redirect to ``mepc`` or
 to the next instruction. ``fence`` retires as a no-op, and ``wfi`` waits in WB
 (see *Interrupts*).
+
+Peripheral accesses
+-------------------
+
+A load or store that the load-store unit finds in peripheral space
+(``ex_periph_o``) makes no TCM access. Its MEM entry is marked ``periph`` and
+keeps the data privilege in ``priv_m``. In WB it is presented on
+``periph_req_o`` unless it or the older instruction of its pair carries an
+exception. Until the port offers the response (``periph_rsp_i``) the back end
+raises ``periph_stall_o``, which ``ams_core`` adds to ``freeze_i`` for fetch
+and for the back end, so the whole hart holds as in a slot cycle. In the
+response cycle WB sees the entry through ``wb_view``: a load's ``result`` is
+the bus data taken from its lanes and extended, which also feeds the EX
+bypass, and an error response becomes a load or store access fault with
+``mtval`` the address. The commit rules are then the usual ones, and
+``periph_ack_o`` tells the port that the response was taken. *AXI4 master
+port* describes the bus side.
 
 Interrupts
 ----------
@@ -216,7 +241,8 @@ and the WB stage registers, which say whether an mret or a legal write to a
 controller CSR is in WB. Neither the freeze nor the CSR file's legality check
 enters, so the same signal, ``slot_hold_o``, can hold off a slot in the take
 cycle itself. The take happens when that decision is true and the cycle is not
-frozen. It keeps the commits of the cycle, clears the trap of an instruction
+frozen. While a peripheral access waits, the slot hold stays low, because the
+take can only come in the response cycle. It keeps the commits of the cycle, clears the trap of an instruction
 with an exception, and hands the CSR file an interrupt trap with
 ``mepc`` taken from the pc after this cycle's commits (``commit_pc_o``). The
 redirect goes to the controller's vector address with ``fetch_vector_o``

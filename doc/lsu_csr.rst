@@ -21,14 +21,16 @@ half not on an even address, word not on a      ``ex_misaligned_o``, no request
 multiple of 4
 0x8000_0000 to 0x8000_FFFF (ITCM)               read request on the ITCM port, ``ex_itcm_o``
 0x8010_0000 to 0x8010_7FFF (DTCM)               read request on the DTCM port
-anything else, peripherals included             ``ex_fault_o``, no request
+0x4000_0000 to 0x7FFF_FFFF (peripherals)        ``ex_periph_o``, no request
+anything else                                   ``ex_fault_o``, no request
 ==============================================  ==========================================
 
 The word address sent to the TCM is the byte address bits 15:3 for ITCM, where
 bit 0 of the word address (byte address bit 3) picks the even or odd bank, and
-bits 14:3 for DTCM. The three EX flags are plain decodes of the op on the EX
-inputs, qualified by ``ex_valid_i`` only, while the request itself is also
-qualified by ``en_i``.
+bits 14:3 for DTCM. A peripheral access goes on to WB, where the back end
+hands it to the master port. The four EX flags are plain decodes of the op on
+the EX inputs, qualified by ``ex_valid_i`` only, while the request itself is
+also qualified by ``en_i``.
 
 In MEM the raw word comes back on the read data bus of the TCM, from the odd
 or even ITCM bank as the registered address says. ``ams_secded_dec`` corrects

@@ -1,0 +1,177 @@
+AXI4 master port
+================
+
+Loads and stores to peripheral space (0x4000_0000 to 0x7FFF_FFFF) leave the
+hart through ``ams_axi_master``, a 32-bit AXI4 master that carries one access
+at a time. The access travels down pipe 1 like any load or store, goes out
+when it reaches WB, and holds the whole hart until its response comes back.
+Nothing about it is speculative, so a peripheral never sees an access that
+does not commit.
+
+The port module sits in ``ams_top`` and runs on the system reset. The hart
+side of the path lives in the load-store unit and in the back end.
+
+Path of an access
+-----------------
+
+In EX the load-store unit decodes the address. A peripheral address that is
+aligned to the access size raises ``ex_periph_o`` and makes no TCM request. A
+misaligned one traps as misaligned in WB and never reaches the bus, because
+the alignment check comes first. The back end marks the MEM entry as
+peripheral and keeps the data privilege of the access beside it (``priv_m``,
+which is ``mstatus.MPRV`` applied). Size, sign, byte address and store data
+already travel in the stage registers.
+
+MEM does nothing for a peripheral access. Once the PMP is wired, it checks
+the access there like any other, and a denied access carries its fault into
+WB.
+
+In WB the back end presents the access to the port (``periph_req_o``) when
+the entry is valid, is peripheral, carries no exception and is not behind an
+older instruction of its pair that traps. The port puts it on the bus in that
+same cycle, ``w``. A store drives its data in the byte lanes of the aligned
+32-bit word with the matching strobes, so a ``sh`` to 0x4000_0006 drives
+``wdata[31:16]`` with ``wstrb`` 4'b1100.
+
+The hart is frozen from ``w`` until the response cycle ``r``. The response is
+offered to WB in the cycle of the handshake (``rvalid`` with ``rready``, or
+``bvalid`` with ``bready``), and the access commits then, together with the
+older instruction of its pair. A load's data is taken from its byte lanes,
+extended by sign or zero and written to ``rd``. An instruction in EX that
+reads that register gets the same value through the bypass in ``r``.
+
+For example, with a bus that accepts the address at once and answers three
+cycles later::
+
+    cycle   w      w+1    w+2    w+3 = r
+    arvalid 1      0      0      0
+    rvalid  0      0      0      1
+    hart    frozen frozen frozen lw commits, the rest moves on
+
+The load costs three cycles more than a DTCM load.
+
+The freeze
+----------
+
+The back end raises ``periph_stall_o`` while the access waits, and
+``ams_core`` adds it to the slot freeze, so fetch, every stage register, the
+scoreboard, the release count, the multiplier, the divider and the CSR file
+hold exactly as in a slot cycle. ``mcycle`` counts on. Cycles ``w`` to
+``r-1`` are therefore frozen cycles for the release rule, and a divide beside
+the access finishes that much later. A TCM load or store in MEM behind the
+access keeps its word in the load-store unit's held copy and writes nothing
+until the access is known to have succeeded.
+
+A slot cycle may fall in the wait or in the response cycle itself. The port
+keeps ``rready`` and ``bready`` high regardless, so a response that arrives
+in a slot cycle is held in the port and WB takes it in the next unfrozen
+cycle, which is then ``r``.
+
+An interrupt whose take falls in the wait is taken in ``r``, after the access
+commits. The back end keeps the interrupt's slot hold low during the wait and
+raises it in ``r``, so a slot due in ``r`` moves behind the entry as usual.
+A slave write into ITCM during the wait cannot flush WB, because the access
+may already be on the bus. Its refetch waits for ``r`` instead, and it leaves
+from there as a WB redirect to the pc after the access.
+
+The stall and the commit in ``r`` depend on ``rvalid`` and ``bvalid`` within
+the cycle. The path from those inputs to the hart's stage enables and fetch
+request is the longest the port adds, and the synthesis constraints must
+give these inputs a small input delay.
+
+Bus signals
+-----------
+
+Every access is a single beat. AW and W are presented in the same cycle and
+each is held until its own handshake. The response channel's ``ready`` is high
+from the last address handshake until the response.
+
+=====================  ==========================================================
+signal                 value
+=====================  ==========================================================
+``awid``, ``arid``     0
+``awaddr``, ``araddr`` byte address of the access
+``awlen``, ``arlen``   0
+``awsize``, ``arsize`` 0, 1 or 2 for a byte, half or word
+``awburst``,           INCR
+``arburst``
+``awlock``, ``arlock`` 0
+``awcache``,           0
+``arcache``
+``awprot``,            bit 0 set when the data privilege is M, bits 2:1 zero
+``arprot``
+``wdata``, ``wstrb``   store data in its byte lanes, strobes of those lanes
+``wlast``              1
+``bid``, ``rid``,      not used
+``rlast``
+=====================  ==========================================================
+
+Errors
+------
+
+A response of SLVERR or DECERR makes the access a precise load or store
+access fault (``mcause`` 5 or 7) in ``r``, with ``mtval`` the address. The
+older instruction of the pair commits, a load writes no register, and the
+younger instructions are flushed, so a store behind the access never writes
+its TCM. OKAY and EXOKAY both count as success, although EXOKAY cannot come
+since ``lock`` is 0. If an interrupt is taken in ``r`` as well, it wins over
+the fault as over any exception, the access does not commit and ``mepc``
+points at it, so it goes out on the bus again after the handler returns.
+
+Resets
+------
+
+The port runs on ``rst_ni`` and never on the hart's reset. A core reset first
+raises ``hart_block``, and from then on the port starts no new access and
+offers no response to the hart. A transfer already on the bus completes: its
+valid stays high until the handshake, and its response is accepted and
+dropped. If the hart is out of reset again and presents a new access before
+that, the new access waits until the old transfer has finished, so there is
+never more than one transfer outstanding. During the system reset every
+valid and ready of the port is low.
+
+Port module
+-----------
+
+``ams_axi_master`` has four states.
+
+==========  ====================================================================
+state       meaning
+==========  ====================================================================
+IDLE        no transfer. A valid access from WB is put on the bus at once and
+            its payload is copied for the following cycles.
+ADDR        the address (and for a store the data) waits for ``ready``
+RESP        the response channel's ``ready`` is high
+HELD        the response came in a frozen cycle and waits for WB
+==========  ====================================================================
+
+The hart side is a request (``periph_req_t``), a response (``periph_rsp_t``,
+valid in the handshake cycle and in HELD) and ``ack_i``, which WB raises in
+the cycle it commits or traps the access. A flag marks a transfer that a
+hart reset overtook, and its response never reaches the hart.
+
+``ams_axi_master_checker`` is bound to the module in simulation. It asserts
+that every valid is held until its handshake with a stable payload, that
+bursts are single beats with AW and W presented together, that at most one
+transfer is open on the bus, that no new request starts while a response is
+open or held, that nothing is presented or accepted during reset, that no
+request starts and no response is offered while the hart is blocked, and
+that a response offered to the hart stays until it is taken.
+
+Verification
+------------
+
+``make test-master`` runs ``dv/unit/master``. A stand-in for WB presents
+random peripheral accesses of every size, direction and privilege, holds
+each until it takes the response, and freezes at random so that responses
+are held. A slave model holds each ready low for a random time, answers after
+a random delay with OKAY, SLVERR or DECERR and random read data, and hart
+resets fall at random, often in the middle of a transfer. The testbench
+checks that every access goes out in the cycle it is presented to an idle
+port, that the bus carries its exact payload until each handshake, that the
+response is offered in its handshake cycle with the slave's data and error,
+and that no response of an access overtaken by a hart reset reaches the
+hart. It runs five seeds, one with long slave delays and one from a random
+start state, and asks for enough reads, writes, errors, held responses,
+dropped responses and blocked requests. The path through the pipeline is
+checked by the peripheral programs of the top-level suite.
