@@ -69,8 +69,19 @@ module ams_axi_master_checker
     end
   end
 
-  // Nothing presented during reset
-  assert property (@(posedge clk_i) !rst_ni |-> !addr_valid && !m_axi_rready_o && !m_axi_bready_o)
+  // Nothing presented during reset. A simulation that starts with the reset
+  // already low has no falling edge to clear the flops, so the check is armed
+  // by the first falling edge.
+  logic reset_applied;
+
+  initial reset_applied = 1'b0;
+
+  always @(negedge rst_ni) begin
+    reset_applied <= 1'b1;
+  end
+
+  assert property (@(posedge clk_i) reset_applied && !rst_ni |->
+      !addr_valid && !m_axi_rready_o && !m_axi_bready_o)
   else $error("bus active during reset");
 
   // Valid held until ready with a stable payload
