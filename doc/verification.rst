@@ -30,10 +30,7 @@ file                            contents
 
 The interrupt inputs, the slave port and the debug inputs are held idle
 because the units behind them are not built yet. The peripheral bus model
-answers reads and writes of any burst type from a sparse memory, can add
-random ready delays (``+axi_delay``) and bus errors over an address range
-(``+axi_error_base``, ``+axi_error_last``), and asserts the AXI handshake
-rules on the master's side. Today the master port stays idle.
+on the master port is described under *Peripheral bus* below.
 
 Start and program loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -108,6 +105,11 @@ plusarg                        effect
                                edge that sees the core reset release
 ``+dump=A:N[,...]``            print ``N`` words from address ``A`` at the end
 ``+trace``                     print every commit
+``+periph_latency=N``          cycles from a bus address to its response (2)
+``+periph_mem=B:L``            peripheral memory from ``B`` to ``L`` (hexadecimal)
+``+periph_slverr=B:L``         addresses that answer SLVERR
+``+periph_decerr=B:L``         addresses that answer DECERR inside the memory
+``+periph_off``                the model leaves the master port out
 =============================  ====================================================
 
 A program's source can carry its own options. A line containing
@@ -207,6 +209,67 @@ are the accesses right behind each reset. With ``+preload`` the testbench
 prints where cycle 0 fell (4098 cycles after the ``rst_ni`` release with the
 design today).
 
+Peripheral bus
+~~~~~~~~~~~~~~
+
+The responder ``ams_tb_axi_responder`` on the master port takes one access
+at a time. All its ready signals are high while it is idle, so an address
+is taken in the cycle it is presented, and the response is valid ``N``
+cycles later (``+periph_latency``). A write needs its address and data in
+the same cycle, as the master presents them. Addresses in the SLVERR range
+answer SLVERR, then those in the DECERR range DECERR, then those in the
+memory range OKAY, and everything else DECERR. The memory holds words and
+starts at zero. Without plusargs no memory exists, so every peripheral
+access faults as before, only later.
+
+The model is given the same setup with ``ams_model_set_bus`` and, after a
+core reset, everything the memory holds. It predicts every access in order,
+and the testbench compares each access that the responder completes with the
+next prediction: read or write, address, size, ``prot``, strobes and data of a
+write, the response, the cycle in which the address was taken and the cycle
+of the response. The responder itself checks the rules of the master port:
+ID 0, a single beat of INCR, a size of at most 4 bytes aligned to the address,
+``lock`` and ``cache`` 0, ``prot`` bits 2 and 1 clear, strobes that match the
+size and address, ``wlast`` set, an address in peripheral space, at most one
+access open and none taken while the core reset blocks the hart's requests.
+An access that a core reset cut off completes on the bus, and its response
+is dropped: it is left out of the compare with a note. At the end no access
+may be open, and every prediction must have met its access.
+
+Peripheral programs (``dv/tests/cases/periph/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============================  ============================================================
+program                         what it shows
+==============================  ============================================================
+``periph_lat1``, ``_lat3``,     loads and stores of every size and sign, byte and halfword
+``_lat9``                       lanes, compressed forms, a load to ``x0``, and the cost of
+                                an access with latency 1, 3 and 9: ``N`` cycles more than
+                                a DTCM access, alone, in a pair, back to back, with DTCM
+                                accesses behind it and with transfers whose release counts
+                                the frozen cycles
+``periph_errors``               SLVERR and DECERR on loads and stores of every size, no
+                                register written, a younger DTCM load or store that does
+                                nothing, the pair partners, the handler four cycles after
+                                the response
+``periph_misaligned``           misaligned accesses trap at once and never go out
+``periph_umode``                ``prot[0]`` in U-mode, in M-mode and under MPRV
+``periph_irq``                  an interrupt due in the access's WB cycle, in the middle,
+                                in the last cycle before the response and in the response
+                                cycle is taken in the response cycle, with the partners
+                                committed
+``periph_irq_error``            an interrupt meets a SLVERR load, which goes out again
+                                after the handler and then traps
+``periph_wrong_path``           no access goes out behind a mispredict, a ``jalr``, a trap
+                                or a faulting access
+``periph_core_reset_store``     a core reset while a store waits, so the rerun finds the
+                                word written
+``periph_core_reset_load``      a core reset while a load waits, whose response is dropped
+==============================  ============================================================
+
+``tb_catches_bus_latency`` tells the model one cycle more than the
+responder's latency and must see the responses come early.
+
 FOC step (``dv/tests/cases/foc/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -262,5 +325,4 @@ target                  result
 ``make tb-verilator``   builds, and the timing programs run in it
 ======================  =========================================================
 
-No interrupt, debug, slave-port or peripheral-bus program exists yet, because
-those units are not built.
+No debug program exists yet, because that unit is not built.
