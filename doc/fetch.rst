@@ -283,8 +283,12 @@ in a packet's first IF3 cycle, whether or not the queue has room for the
 packet then, and writes them into the fill a cycle later. Taking them when the
 queue takes the packet would put the fill behind the late issue count. A hit
 on the youngest fill sees the halfwords that arrive in the same cycle. The
-fill writes its entry once its transfer has committed and it is closed, and a
-redirect closes it. A miss that finds all four fills in use
+fill writes its entry once its transfer has committed and it is closed. A
+redirect closes it in the cycle it reaches fetch, one cycle after the back end
+discards, so the packet IF3 held in the discard cycle still reaches a fill
+whose transfer has committed. Such a fill does not write its entry when an
+``mbtictag`` write to its victim came in between, because that write is
+younger. A miss that finds all four fills in use
 waits in IF1 until the oldest one has written its entry.
 
 The back end sends three notices (``btic_notice_t``):
@@ -352,9 +356,10 @@ A fill that a redirect closes before it holds 16 bytes, and that still
 commits, leaves an entry with fewer bytes. A hit on it supplies what it has
 and reads on from there, so its target comes up to two cycles later than
 K = 0 allows, and the release rule would then wait for bytes. This needs a
-redirect inside the first cycles of a miss's stream that does not flush its
-transfer, which only an interrupt can cause once the interrupt controller is
-wired.
+redirect that comes before the last of the 16 bytes has passed IF3 and that
+does not flush the transfer. An interrupt taken in the transfer's own WB cycle
+comes late enough, because the last packet is in IF3 in that cycle, unless
+ITCM cycles were lost to data accesses after the miss.
 
 Verification
 ------------
