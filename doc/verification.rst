@@ -345,9 +345,8 @@ Measured with the design as committed when this page was last changed.
 ======================  =========================================================
 target                  result
 ======================  =========================================================
-``make test-top``       59 passed, 0 failed, and ``hart_start_offset`` failing
-                        as listed: cycle 0 comes 3 cycles after the first edge
-                        that sees the core reset release, not 1
+``make test-top``       105 passed, 0 failed, the peripheral programs and
+                        ``tb_catches_bus_latency`` included
 ``make ipc``            2725 instructions in 2088 cycles over 16 steps, IPC
                         1.305, above the 1.25 target. The steps hold 2 BTIC
                         misses and 19 mispredicts or ``jalr``, which are the
