@@ -267,8 +267,12 @@ program                         what it shows
 ``periph_core_reset_load``      a core reset while a load waits, whose response is dropped
 ==============================  ============================================================
 
-``tb_catches_bus_latency`` tells the model one cycle more than the
-responder's latency and must see the responses come early.
+The random programs ``random_periph_3``, ``_6``, ``_9`` and ``_12`` mix
+peripheral loads and stores into the random code, with a latency of 1 to 8
+cycles from the seed, and ``random_periph_fault_5`` and ``_10`` add SLVERR,
+DECERR and misaligned ones. ``tb_catches_bus_latency`` tells the model one
+cycle more than the responder's latency and must see the responses come
+early.
 
 FOC step (``dv/tests/cases/foc/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -62,8 +62,22 @@ RANDOM_FAULT_SEEDS = 4 7 11 19
 RANDOM_COUNT ?= $(words $(RANDOM_SEEDS))
 RANDOM_USED_SEEDS = $(wordlist 1,$(RANDOM_COUNT),$(RANDOM_SEEDS))
 RANDOM_ISS_PROGRAMS = $(addprefix random_,$(RANDOM_USED_SEEDS))
-RANDOM_PROGRAMS = $(RANDOM_ISS_PROGRAMS) $(addprefix random_fault_,$(RANDOM_FAULT_SEEDS))
+# Peripheral seeds add loads and stores on the master port, with a latency
+# from the seed, and with faults also bus errors and misaligned ones
+RANDOM_PERIPH_SEEDS = 3 6 9 12
+RANDOM_PERIPH_FAULT_SEEDS = 5 10
+RANDOM_PROGRAMS = $(RANDOM_ISS_PROGRAMS) $(addprefix random_fault_,$(RANDOM_FAULT_SEEDS)) \
+                  $(addprefix random_periph_,$(RANDOM_PERIPH_SEEDS)) \
+                  $(addprefix random_periph_fault_,$(RANDOM_PERIPH_FAULT_SEEDS))
 RANDOM_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(RANDOM_PROGRAMS)))
+
+$(SW_BUILD)/gen/random_periph_fault_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --faults --periph --output $@
+
+$(SW_BUILD)/gen/random_periph_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --periph --output $@
 
 $(SW_BUILD)/gen/random_fault_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)

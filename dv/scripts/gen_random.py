@@ -26,12 +26,22 @@ CSR_READS = ["mcycle", "minstret", "mscratch", "mhpmcounter3", "mhpmcounter4", "
              "mcycleh", "misa"]
 INTERESTING = [0, 1, -1, 0x7FFFFFFF, -0x80000000, 0x80000001, 0xFFFF, 2, -2]
 
+# Peripheral programs: x28 is loaded with the upper bits of the address right
+# before each access, so the sink register never steers anything. The
+# responder has memory in the first PERIPH_BYTES, SLVERR in the next page and
+# nothing (DECERR) at PERIPH_UNMAPPED.
+PERIPH_MEM = 0x40000
+PERIPH_SLVERR = 0x40001
+PERIPH_UNMAPPED = 0x50000
+PERIPH_BYTES = 1024
+
 
 class Generator:
-    def __init__(self, seed, blocks, faults):
+    def __init__(self, seed, blocks, faults, periph=0):
         self.rng = random.Random(seed)
         self.blocks = blocks
         self.faults = faults
+        self.periph = periph
         self.lines = []
         self.label = 0
         self.subroutines = []
@@ -60,8 +70,9 @@ class Generator:
 
     # Straight-line instructions, safe inside loops and skipped regions
     def simple(self):
-        kind = self.rng.choices(["alu", "rvc", "load", "store", "mul", "div", "csr", "system"],
-                                [30, 25, 12, 10, 8, 3, 4, 3])[0]
+        kind = self.rng.choices(
+            ["alu", "rvc", "load", "store", "mul", "div", "csr", "system", "periph"],
+            [30, 25, 12, 10, 8, 3, 4, 3, 10 if self.periph else 0])[0]
         getattr(self, "gen_" + kind)()
 
     def gen_alu(self):
@@ -123,6 +134,21 @@ class Generator:
         op, size = self.rng.choice(STORES)
         base, offset = self.address(size)
         self.emit(f"{op} {self.reg()}, {offset}({base})")
+
+    # A load or store on the master port; with faults some answer SLVERR or
+    # DECERR or are misaligned
+    def gen_periph(self):
+        op, size = self.rng.choice(LOADS + STORES)
+        base = PERIPH_MEM
+        offset = self.rng.randrange(0, PERIPH_BYTES, size)
+        if self.faults and self.rng.random() < 0.25:
+            choice = self.rng.random()
+            if choice < 0.4:
+                base = self.rng.choice([PERIPH_SLVERR, PERIPH_UNMAPPED])
+            elif size > 1:
+                offset += self.rng.randrange(1, size)
+        self.emit(f"lui x28, 0x{base:x}")
+        self.emit(f"{op} {self.reg()}, {offset}(x28)")
 
     def gen_mul(self):
         self.emit(f"{self.rng.choice(MUL)} {self.reg()}, {self.reg()}, {self.reg()}")
@@ -272,8 +298,12 @@ class Generator:
                            "outer": "gen_outer"}[kind])()
 
     def program(self, seed):
-        out = [f"# Random program, seed {seed}", '#include "ams_test.h"', "", "TEST_BEGIN",
-               "  .option norvc"]
+        out = [f"# Random program, seed {seed}"]
+        if self.periph:
+            out.append(f"# tb-args: +periph_mem={PERIPH_MEM:x}000:{PERIPH_MEM:x}{PERIPH_BYTES - 1:03x} "
+                       f"+periph_slverr={PERIPH_SLVERR:x}000:{PERIPH_SLVERR:x}fff "
+                       f"+periph_latency={self.periph}")
+        out += ['#include "ams_test.h"', "", "TEST_BEGIN", "  .option norvc"]
         self.emit(f"addi sp, sp, -{STACK_FRAME}")
         self.emit("la s0, random_dtcm + %d" % (DTCM_BYTES // 2))
         self.emit("la s1, random_itcm")
@@ -326,9 +356,12 @@ def main():
     parser.add_argument("--blocks", type=int, default=400)
     parser.add_argument("--faults", action="store_true",
                         help="add misaligned and out-of-map accesses and illegal instructions")
+    parser.add_argument("--periph", action="store_true",
+                        help="add peripheral loads and stores, with a latency from the seed")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
-    text = Generator(args.seed, args.blocks, args.faults).program(args.seed)
+    latency = random.Random(args.seed).randint(1, 8) if args.periph else 0
+    text = Generator(args.seed, args.blocks, args.faults, latency).program(args.seed)
     with open(args.output, "w") as handle:
         handle.write(text)
 
