@@ -349,8 +349,9 @@ Measured with the design as committed when this page was last changed.
 ======================  =========================================================
 target                  result
 ======================  =========================================================
-``make test-top``       105 passed, 0 failed, the peripheral programs and
-                        ``tb_catches_bus_latency`` included
+``make test-top``       111 passed, 0 failed, with the peripheral programs,
+                        the peripheral random programs and
+                        ``tb_catches_bus_latency``
 ``make ipc``            2725 instructions in 2088 cycles over 16 steps, IPC
                         1.305, above the 1.25 target. The steps hold 2 BTIC
                         misses and 19 mispredicts or ``jalr``, which are the
