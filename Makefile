@@ -5,6 +5,7 @@
 #   make elab    synthesis front end reads the whole design (latches, loops, drivers)
 #   make ipc     IPC of the field-oriented-control step
 #   make synth   synthesis of the full-size design at the slow corner, with timing
+#   make formal  proofs at small sizes
 
 BUILD_DIR ?= build
 SHELL := /bin/bash
@@ -25,6 +26,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/sw/sw.mk
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+-include formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab synth clean
 
@@ -50,6 +52,7 @@ elab:
 
 # Full-size synthesis and timing estimate at the slow corner
 synth:
+	@mkdir -p $(BUILD_DIR)
 	$(SYNTH) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(shell nproc) | tee $(BUILD_DIR)/synth.log
 	@grep -q "^worst slack" $(BUILD_DIR)/synth.log || { echo "synth: no timing report" >&2; exit 1; }
 

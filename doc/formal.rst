@@ -10,11 +10,10 @@ simulator reads the same rule as a concurrent assertion, either in the unit's
 own bound checker or in a checker under ``formal/sim``.
 
 ``make formal`` runs every proof and the simulations of the extra checkers, and
-fails on any failed, undecided or unreached result and on a missing tool. The
-proofs take about 15 minutes of processor time in all, most of it in the four
-bounded fetch tasks, and ``make -j2 formal`` runs them two at a time.
-``formal/formal.mk`` can also be run on its own with
-``make -f formal/formal.mk formal``.
+fails on any failed, undecided or unreached result and on a missing tool.
+``make -j2 formal`` runs two tasks at a time and took 10 minutes here, on a
+machine shared with other jobs. ``formal/formal.mk`` can also be run on its
+own with ``make -f formal/formal.mk formal``.
 
 Sizes
 -----
@@ -54,7 +53,7 @@ the reader does not accept the ``anyseq`` and ``anyconst`` attributes.
 Properties and results
 ----------------------
 
-Results as run with ``make -j2 formal`` on the tree of this page's commit.
+Results of one run of ``make -j2 formal``.
 "Unbounded" means the property holds in every reachable state (abc ``pdr``).
 A bounded result holds for every trace of the stated number of cycles,
 counted from the reset cycle.
@@ -126,6 +125,20 @@ counted from the reset cycle.
      - unbounded
      - pass
 
+Times of one ``make -j2 formal`` run, in seconds of wall clock:
+
+=============================  ====  ===============================  ====
+task                           time  task                             time
+=============================  ====  ===============================  ====
+``fetch_order miss_bmc``       330   ``fetch_order miss_cover``       19
+``fetch_order btic_bmc``       186   ``fetch_order btic_cover``       59
+``fetch_order calm_bmc``       186   ``fetch_order calm_cover``       18
+``fetch_order calm_btic_bmc``  334   ``fetch_order calm_btic_cover``  52
+``tcm itcm``                   1     ``tcm dtcm``                     1
+``btic prove``                 10    ``btic cover``                   9
+``irq prove``                  2     ``irq cover``                    1
+=============================  ====  ===============================  ====
+
 The fetch, BTIC and interrupt proofs each have a cover task next to them,
 and the target fails if a cover is not reached, so a proof cannot pass by
 assuming its traces away. The TCM proofs have none, because every grant comes
@@ -159,7 +172,8 @@ Fetch order
 
 ``formal/fetch/ams_fetch_order_harness.sv`` drives ``ams_fetch`` as the back
 end and the ITCM would, with free redirects, grants, freezes, issue counts,
-BTIC notices, slave flushes and CSR writes. Its assumptions in every task are
+BTIC notices, slave flushes, CSR writes and PMP answers. The interrupt vector
+read is left off (``redirect_vector_i`` low). Its assumptions in every task are
 those of the back end's contract: ID takes at most the valid slots, nothing
 while a redirect or freeze is valid, and a grant comes only with a request.
 
@@ -211,6 +225,9 @@ taken by ID in cycle 7, and the first BTIC hit offered in cycle 8. The
 offered, and only the ``calm_btic`` task reaches a hit. A hit on an entry
 written after a flush needs more cycles than any bound, and the simulator form
 checks it over long random runs instead.
+
+Outside ``make formal`` we ran the two ``calm`` configurations once at a bound
+of 10 cycles, and both passed, in 8 and 12 minutes on a shared machine.
 
 BTIC freshness
 --------------

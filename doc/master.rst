@@ -22,9 +22,9 @@ peripheral and keeps the data privilege of the access beside it (``priv_m``,
 which is ``mstatus.MPRV`` applied). Size, sign, byte address and store data
 already travel in the stage registers.
 
-MEM does nothing for a peripheral access. Once the PMP is wired, it checks
-the access there like any other, and a denied access carries its fault into
-WB.
+In MEM the PMP checks the access like any other, with the data privilege. A
+refused access carries a load or store access fault into WB and never reaches
+the bus.
 
 In WB the back end presents the access to the port (``periph_req_o``) when
 the entry is valid, is peripheral, carries no exception and is not behind an

@@ -24,7 +24,7 @@ model: $(MODEL_BIN)
 # first such branch where QEMU goes another way.
 # QEMU has neither the BTIC nor slot mode, so the programs that set their
 # CSRs are left out as well.
-QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock slot_mode
+QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock btic_tag_read slot_mode
 QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS) $(BTIC_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model
@@ -127,6 +127,22 @@ model-irq: $(MODEL_BIN) $(IRQ_HEX)
 	  fi; \
 	done; exit $$status
 
+# PMP programs: each must pass on the model. QEMU is left out, because it
+# checks misalignment after the PMP and refuses some fetches the hart allows.
+PMP_SOURCES = $(wildcard dv/tests/cases/pmp/*.S dv/tests/cases/pmp/*.c)
+PMP_PROGRAMS = $(sort $(basename $(notdir $(PMP_SOURCES))))
+PMP_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(PMP_PROGRAMS)))
+
+.PHONY: model-pmp
+model-pmp: $(MODEL_BIN) $(PMP_HEX)
+	@status=0; for program in $(PMP_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
 # Peripheral programs: each must pass on the model with the responder set up
 # as its tb-args line says
 PERIPH_SOURCES = $(wildcard dv/tests/cases/periph/*.S dv/tests/cases/periph/*.c)
@@ -143,4 +159,4 @@ model-periph: $(MODEL_BIN) $(PERIPH_HEX)
 	  fi; \
 	done; exit $$status
 
-TOP_TESTS += model-periph
+TOP_TESTS += model-irq model-pmp model-periph

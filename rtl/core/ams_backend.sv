@@ -15,75 +15,80 @@ module ams_backend
     parameter  int unsigned BTIC_ENTRIES = ams_pkg::BTIC_ENTRIES_DEFAULT,
     localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // Slot cycle or peripheral wait: every state holds
-    input  logic                                freeze_i,
-    input  logic                                start_i,
-    input  logic             [            31:0] boot_addr_i,
-    input  logic             [            31:0] hart_id_i,
-    input  fetch_instr_t     [             1:0] fetch_instr_i,
-    output logic             [             1:0] fetch_issue_cnt_o,
-    output fetch_redirect_t                     fetch_redirect_o,
-    output tcm_req_t                            itcm_req_o,
-    input  logic                                itcm_gnt_i,
-    input  logic             [            71:0] itcm_even_rdata_i,
-    input  logic             [            71:0] itcm_odd_rdata_i,
-    input  tcm_req_t                            itcm_snoop_i,
-    output tcm_ecc_report_t                     itcm_ecc_o,
-    output tcm_req_t                            dtcm_req_o,
-    input  logic                                dtcm_gnt_i,
-    input  logic             [            71:0] dtcm_rdata_i,
-    input  tcm_req_t                            dtcm_snoop_i,
-    output tcm_ecc_report_t                     dtcm_ecc_o,
-    output logic                                arb_slot_mode_o,
-    input  logic             [             3:0] slot_count_i,
-    input  tcm_ecc_capture_t                    itcm_capture_i,
-    input  tcm_ecc_capture_t                    dtcm_capture_i,
-    output logic                                itcm_capture_clear_o,
-    output logic                                dtcm_capture_clear_o,
-    input  logic             [             1:0] ecc_corrected_i,
-    output logic                                sleep_o,
-    output logic                                ecc_uncorrectable_o,
-    output commit_trace_t                       commit_trace_o,
+    input  logic                                      freeze_i,
+    input  logic                                      start_i,
+    input  logic             [            31:0]       boot_addr_i,
+    input  logic             [            31:0]       hart_id_i,
+    input  fetch_instr_t     [             1:0]       fetch_instr_i,
+    output logic             [             1:0]       fetch_issue_cnt_o,
+    output fetch_redirect_t                           fetch_redirect_o,
+    output tcm_req_t                                  itcm_req_o,
+    input  logic                                      itcm_gnt_i,
+    input  logic             [            71:0]       itcm_even_rdata_i,
+    input  logic             [            71:0]       itcm_odd_rdata_i,
+    input  tcm_req_t                                  itcm_snoop_i,
+    output tcm_ecc_report_t                           itcm_ecc_o,
+    output tcm_req_t                                  dtcm_req_o,
+    input  logic                                      dtcm_gnt_i,
+    input  logic             [            71:0]       dtcm_rdata_i,
+    input  tcm_req_t                                  dtcm_snoop_i,
+    output tcm_ecc_report_t                           dtcm_ecc_o,
+    output logic                                      arb_slot_mode_o,
+    input  logic             [             3:0]       slot_count_i,
+    input  tcm_ecc_capture_t                          itcm_capture_i,
+    input  tcm_ecc_capture_t                          dtcm_capture_i,
+    output logic                                      itcm_capture_clear_o,
+    output logic                                      dtcm_capture_clear_o,
+    input  logic             [             1:0]       ecc_corrected_i,
+    input  logic                                      slot_used_i = 1'b0,
+    output logic                                      sleep_o,
+    output logic                                      ecc_uncorrectable_o,
+    output commit_trace_t                             commit_trace_o,
     // BTIC notices, CSRs and the slave write hook
-    output logic                                btic_commit_o,
-    output logic                                btic_discard_o,
-    output logic                                btic_flush_o,
-    output logic             [BTIC_INDEX_W-1:0] btic_csr_index_o,
-    output logic                                btic_csr_we_o,
-    output logic             [            31:0] btic_csr_wdata_o,
-    input  logic             [            31:0] btic_csr_rdata_i,
-    input  logic                                slave_write_i,
+    output logic                                      btic_commit_o,
+    output logic                                      btic_discard_o,
+    output logic                                      btic_flush_o,
+    output logic             [BTIC_INDEX_W-1:0]       btic_csr_index_o,
+    output logic                                      btic_csr_we_o,
+    output logic             [            31:0]       btic_csr_wdata_o,
+    input  logic             [            31:0]       btic_csr_rdata_i,
+    input  logic                                      slave_write_i,
     // Interrupt controller
-    output logic                                irq_csr_valid_o,
-    output logic             [            11:0] irq_csr_addr_o,
-    output logic                                irq_csr_write_o,
-    output logic             [            31:0] irq_csr_wdata_o,
-    input  logic             [            31:0] irq_csr_rdata_i = '0,
-    input  logic                                irq_csr_hit_i = 1'b0,
-    input  logic                                irq_req_i = 1'b0,
-    input  logic                                irq_chain_i = 1'b0,
-    input  logic             [            31:0] irq_vector_i = '0,
-    input  logic                                irq_wake_i = 1'b0,
-    output logic                                irq_take_o,
-    output logic                                irq_mret_o,
-    output logic                                irq_chain_take_o,
-    output logic                                irq_exception_o,
-    output logic                                slot_hold_o,
+    output logic                                      irq_csr_valid_o,
+    output logic             [            11:0]       irq_csr_addr_o,
+    output logic                                      irq_csr_write_o,
+    output logic             [            31:0]       irq_csr_wdata_o,
+    input  logic             [            31:0]       irq_csr_rdata_i = '0,
+    input  logic                                      irq_csr_hit_i = 1'b0,
+    input  logic                                      irq_req_i = 1'b0,
+    input  logic                                      irq_chain_i = 1'b0,
+    input  logic             [            31:0]       irq_vector_i = '0,
+    input  logic                                      irq_wake_i = 1'b0,
+    output logic                                      irq_take_o,
+    output logic                                      irq_mret_o,
+    output logic                                      irq_chain_take_o,
+    output logic                                      irq_exception_o,
+    output logic                                      slot_hold_o,
     // Vector read: the redirect names a vector table entry, and fetch reports
     // the handler address it read (mtvec when the entry is bad)
-    output logic                                fetch_vector_o,
-    output logic             [            31:0] fetch_trap_vector_o,
-    input  logic                                vector_done_i = 1'b0,
-    input  logic                                vector_fault_i = 1'b0,
-    input  logic                                vector_ecc_i = 1'b0,
-    input  logic             [            31:0] vector_target_i = '0,
+    output logic                                      fetch_vector_o,
+    output logic             [            31:0]       fetch_trap_vector_o,
+    input  logic                                      vector_done_i = 1'b0,
+    input  logic                                      vector_fault_i = 1'b0,
+    input  logic                                      vector_ecc_i = 1'b0,
+    input  logic             [            31:0]       vector_target_i = '0,
+    // Privilege and PMP settings for the execute check in fetch
+    output priv_e                                     priv_o,
+    output logic             [            15:0][ 7:0] pmp_cfg_o,
+    output logic             [            15:0][31:0] pmp_addr_o,
     // Peripheral access, held in WB until the hart takes its response
-    output periph_req_t                         periph_req_o,
-    input  periph_rsp_t                         periph_rsp_i = '0,
-    output logic                                periph_ack_o,
-    output logic                                periph_stall_o
+    output periph_req_t                               periph_req_o,
+    input  periph_rsp_t                               periph_rsp_i = '0,
+    output logic                                      periph_ack_o,
+    output logic                                      periph_stall_o
 );
 
   localparam int unsigned NUM_PIPES = 2;
@@ -376,7 +381,36 @@ module ams_backend
   logic                              lsu_periph;
   logic        [         31:0]       lsu_load_data;
   logic                              lsu_ecc_fault;
+  logic                              lsu_pmp_fault;
   priv_e                             csr_data_priv;
+  logic        [         15:0][ 7:0] csr_pmp_cfg;
+  logic        [         15:0][31:0] csr_pmp_addr;
+  logic        [         31:0]       lsu_check_addr;
+  logic                              lsu_check_read;
+  logic                              lsu_check_write;
+  priv_e                             lsu_check_priv;
+  logic                              pmp_lsu_allow;
+
+  // Only M and U exist. The select keeps the privilege that the PMP sees to
+  // those two even before the privilege flops are first reset.
+  function automatic priv_e pmp_priv(priv_e priv);
+    return (priv == PRIV_M) ? PRIV_M : PRIV_U;
+  endfunction
+
+  // PMP check of the data access in MEM
+  ams_pmp #(
+      .ENTRIES(16)
+  ) u_data_pmp (
+      .cfg_i        (csr_pmp_cfg),
+      .addr_i       (csr_pmp_addr),
+      .priv_i       (pmp_priv(lsu_check_priv)),
+      .check_addr_i (lsu_check_addr),
+      .check_size_i (2'd2),
+      .check_exec_i (1'b0),
+      .check_read_i (lsu_check_read),
+      .check_write_i(lsu_check_write),
+      .allow_o      (pmp_lsu_allow)
+  );
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : gen_ex
     ams_ex_bypass u_bypass_rs1 (
@@ -478,6 +512,12 @@ module ams_backend
       .mem_kill_i       (wb_redirect),
       .mem_load_data_o  (lsu_load_data),
       .mem_ecc_fault_o  (lsu_ecc_fault),
+      .mem_pmp_fault_o  (lsu_pmp_fault),
+      .mem_check_addr_o (lsu_check_addr),
+      .mem_check_read_o (lsu_check_read),
+      .mem_check_write_o(lsu_check_write),
+      .mem_check_priv_o (lsu_check_priv),
+      .mem_check_allow_i(pmp_lsu_allow),
       .itcm_req_o       (itcm_req_o),
       .itcm_gnt_i       (itcm_gnt_i),
       .itcm_even_rdata_i(itcm_even_rdata_i),
@@ -643,12 +683,14 @@ module ams_backend
     if (mem_q[1].dec.cls == CLASS_LOAD) begin
       wb_d[1].result = lsu_load_data;
     end
-    if (is_mem(mem_q[1].dec.cls) && !mem_q[1].exc.valid && lsu_ecc_fault) begin
+    // A PMP refusal and an uncorrectable word give the same access fault, and
+    // only the uncorrectable word raises the error pulse
+    if (is_mem(mem_q[1].dec.cls) && !mem_q[1].exc.valid && (lsu_ecc_fault || lsu_pmp_fault)) begin
       wb_d[1].exc = '{
           valid: 1'b1,
           cause: (mem_q[1].dec.cls == CLASS_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS,
           tval: mem_q[1].mem_addr,
-          ecc: 1'b1
+          ecc: lsu_ecc_fault
       };
     end
   end
@@ -713,40 +755,39 @@ module ams_backend
   // WB
   // ---------------------------------------------------------------------------
 
-  logic                      csr_valid;
-  csr_op_e                   csr_op;
-  logic         [11:0]       csr_addr;
-  logic         [31:0]       csr_operand;
-  logic                      csr_write;
-  logic         [31:0]       csr_rdata;
-  logic                      csr_illegal;
-  logic                      csr_refetch;
-  logic                      csr_trap;
-  logic         [ 4:0]       csr_trap_cause;
-  logic         [31:0]       csr_trap_epc;
-  logic         [31:0]       csr_trap_tval;
-  logic                      csr_mret;
-  logic         [31:0]       csr_mtvec;
-  logic         [31:0]       csr_mepc;
-  priv_e                     csr_priv;
-  logic         [ 1:0]       retire_cnt;
-  perf_events_t              perf_events;
-  logic                      csr_trap_interrupt;
-  logic                      wb_trap;
-  logic         [ 4:0]       wb_trap_cause;
-  logic         [31:0]       wb_trap_tval;
-  logic                      wb_ecc_uncorrectable;
-  logic                      csr_irq_enabled;
-  logic                      csr_mret_irq_enabled;
-  logic                      irq_slot_hold;
-  logic                      vector_fault;
-  logic         [31:0]       vector_entry_q;
+  logic                csr_valid;
+  csr_op_e             csr_op;
+  logic         [11:0] csr_addr;
+  logic         [31:0] csr_operand;
+  logic                csr_write;
+  logic         [31:0] csr_rdata;
+  logic                csr_illegal;
+  logic                csr_refetch;
+  logic                csr_trap;
+  logic         [ 4:0] csr_trap_cause;
+  logic         [31:0] csr_trap_epc;
+  logic         [31:0] csr_trap_tval;
+  logic                csr_mret;
+  logic         [31:0] csr_mtvec;
+  logic         [31:0] csr_mepc;
+  priv_e               csr_priv;
+  logic         [ 1:0] retire_cnt;
+  perf_events_t        perf_events;
+  perf_events_t        csr_events;
+  logic                csr_trap_interrupt;
+  logic                wb_trap;
+  logic         [ 4:0] wb_trap_cause;
+  logic         [31:0] wb_trap_tval;
+  logic                wb_ecc_uncorrectable;
+  logic                csr_irq_enabled;
+  logic                csr_mret_irq_enabled;
+  logic                irq_slot_hold;
+  logic                vector_fault;
+  logic         [31:0] vector_entry_q;
 
-  // Interrupts and the PMP are not built yet
+  // mstatus.MIE reaches the take decision through irq_enabled
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      csr_mstatus_mie;
-  logic         [15:0][ 7:0] csr_pmp_cfg;
-  logic         [15:0][31:0] csr_pmp_addr;
+  logic                csr_mstatus_mie;
   /* verilator lint_on UNUSEDSIGNAL */
 
 
@@ -909,7 +950,7 @@ module ams_backend
       .pmp_cfg_o           (csr_pmp_cfg),
       .pmp_addr_o          (csr_pmp_addr),
       .retire_cnt_i        (retire_cnt),
-      .events_i            (perf_events),
+      .events_i            (csr_events),
       .arb_slot_mode_o     (arb_slot_mode_o),
       .slot_count_i        (slot_count_i),
       .itcm_capture_i      (itcm_capture_i),
@@ -927,7 +968,16 @@ module ams_backend
       .irq_pending_i       (irq_req_i)
   );
 
+  // Slave slots come from the top level, and count in frozen cycles too
+  always_comb begin
+    csr_events           = perf_events;
+    csr_events.slot_used = slot_used_i;
+  end
+
   assign irq_csr_addr_o  = csr_addr;
+  assign priv_o          = pmp_priv(csr_priv);
+  assign pmp_cfg_o       = csr_pmp_cfg;
+  assign pmp_addr_o      = csr_pmp_addr;
   assign irq_csr_write_o = csr_write;
 
   // Last cycle's write-back for the EX bypass
