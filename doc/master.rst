@@ -68,7 +68,7 @@ in a slot cycle is held in the port and WB takes it in the next unfrozen
 cycle, which is then ``r``.
 
 An interrupt whose take falls in the wait is taken in ``r``, after the access
-commits. The back end keeps the interrupt's slot hold low during the wait and
+commits, and so is a debug halt request. The back end keeps the interrupt's slot hold low during the wait and
 raises it in ``r``, so a slot due in ``r`` moves behind the entry as usual.
 A slave write into ITCM during the wait cannot flush WB, because the access
 may already be on the bus. Its refetch waits for ``r`` instead, and it leaves

@@ -33,9 +33,9 @@ file                                contents
 ``dv/tb/tb.mk``                     make targets
 ==================================  ============================================
 
-The debug inputs are held idle, because debug is not built yet. The
-peripheral bus model on the master port is described under *Peripheral bus*
-below.
+The debug inputs are held idle, and debug is tested on its own by ``make
+test-debug``. The peripheral bus model on the master port is described under
+*Peripheral bus* below.
 
 Start and program loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -580,7 +580,7 @@ target                      result
                             pass in it
 ==========================  ======================================================
 
-No debug program exists yet, because that unit is not built.
+No top-level program runs debug, which ``make test-debug`` covers on its own.
 
 The model and the design disagree nowhere in these runs. The interrupt
 programs were checked against the model in both directions: a model that
