@@ -35,12 +35,8 @@ file                                contents
 
 The debug ports are driven by ``ams_tb_debug``, a debug module model that
 runs the ``+dbg`` script of a program and checks the hart against the
-reference model. Without a script they are held idle. The
-peripheral bus model answers reads and writes of any burst type from a sparse
-memory, can add random ready delays (``+axi_delay``) and bus errors over an
-address range (``+axi_error_base``, ``+axi_error_last``), and asserts the AXI
-handshake rules on the master's side. The master port itself stays idle until
-it is built.
+reference model. Without a script they are held idle. The peripheral bus
+model on the master port is described under *Peripheral bus* below.
 
 Start and program loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -195,11 +191,11 @@ plusarg                         effect
                                 know of them, so commits must move; only the check
                                 ``tb_catches_dma_interference`` uses it
 ``+no_check_memory``            no compare of both TCMs at the end
-``+axi_delay=N``                up to ``N`` random cycles of ready delay on the
-                                peripheral bus model
-``+axi_error_base=A``           first address that the peripheral bus model answers
-                                with an error, hexadecimal
-``+axi_error_last=A``           the last one
+``+periph_latency=N``           cycles from a bus address to its response (2)
+``+periph_mem=B:L``             peripheral memory from ``B`` to ``L`` (hexadecimal)
+``+periph_slverr=B:L``          addresses that answer SLVERR
+``+periph_decerr=B:L``          addresses that answer DECERR inside the memory
+``+periph_off``                 the model leaves the master port out
 ``+dump=A:N[,...]``             print ``N`` words from address ``A`` at the end
 ``+trace``                      print every commit
 ==============================  ===================================================
@@ -302,6 +298,71 @@ with ``+preload`` it does so in the first cycle after the initializer. These
 are the accesses right behind each reset. With ``+preload`` the testbench
 prints where cycle 0 fell (4098 cycles after the ``rst_ni`` release with the
 design today).
+
+Peripheral bus
+~~~~~~~~~~~~~~
+
+The responder ``ams_tb_axi_responder`` on the master port takes one access
+at a time. All its ready signals are high while it is idle, so an address
+is taken in the cycle it is presented, and the response is valid ``N``
+cycles later (``+periph_latency``). A write needs its address and data in
+the same cycle, as the master presents them. Addresses in the SLVERR range
+answer SLVERR, then those in the DECERR range DECERR, then those in the
+memory range OKAY, and everything else DECERR. The memory holds words and
+starts at zero. Without plusargs no memory exists, so every peripheral
+access faults as before, only later.
+
+The model is given the same setup with ``ams_model_set_bus`` and, after a
+core reset, everything the memory holds. It predicts every access in order,
+and the testbench compares each access that the responder completes with the
+next prediction: read or write, address, size, ``prot``, strobes and data of a
+write, the response, the cycle in which the address was taken and the cycle
+of the response. The responder itself checks the rules of the master port:
+ID 0, a single beat of INCR, a size of at most 4 bytes aligned to the address,
+``lock`` and ``cache`` 0, ``prot`` bits 2 and 1 clear, strobes that match the
+size and address, ``wlast`` set, an address in peripheral space, at most one
+access open and none taken while the core reset blocks the hart's requests.
+An access that a core reset cut off completes on the bus, and its response
+is dropped: it is left out of the compare with a note. At the end no access
+may be open, and every prediction must have met its access.
+
+Peripheral programs (``dv/tests/cases/periph/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============================  ============================================================
+program                         what it shows
+==============================  ============================================================
+``periph_lat1``, ``_lat3``,     loads and stores of every size and sign, byte and halfword
+``_lat9``                       lanes, compressed forms, a load to ``x0``, and the cost of
+                                an access with latency 1, 3 and 9: ``N`` cycles more than
+                                a DTCM access, alone, in a pair, back to back, with DTCM
+                                accesses behind it and with transfers whose release counts
+                                the frozen cycles
+``periph_errors``               SLVERR and DECERR on loads and stores of every size, no
+                                register written, a younger DTCM load or store that does
+                                nothing, the pair partners, the handler four cycles after
+                                the response
+``periph_misaligned``           misaligned accesses trap at once and never go out
+``periph_umode``                ``prot[0]`` in U-mode, in M-mode and under MPRV
+``periph_irq``                  an interrupt due in the access's WB cycle, in the middle,
+                                in the last cycle before the response and in the response
+                                cycle is taken in the response cycle, with the partners
+                                committed
+``periph_irq_error``            an interrupt meets a SLVERR load, which goes out again
+                                after the handler and then traps
+``periph_wrong_path``           no access goes out behind a mispredict, a ``jalr``, a trap
+                                or a faulting access
+``periph_core_reset_store``     a core reset while a store waits, so the rerun finds the
+                                word written
+``periph_core_reset_load``      a core reset while a load waits, whose response is dropped
+==============================  ============================================================
+
+The random programs ``random_periph_3``, ``_6``, ``_9`` and ``_12`` mix
+peripheral loads and stores into the random code, with a latency of 1 to 8
+cycles from the seed, and ``random_periph_fault_5`` and ``_10`` add SLVERR,
+DECERR and misaligned ones. ``tb_catches_bus_latency`` tells the model one
+cycle more than the responder's latency and must see the responses come
+early.
 
 FOC step (``dv/tests/cases/foc/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -498,7 +559,9 @@ and the interrupt controller wired in).
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           102 passed, 0 failed, nothing on the known-failure list
+``make test-top``           120 passed, 0 failed, with the peripheral and PMP
+                            programs, the peripheral random programs and
+                            ``tb_catches_bus_latency``
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
                             misses and 19 mispredicts or ``jalr``
@@ -506,6 +569,7 @@ target                      result
 ``model-btic``,
 ``model-irq``,
 ``model-pmp``,
+``model-periph``,
 ``model-random``
 ``make qemu-check``,        every program agrees with QEMU up to its end or to
 ``qemu-check-random``       the first transfer that depends on a value QEMU
@@ -516,6 +580,8 @@ target                      result
                             ``irq_slot_hold``, ``irq_wfi_slot`` and ``pmp_exec``
                             pass in it
 ==========================  ======================================================
+
+No top-level program runs debug, which ``make test-debug`` covers on its own.
 
 The model and the design disagree nowhere in these runs. The interrupt
 programs were checked against the model in both directions: a model that

@@ -62,8 +62,22 @@ RANDOM_FAULT_SEEDS = 4 7 11 19
 RANDOM_COUNT ?= $(words $(RANDOM_SEEDS))
 RANDOM_USED_SEEDS = $(wordlist 1,$(RANDOM_COUNT),$(RANDOM_SEEDS))
 RANDOM_ISS_PROGRAMS = $(addprefix random_,$(RANDOM_USED_SEEDS))
-RANDOM_PROGRAMS = $(RANDOM_ISS_PROGRAMS) $(addprefix random_fault_,$(RANDOM_FAULT_SEEDS))
+# Peripheral seeds add loads and stores on the master port, with a latency
+# from the seed, and with faults also bus errors and misaligned ones
+RANDOM_PERIPH_SEEDS = 3 6 9 12
+RANDOM_PERIPH_FAULT_SEEDS = 5 10
+RANDOM_PROGRAMS = $(RANDOM_ISS_PROGRAMS) $(addprefix random_fault_,$(RANDOM_FAULT_SEEDS)) \
+                  $(addprefix random_periph_,$(RANDOM_PERIPH_SEEDS)) \
+                  $(addprefix random_periph_fault_,$(RANDOM_PERIPH_FAULT_SEEDS))
 RANDOM_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(RANDOM_PROGRAMS)))
+
+$(SW_BUILD)/gen/random_periph_fault_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --faults --periph --output $@
+
+$(SW_BUILD)/gen/random_periph_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --periph --output $@
 
 $(SW_BUILD)/gen/random_fault_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
@@ -129,4 +143,20 @@ model-pmp: $(MODEL_BIN) $(PMP_HEX)
 	  fi; \
 	done; exit $$status
 
-TOP_TESTS += model-irq model-pmp
+# Peripheral programs: each must pass on the model with the responder set up
+# as its tb-args line says
+PERIPH_SOURCES = $(wildcard dv/tests/cases/periph/*.S dv/tests/cases/periph/*.c)
+PERIPH_PROGRAMS = $(sort $(basename $(notdir $(PERIPH_SOURCES))))
+PERIPH_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(PERIPH_PROGRAMS)))
+
+.PHONY: model-periph
+model-periph: $(MODEL_BIN) $(PERIPH_HEX)
+	@status=0; for program in $(PERIPH_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
+TOP_TESTS += model-irq model-pmp model-periph

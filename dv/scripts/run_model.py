@@ -5,8 +5,10 @@ A source line "tb-args: ..." may carry +double=ADDR,... (uncorrectable words,
 @symbol for a symbol's address) and +hart_id=HEX, the same as for the testbench,
 +slot_phase=N, the slot counter's value in cycle 0, and the interrupt schedule
 +irq=CYCLE:SOURCE:LEVEL,... The interrupt controller is on, as in the design,
-unless the line asks for +irq_off. For +slot_phase=random the program must
-pass at every phase, so the model runs it 16 times.
+unless the line asks for +irq_off. The peripheral bus takes +periph_latency=N,
++periph_mem, +periph_slverr and +periph_decerr=BASE:LAST, or +periph_off. For
++slot_phase=random the program must pass at every phase, so the model runs it
+16 times.
 """
 
 import argparse
@@ -76,6 +78,12 @@ def main():
                 command += ["--irq", item]
         elif key == "+hart_id":
             command += ["--hart", hex(int(value, 16))]
+        elif key == "+periph_latency":
+            command += ["--bus-latency", value]
+        elif key in ("+periph_mem", "+periph_slverr", "+periph_decerr"):
+            command += ["--bus-" + key[len("+periph_"):], value]
+        elif key == "+periph_off":
+            command += ["--bus-off"]
         elif key == "+slot_phase":
             phases = range(16) if value == "random" else [int(value, 0) % 16]
     for phase in phases:
