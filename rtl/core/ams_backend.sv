@@ -7,95 +7,103 @@
 // An interrupt entry redirects fetch to the vector table entry, and fetch
 // reads the handler address from it on its own. Debug halts are taken in WB
 // as well, and the register access port uses the register file and the CSR
-// file while the hart is halted.
+// file while the hart is halted. A peripheral access goes to the master port
+// from WB and holds the whole hart until its response.
 module ams_backend
   import ams_pkg::*;
   import ams_backend_pkg::*;
+  import ams_master_pkg::*;
 #(
     parameter  int unsigned BTIC_ENTRIES = ams_pkg::BTIC_ENTRIES_DEFAULT,
     localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                freeze_i,
-    input  logic                                start_i,
-    input  logic             [            31:0] boot_addr_i,
-    input  logic             [            31:0] hart_id_i,
-    input  fetch_instr_t     [             1:0] fetch_instr_i,
-    output logic             [             1:0] fetch_issue_cnt_o,
-    output fetch_redirect_t                     fetch_redirect_o,
-    output tcm_req_t                            itcm_req_o,
-    input  logic                                itcm_gnt_i,
-    input  logic             [            71:0] itcm_even_rdata_i,
-    input  logic             [            71:0] itcm_odd_rdata_i,
-    input  tcm_req_t                            itcm_snoop_i,
-    output tcm_ecc_report_t                     itcm_ecc_o,
-    output tcm_req_t                            dtcm_req_o,
-    input  logic                                dtcm_gnt_i,
-    input  logic             [            71:0] dtcm_rdata_i,
-    input  tcm_req_t                            dtcm_snoop_i,
-    output tcm_ecc_report_t                     dtcm_ecc_o,
-    output logic                                arb_slot_mode_o,
-    input  logic             [             3:0] slot_count_i,
-    input  tcm_ecc_capture_t                    itcm_capture_i,
-    input  tcm_ecc_capture_t                    dtcm_capture_i,
-    output logic                                itcm_capture_clear_o,
-    output logic                                dtcm_capture_clear_o,
-    input  logic             [             1:0] ecc_corrected_i,
-    input  logic                                slot_used_i = 1'b0,
-    output logic                                sleep_o,
-    output logic                                ecc_uncorrectable_o,
-    output commit_trace_t                       commit_trace_o,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // Slot cycle or peripheral wait: every state holds
+    input  logic                                      freeze_i,
+    input  logic                                      start_i,
+    input  logic             [            31:0]       boot_addr_i,
+    input  logic             [            31:0]       hart_id_i,
+    input  fetch_instr_t     [             1:0]       fetch_instr_i,
+    output logic             [             1:0]       fetch_issue_cnt_o,
+    output fetch_redirect_t                           fetch_redirect_o,
+    output tcm_req_t                                  itcm_req_o,
+    input  logic                                      itcm_gnt_i,
+    input  logic             [            71:0]       itcm_even_rdata_i,
+    input  logic             [            71:0]       itcm_odd_rdata_i,
+    input  tcm_req_t                                  itcm_snoop_i,
+    output tcm_ecc_report_t                           itcm_ecc_o,
+    output tcm_req_t                                  dtcm_req_o,
+    input  logic                                      dtcm_gnt_i,
+    input  logic             [            71:0]       dtcm_rdata_i,
+    input  tcm_req_t                                  dtcm_snoop_i,
+    output tcm_ecc_report_t                           dtcm_ecc_o,
+    output logic                                      arb_slot_mode_o,
+    input  logic             [             3:0]       slot_count_i,
+    input  tcm_ecc_capture_t                          itcm_capture_i,
+    input  tcm_ecc_capture_t                          dtcm_capture_i,
+    output logic                                      itcm_capture_clear_o,
+    output logic                                      dtcm_capture_clear_o,
+    input  logic             [             1:0]       ecc_corrected_i,
+    input  logic                                      slot_used_i = 1'b0,
+    output logic                                      sleep_o,
+    output logic                                      ecc_uncorrectable_o,
+    output commit_trace_t                             commit_trace_o,
     // BTIC notices, CSRs and the slave write hook
-    output logic                                btic_commit_o,
-    output logic                                btic_discard_o,
-    output logic                                btic_flush_o,
-    output logic             [BTIC_INDEX_W-1:0] btic_csr_index_o,
-    output logic                                btic_csr_we_o,
-    output logic             [            31:0] btic_csr_wdata_o,
-    input  logic             [            31:0] btic_csr_rdata_i,
-    input  logic                                slave_write_i,
+    output logic                                      btic_commit_o,
+    output logic                                      btic_discard_o,
+    output logic                                      btic_flush_o,
+    output logic             [BTIC_INDEX_W-1:0]       btic_csr_index_o,
+    output logic                                      btic_csr_we_o,
+    output logic             [            31:0]       btic_csr_wdata_o,
+    input  logic             [            31:0]       btic_csr_rdata_i,
+    input  logic                                      slave_write_i,
     // Interrupt controller
-    output logic                                irq_csr_valid_o,
-    output logic             [            11:0] irq_csr_addr_o,
-    output logic                                irq_csr_write_o,
-    output logic             [            31:0] irq_csr_wdata_o,
-    input  logic             [            31:0] irq_csr_rdata_i = '0,
-    input  logic                                irq_csr_hit_i = 1'b0,
-    input  logic                                irq_req_i = 1'b0,
-    input  logic                                irq_chain_i = 1'b0,
-    input  logic             [            31:0] irq_vector_i = '0,
-    input  logic                                irq_wake_i = 1'b0,
-    output logic                                irq_take_o,
-    output logic                                irq_mret_o,
-    output logic                                irq_chain_take_o,
-    output logic                                irq_exception_o,
-    output logic                                slot_hold_o,
+    output logic                                      irq_csr_valid_o,
+    output logic             [            11:0]       irq_csr_addr_o,
+    output logic                                      irq_csr_write_o,
+    output logic             [            31:0]       irq_csr_wdata_o,
+    input  logic             [            31:0]       irq_csr_rdata_i = '0,
+    input  logic                                      irq_csr_hit_i = 1'b0,
+    input  logic                                      irq_req_i = 1'b0,
+    input  logic                                      irq_chain_i = 1'b0,
+    input  logic             [            31:0]       irq_vector_i = '0,
+    input  logic                                      irq_wake_i = 1'b0,
+    output logic                                      irq_take_o,
+    output logic                                      irq_mret_o,
+    output logic                                      irq_chain_take_o,
+    output logic                                      irq_exception_o,
+    output logic                                      slot_hold_o,
     // Vector read: the redirect names a vector table entry, and fetch reports
     // the handler address it read (mtvec when the entry is bad)
-    output logic                                fetch_vector_o,
-    output logic             [            31:0] fetch_trap_vector_o,
-    input  logic                                vector_done_i = 1'b0,
-    input  logic                                vector_fault_i = 1'b0,
-    input  logic                                vector_ecc_i = 1'b0,
-    input  logic             [            31:0] vector_target_i = '0,
+    output logic                                      fetch_vector_o,
+    output logic             [            31:0]       fetch_trap_vector_o,
+    input  logic                                      vector_done_i = 1'b0,
+    input  logic                                      vector_fault_i = 1'b0,
+    input  logic                                      vector_ecc_i = 1'b0,
+    input  logic             [            31:0]       vector_target_i = '0,
     // Debug
-    input  logic                                dbg_halt_req_i = 1'b0,
-    input  logic                                dbg_resume_req_i = 1'b0,
-    output logic                                dbg_halted_o,
-    output logic                                dbg_havereset_o,
-    input  logic                                dbg_ackhavereset_i = 1'b0,
-    input  logic                                dbg_reg_req_i = 1'b0,
-    input  logic                                dbg_reg_we_i = 1'b0,
-    input  logic             [            15:0] dbg_reg_regno_i = '0,
-    input  logic             [            31:0] dbg_reg_wdata_i = '0,
-    output logic             [            31:0] dbg_reg_rdata_o,
-    output logic                                dbg_reg_done_o,
-    output logic                                dbg_reg_error_o,
+    input  logic                                      dbg_halt_req_i = 1'b0,
+    input  logic                                      dbg_resume_req_i = 1'b0,
+    output logic                                      dbg_halted_o,
+    output logic                                      dbg_havereset_o,
+    input  logic                                      dbg_ackhavereset_i = 1'b0,
+    input  logic                                      dbg_reg_req_i = 1'b0,
+    input  logic                                      dbg_reg_we_i = 1'b0,
+    input  logic             [            15:0]       dbg_reg_regno_i = '0,
+    input  logic             [            31:0]       dbg_reg_wdata_i = '0,
+    output logic             [            31:0]       dbg_reg_rdata_o,
+    output logic                                      dbg_reg_done_o,
+    output logic                                      dbg_reg_error_o,
     // Privilege and PMP settings for the execute check in fetch
-    output priv_e                               priv_o,
-    output logic             [15:0][         7:0] pmp_cfg_o,
-    output logic             [15:0][        31:0] pmp_addr_o
+    output priv_e                                     priv_o,
+    output logic             [            15:0][ 7:0] pmp_cfg_o,
+    output logic             [            15:0][31:0] pmp_addr_o,
+    // Peripheral access, held in WB until the hart takes its response
+    output periph_req_t                               periph_req_o,
+    input  periph_rsp_t                               periph_rsp_i = '0,
+    output logic                                      periph_ack_o,
+    output logic                                      periph_stall_o
 );
 
   localparam int unsigned NUM_PIPES = 2;
@@ -120,6 +128,8 @@ module ams_backend
   logic                   redirect_vector_d;
   logic                   slave_pending_q;
   logic                   slave_refetch;
+  logic                   slave_refetch_late;
+  logic                   periph_live;
   logic            [31:0] commit_pc_q;
   logic                   commit_pc_we;
   logic            [31:0] commit_pc;
@@ -148,7 +158,8 @@ module ams_backend
     // A slave write into ITCM refetches from the next commit point. Its
     // redirect goes out at once, from a frozen slot cycle too, so that the
     // refetch is anchored at the write.
-    if (running_q && slave_write_i && !(stage_en && wb_redirect && !slave_refetch)) begin
+    if (running_q && slave_write_i && !periph_live &&
+        !(stage_en && wb_redirect && !slave_refetch)) begin
       redirect_d = '{valid: 1'b1, target: commit_pc};
       redirect_vector_d = 1'b0;
     end
@@ -181,7 +192,11 @@ module ams_backend
     end
   end
 
-  assign slave_refetch = slave_pending_q && stage_en;
+  // A peripheral access in WB may already be on the bus, so it must commit.
+  // The refetch then waits for it and leaves from its response cycle as a WB
+  // redirect to the pc after it.
+  assign slave_refetch      = slave_pending_q && stage_en && !periph_live;
+  assign slave_refetch_late = slave_pending_q && stage_en && periph_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,6 +412,9 @@ module ams_backend
   pipe_entry_t [NUM_PIPES-1:0]       mem_d;
   pipe_entry_t [NUM_PIPES-1:0]       wb_q;
   pipe_entry_t [NUM_PIPES-1:0]       wb_d;
+  pipe_entry_t [NUM_PIPES-1:0]       wb_view;
+  logic                              periph_blocking;
+  logic        [         31:0]       periph_load_data;
   write_t      [NUM_PIPES-1:0]       last_write_q;
   logic        [NUM_PIPES-1:0][31:0] ex_rs1;
   logic        [NUM_PIPES-1:0][31:0] ex_rs2;
@@ -415,12 +433,13 @@ module ams_backend
   logic                              lsu_misaligned;
   logic                              lsu_fault;
   logic                              lsu_itcm;
+  logic                              lsu_periph;
   logic        [         31:0]       lsu_load_data;
   logic                              lsu_ecc_fault;
   logic                              lsu_pmp_fault;
   priv_e                             csr_data_priv;
-  logic        [15:0][ 7:0]          csr_pmp_cfg;
-  logic        [15:0][31:0]          csr_pmp_addr;
+  logic        [         15:0][ 7:0] csr_pmp_cfg;
+  logic        [         15:0][31:0] csr_pmp_addr;
   logic        [         31:0]       lsu_check_addr;
   logic                              lsu_check_read;
   logic                              lsu_check_write;
@@ -453,7 +472,7 @@ module ams_backend
         .rs_i           (ex_q[pipe].dec.rs1),
         .regfile_value_i(ex_q[pipe].rs1_value),
         .mem_i          (mem_q),
-        .wb_i           (wb_q),
+        .wb_i           (wb_view),
         .last_write_i   (last_write_q),
         .value_o        (ex_rs1[pipe])
     );
@@ -462,7 +481,7 @@ module ams_backend
         .rs_i           (ex_q[pipe].dec.rs2),
         .regfile_value_i(ex_q[pipe].rs2_value),
         .mem_i          (mem_q),
-        .wb_i           (wb_q),
+        .wb_i           (wb_view),
         .last_write_i   (last_write_q),
         .value_o        (ex_rs2[pipe])
     );
@@ -544,6 +563,7 @@ module ams_backend
       .ex_misaligned_o  (lsu_misaligned),
       .ex_fault_o       (lsu_fault),
       .ex_itcm_o        (lsu_itcm),
+      .ex_periph_o      (lsu_periph),
       .mem_kill_i       (wb_redirect),
       .mem_load_data_o  (lsu_load_data),
       .mem_ecc_fault_o  (lsu_ecc_fault),
@@ -671,6 +691,8 @@ module ams_backend
       if (pipe == 1) begin
         mem_d[pipe].mem_addr   = ex_mem_addr;
         mem_d[pipe].store_data = ex_rs2[pipe];
+        mem_d[pipe].periph     = lsu_ex_valid && lsu_periph;
+        mem_d[pipe].priv_m     = csr_data_priv == PRIV_M;
         if (lsu_ex_valid && lsu_misaligned) begin
           mem_d[pipe].exc = '{
               valid: 1'b1,
@@ -737,6 +759,54 @@ module ams_backend
       wb_q <= '0;
     end else if (stage_en && !wfi_wait) begin
       wb_q <= wb_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WB: peripheral access
+  // ---------------------------------------------------------------------------
+
+  // The access goes out unless it or the older instruction of its pair traps.
+  // Pipe 0 can hold only an instruction without a memory op beside it.
+  assign periph_live = wb_q[1].valid && wb_q[1].periph && !wb_q[1].exc.valid &&
+      !(wb_q[1].slot_b && wb_q[0].valid && wb_q[0].exc.valid);
+  assign periph_blocking = periph_live && !periph_rsp_i.valid;
+  assign periph_stall_o = periph_blocking;
+  assign periph_ack_o = periph_live && periph_rsp_i.valid && !freeze_i;
+
+  always_comb begin
+    periph_req_o        = '0;
+    periph_req_o.valid  = periph_live;
+    periph_req_o.write  = wb_q[1].dec.cls == CLASS_STORE;
+    periph_req_o.addr   = wb_q[1].mem_addr;
+    periph_req_o.size   = wb_q[1].dec.mem_size;
+    periph_req_o.priv_m = wb_q[1].priv_m;
+    if (periph_req_o.write) begin
+      periph_req_o.wdata =
+          lane_data(wb_q[1].dec.mem_size, wb_q[1].mem_addr[1:0], wb_q[1].store_data);
+      periph_req_o.wstrb = lane_strobe(wb_q[1].dec.mem_size, wb_q[1].mem_addr[1:0]);
+    end
+  end
+
+  // WB as commit and the EX bypass see it: a peripheral load carries the bus
+  // data in its response cycle, and an error response is an access fault
+  assign periph_load_data = load_extend(
+      wb_q[1].dec.mem_size, wb_q[1].dec.mem_unsigned, wb_q[1].mem_addr[1:0], periph_rsp_i.rdata
+  );
+
+  always_comb begin
+    wb_view = wb_q;
+    if (wb_q[1].periph && (wb_q[1].dec.cls == CLASS_LOAD)) begin
+      wb_view[1].result = periph_load_data;
+    end
+    if (periph_live && periph_rsp_i.valid && periph_rsp_i.error) begin
+      wb_view[1].exc = '{
+          valid: 1'b1,
+          cause: (wb_q[1].dec.cls == CLASS_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS,
+          tval: wb_q[1].mem_addr,
+          ecc: 1'b0,
+          debug: 1'b0
+      };
     end
   end
 
@@ -819,11 +889,12 @@ module ams_backend
   ams_wb_commit u_wb_commit (
       .hold_i              (freeze_i),
       .cycle_i             (cycle_q),
-      .wb_i                (wb_q),
+      .wb_i                (wb_view),
       .wb_btic_hit_i       (wb_btic_hit_q),
       .wb_next_pc_i        (wb_next_pc_q),
       .wb_itcm_store_i     (wb_itcm_store_q),
       .slave_refetch_i     (slave_refetch),
+      .refetch_after_i     (slave_refetch_late),
       .commit_pc_i         (commit_pc_q),
       .mul_result_i        (mul_result_wb),
       .div_entry_i         (div_entry_q),
@@ -929,7 +1000,9 @@ module ams_backend
     end
   end
 
-  assign slot_hold_o = irq_slot_hold || (irq_window_q != '0);
+  // A take due during a peripheral wait happens in the response cycle, so
+  // slots are held only from then on
+  assign slot_hold_o = (irq_slot_hold && !periph_blocking) || (irq_window_q != '0);
   assign irq_entry_busy = irq_window_q != '0;
 
   // ---------------------------------------------------------------------------

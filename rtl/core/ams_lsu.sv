@@ -5,7 +5,9 @@
 // the same cycle. A word that waits across frozen cycles is held and follows
 // every write that another requester makes to it, so it is never read again.
 // MEM also checks the access against the PMP from the registered address, and
-// a refused store writes nothing.
+// a refused store writes nothing. A peripheral access makes no TCM request
+// here, is checked by the PMP in MEM as well, and goes on to the master port
+// from WB.
 module ams_lsu
   import ams_pkg::*;
 (
@@ -24,6 +26,7 @@ module ams_lsu
     output logic             ex_misaligned_o,
     output logic             ex_fault_o,
     output logic             ex_itcm_o,
+    output logic             ex_periph_o,
 
     // MEM
     input  logic        mem_kill_i,
@@ -32,11 +35,11 @@ module ams_lsu
     output logic        mem_pmp_fault_o,
 
     // PMP check of the word that holds the op in MEM, answered in the same cycle
-    output logic [31:0] mem_check_addr_o,
-    output logic        mem_check_read_o,
-    output logic        mem_check_write_o,
-    output priv_e       mem_check_priv_o,
-    input  logic        mem_check_allow_i = 1'b1,
+    output logic  [31:0] mem_check_addr_o,
+    output logic         mem_check_read_o,
+    output logic         mem_check_write_o,
+    output priv_e        mem_check_priv_o,
+    input  logic         mem_check_allow_i = 1'b1,
 
     // ITCM
     output tcm_req_t                         itcm_req_o,
@@ -64,7 +67,8 @@ module ams_lsu
 
   // MEM stage state
   typedef struct packed {
-    logic                   valid;
+    logic                   valid;          // TCM access
+    logic                   periph;         // peripheral access
     logic                   store;
     logic                   itcm;
     mem_size_e              size;
@@ -83,6 +87,7 @@ module ams_lsu
   logic                   ex_aligned;
   logic                   ex_hit_itcm;
   logic                   ex_hit_dtcm;
+  logic                   ex_hit_periph;
   logic                   ex_access;
   logic [TCM_WORD_AW-1:0] ex_word_addr;
 
@@ -94,13 +99,15 @@ module ams_lsu
     endcase
   end
 
-  assign ex_hit_itcm     = in_itcm(ex_addr_i);
-  assign ex_hit_dtcm     = in_dtcm(ex_addr_i);
+  assign ex_hit_itcm = in_itcm(ex_addr_i);
+  assign ex_hit_dtcm = in_dtcm(ex_addr_i);
+  assign ex_hit_periph = in_periph(ex_addr_i);
 
   assign ex_misaligned_o = ex_valid_i && !ex_aligned;
-  assign ex_fault_o      = ex_valid_i && ex_aligned && !ex_hit_itcm && !ex_hit_dtcm;
-  assign ex_itcm_o       = ex_valid_i && ex_aligned && ex_hit_itcm;
-  assign ex_access       = ex_valid_i && ex_aligned && (ex_hit_itcm || ex_hit_dtcm);
+  assign ex_fault_o = ex_valid_i && ex_aligned && !ex_hit_itcm && !ex_hit_dtcm && !ex_hit_periph;
+  assign ex_itcm_o = ex_valid_i && ex_aligned && ex_hit_itcm;
+  assign ex_periph_o = ex_valid_i && ex_aligned && ex_hit_periph;
+  assign ex_access = ex_valid_i && ex_aligned && (ex_hit_itcm || ex_hit_dtcm);
 
   // ITCM word address bit 0 is the bank; DTCM has one bank and one bit less
   always_comb begin
@@ -122,6 +129,7 @@ module ams_lsu
   always_comb begin
     mem_op_d               = '0;
     mem_op_d.valid         = ex_access;
+    mem_op_d.periph        = ex_periph_o;
     mem_op_d.store         = ex_store_i;
     mem_op_d.itcm          = ex_hit_itcm;
     mem_op_d.size          = ex_size_i;
@@ -218,12 +226,12 @@ module ams_lsu
   logic mem_pmp_allow;
 
   assign mem_check_addr_o  = {mem_op_q.addr[31:2], 2'b00};
-  assign mem_check_read_o  = mem_op_q.valid && !mem_op_q.store;
-  assign mem_check_write_o = mem_op_q.valid && mem_op_q.store;
+  assign mem_check_read_o  = (mem_op_q.valid || mem_op_q.periph) && !mem_op_q.store;
+  assign mem_check_write_o = (mem_op_q.valid || mem_op_q.periph) && mem_op_q.store;
   assign mem_check_priv_o  = mem_op_q.priv;
   assign mem_pmp_allow     = mem_check_allow_i;
 
-  assign mem_pmp_fault_o = mem_op_q.valid && !mem_pmp_allow;
+  assign mem_pmp_fault_o   = (mem_op_q.valid || mem_op_q.periph) && !mem_pmp_allow;
 
   // ---------------------------------------------------------------------------
   // MEM: load align and extend
