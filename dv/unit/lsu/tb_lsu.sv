@@ -74,6 +74,7 @@ module tb_lsu;
   logic            [          31:0] ex_store_data;
   logic                             ex_misaligned;
   logic                             ex_fault;
+  logic                             ex_periph;
   logic                             ex_itcm;
   logic                             mem_kill;
   logic            [          31:0] mem_load_data;
@@ -101,6 +102,7 @@ module tb_lsu;
       .ex_priv_i        (PRIV_M),
       .ex_misaligned_o  (ex_misaligned),
       .ex_fault_o       (ex_fault),
+      .ex_periph_o      (ex_periph),
       .ex_itcm_o        (ex_itcm),
       .mem_kill_i       (mem_kill),
       .mem_load_data_o  (mem_load_data),
@@ -258,6 +260,10 @@ module tb_lsu;
 
   function automatic bit ref_in_dtcm(logic [31:0] addr);
     return addr >= 32'h8010_0000 && addr < 32'h8010_8000;
+  endfunction
+
+  function automatic bit ref_in_periph(logic [31:0] addr);
+    return addr >= 32'h4000_0000 && addr <= 32'h7FFF_FFFF;
   endfunction
 
   function automatic bit ref_aligned(mem_size_e size, logic [31:0] addr);
@@ -462,8 +468,10 @@ module tb_lsu;
       check(ex_misaligned == (ex_op.valid && !ref_aligned(ex_op.size, ex_op.addr)), $sformatf(
             "ex_misaligned_o %0b for address 0x%08h", ex_misaligned, ex_op.addr));
       check(ex_fault == (ex_op.valid && ref_aligned(ex_op.size, ex_op.addr) && !ref_in_itcm(
-            ex_op.addr) && !ref_in_dtcm(ex_op.addr)), $sformatf(
+            ex_op.addr) && !ref_in_dtcm(ex_op.addr) && !ref_in_periph(ex_op.addr)), $sformatf(
             "ex_fault_o %0b for address 0x%08h", ex_fault, ex_op.addr));
+      check(ex_periph == (ex_op.valid && ref_aligned(ex_op.size, ex_op.addr) && ref_in_periph(
+            ex_op.addr)), $sformatf("ex_periph_o %0b for address 0x%08h", ex_periph, ex_op.addr));
       check(ex_itcm == (ex_access && ex_tcm == TcmItcm), $sformatf(
             "ex_itcm_o %0b for address 0x%08h", ex_itcm, ex_op.addr));
 
