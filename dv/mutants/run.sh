@@ -24,7 +24,9 @@ file_list() {
     echo "$MUTANT_FILELIST"
     return
   fi
-  for list in rtl/*/*.f rtl/ams.f; do
+  # The full design list first: unit lists may leave out modules that a unit
+  # instantiates from elsewhere
+  for list in rtl/ams.f rtl/*/*.f; do
     [ -f "$tree/$list" ] || continue
     case "$list" in *checkers.f) continue ;; esac
     if grep -qx "$file" "$tree/$list"; then
