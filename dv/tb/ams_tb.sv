@@ -1121,7 +1121,7 @@ module ams_tb;
       run_cycle++;
       total_cycles++;
       check_cycle();
-      u_debug.check_cycle();
+      if (offset_known && !in_reset) u_debug.check_cycle(run_cycle - cycle_offset);
       if (preload_active) begin
         if (offset_known) preload_active = 1'b0;
         else write_image();

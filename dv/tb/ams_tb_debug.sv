@@ -66,10 +66,14 @@ module ams_tb_debug (
   int unsigned accesses;
   int unsigned halts;
 
-  // What the ports must show, from the model's halts and the script's resumes
+  // What the ports must show, from the model's halts and the script's
+  // resumes. The model may predict the next halt while the hart still shows
+  // the last one, so the last finished halt is kept as well.
   bit          model_halted;
   int          halted_from;
   int          running_from;
+  int          last_halted_from;
+  int          last_running_from;
   bit          havereset_expected;
   int          havereset_low_from;
   bit          access_open;
@@ -264,7 +268,9 @@ module ams_tb_debug (
   function automatic void tell_model();
     model_halted = 1'b0;
     halted_from = -1;
-    running_from = 0;
+    running_from = -1;
+    last_halted_from = -1;
+    last_running_from = -1;
     havereset_expected = 1'b1;
     havereset_low_from = -1;
     last_resume = -1;
@@ -274,36 +280,43 @@ module ams_tb_debug (
   // The model enters debug mode in cycle `cycle`: halted from the next one
   function automatic void halt_predicted(int unsigned cycle, int unsigned dpc, int unsigned cause);
     model_halted = 1'b1;
+    last_halted_from = halted_from;
+    last_running_from = running_from;
     halted_from = int'(cycle) + 1;
+    running_from = -1;
     halts++;
     $display("ams_tb_debug: the model halts the hart in cycle %0d, cause %0d, dpc %08h", cycle, cause,
              dpc);
   endfunction
 
+  // From `first` on and before `after`, which is -1 while open
+  function automatic bit in_span(int cycle, int first, int after);
+    return first >= 0 && cycle >= first && (after < 0 || cycle < after);
+  endfunction
+
   function automatic bit halted_expected(int cycle);
-    return halted_from >= 0 && cycle >= halted_from && !(running_from > halted_from && cycle >= running_from);
+    return in_span(cycle, last_halted_from, last_running_from) || in_span(cycle, halted_from, running_from);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Per-cycle checks, called at the falling edge after the commit check
   // ---------------------------------------------------------------------------
 
-  function automatic void check_cycle();
+  function automatic void check_cycle(int cycle);
     bit halted;
 
-    if (!cycle_known_i || hart_in_reset_i) return;
-    halted = halted_expected(cycle_i);
+    halted = halted_expected(cycle);
     if (halted_i !== halted)
-      fail($sformatf("cycle %0d: dbg_halted_o expected %0b seen %0b", cycle_i, halted, halted_i));
+      fail($sformatf("cycle %0d: dbg_halted_o expected %0b seen %0b", cycle, halted, halted_i));
     if (running_i !== !halted)
-      fail($sformatf("cycle %0d: dbg_running_o expected %0b seen %0b", cycle_i, !halted, running_i));
-    if (havereset_low_from >= 0 && cycle_i >= havereset_low_from) havereset_expected = 1'b0;
+      fail($sformatf("cycle %0d: dbg_running_o expected %0b seen %0b", cycle, !halted, running_i));
+    if (havereset_low_from >= 0 && cycle >= havereset_low_from) havereset_expected = 1'b0;
     if (havereset_i !== havereset_expected) begin
-      fail($sformatf("cycle %0d: dbg_havereset_o expected %0b seen %0b", cycle_i,
+      fail($sformatf("cycle %0d: dbg_havereset_o expected %0b seen %0b", cycle,
                      havereset_expected, havereset_i));
     end
     if (reg_done_i !== 1'b0 && !access_open)
-      fail($sformatf("cycle %0d: dbg_reg_done_o without a request", cycle_i));
+      fail($sformatf("cycle %0d: dbg_reg_done_o without a request", cycle));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -317,6 +330,14 @@ module ams_tb_debug (
 
   task automatic next_cycle();
     @(posedge clk_i);
+    #1;
+  endtask
+
+  // Outputs are sampled at the falling edge, like the commit trace. The
+  // 1 ns lets the testbench count the cycle first, so that cycle_i names
+  // the cycle sampled.
+  task automatic sample_point();
+    @(negedge clk_i);
     #1;
   endtask
 
@@ -396,7 +417,7 @@ module ams_tb_debug (
     // done is sampled at the falling edges
     waited = 0;
     forever begin
-      @(negedge clk_i);
+      sample_point();
       if (reg_done_i === 1'b1) break;
       waited++;
       if (waited > 64) begin
@@ -426,7 +447,7 @@ module ams_tb_debug (
     next_cycle();
     reg_req_o = 1'b0;
     reg_we_o = 1'b0;
-    @(negedge clk_i);
+    sample_point();
     if (reg_done_i !== 1'b0) fail($sformatf("dbg_reg_done_o high for more than one cycle (cycle %0d)", cycle_i));
     access_open = 1'b0;
     next_cycle();
@@ -448,7 +469,7 @@ module ams_tb_debug (
     accesses++;
     waited = 0;
     forever begin
-      @(negedge clk_i);
+      sample_point();
       if (reg_done_i === 1'b1) break;
       if (hart_in_reset_i !== 1'b1) waited++;
       if (waited > 64) break;
@@ -466,7 +487,7 @@ module ams_tb_debug (
     end
     next_cycle();
     reg_req_o = 1'b0;
-    @(negedge clk_i);
+    sample_point();
     access_open = 1'b0;
     next_cycle();
   endtask
