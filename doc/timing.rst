@@ -78,7 +78,9 @@ to ITCM that issues in cycle ``c`` freezes cycle ``c+2``. A store to ITCM
 freezes ``c+2`` and ``c+3``, since its read and its write each take a cycle.
 No instruction issues in a frozen cycle. An access that is killed in EX by an
 older redirect in its own group, that is misaligned, or that lies outside the
-address map makes no access and freezes nothing. Once a WB redirect happens in
+address map makes no access and freezes nothing. The PMP checks a data
+access in MEM, after its read, so an access that the PMP refuses freezes like
+any other (a refused store freezes its two cycles but writes nothing). Once a WB redirect happens in
 cycle ``w``, every freeze due after ``w`` is cancelled, because the
 instruction behind it is flushed.
 
