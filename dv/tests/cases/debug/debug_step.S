@@ -1,6 +1,7 @@
 # Single step through a short loop with a divide, a load, a store, a wfi and
-# a taken and a not-taken branch, then into a trap handler
-# tb-args: +dbg=halt:61,w:dcsr:7,r:dcsr,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,r:x12,r:minstret,resume,wait,r:dpc,resume,wait,r:dpc,r:x13,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,r:dcsr,r:mcause,r:mepc,w:dcsr:3,resume
+# a taken and a not-taken branch, then into a trap handler, where halt
+# requests meet a step before its instruction issues and in its halt cycle
+# tb-args: +dbg=halt:61,w:dcsr:7,r:dcsr,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,r:x12,r:minstret,resume,wait,r:dpc,resume,wait,r:dpc,r:x13,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,resume,wait,r:dpc,r:dcsr,r:mcause,r:mepc,resume,halt:+3,r:dcsr,r:dpc,resume,halt:+8,r:dcsr,r:dpc,w:dcsr:3,resume
 #include "ams_test.h"
 
 TEST_BEGIN
