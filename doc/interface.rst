@@ -10,9 +10,7 @@ the CSRs, fully enough to verify the block from it. The cost of every
 instruction is specified in *Timing*, and the split into modules in
 *Microarchitecture*.
 
-One unit is not built into the top level yet, the AXI master. Where this
-page describes it, it says so and gives what the block does meanwhile.
-Everything else on this page is built.
+Everything on this page is built and wired into the top level.
 
 Parameters
 ----------
@@ -60,50 +58,51 @@ holds its new value. That cycle is cycle 0 of the request, and it begins with
 the second rising edge that samples the new value. A pulse shorter than a
 clock cycle may be missed. The section *Interrupts* below gives what follows.
 
-Peripheral bus (AXI4 master, not built yet)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Peripheral bus (AXI4 master)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ports carry their AXI4 meaning. The planned use is described under *Bus
-ports*, and the last column gives what each port does today.
+The ports carry their AXI4 meaning, and the port's behaviour is given under
+*Bus ports* below. The last column gives the values the port drives.
 
 =====================  =====  =====  ============================================
-port                   dir    width  today
+port                   dir    width  value
 =====================  =====  =====  ============================================
-``m_axi_awvalid_o``    out    1      0
-``m_axi_awready_i``    in     1      ignored
+``m_axi_awvalid_o``    out    1
+``m_axi_awready_i``    in     1
 ``m_axi_awid_o``       out    1      0
-``m_axi_awaddr_o``     out    32     0
-``m_axi_awlen_o``      out    8      0
-``m_axi_awsize_o``     out    3      0
-``m_axi_awburst_o``    out    2      0
+``m_axi_awaddr_o``     out    32     byte address of the store
+``m_axi_awlen_o``      out    8      0, a single beat
+``m_axi_awsize_o``     out    3      0, 1 or 2 for a byte, half or word
+``m_axi_awburst_o``    out    2      INCR
 ``m_axi_awlock_o``     out    1      0
 ``m_axi_awcache_o``    out    4      0
-``m_axi_awprot_o``     out    3      0
-``m_axi_wvalid_o``     out    1      0
-``m_axi_wready_i``     in     1      ignored
-``m_axi_wdata_o``      out    32     0
-``m_axi_wstrb_o``      out    4      0
-``m_axi_wlast_o``      out    1      0
-``m_axi_bvalid_i``     in     1      ignored
-``m_axi_bready_o``     out    1      1, so a stray response is accepted
-``m_axi_bid_i``        in     1      ignored
-``m_axi_bresp_i``      in     2      ignored
-``m_axi_arvalid_o``    out    1      0
-``m_axi_arready_i``    in     1      ignored
+``m_axi_awprot_o``     out    3      bit 0 set for M-mode data privilege, bits
+                                     2:1 zero
+``m_axi_wvalid_o``     out    1      high together with ``awvalid``
+``m_axi_wready_i``     in     1
+``m_axi_wdata_o``      out    32     store data in its byte lanes
+``m_axi_wstrb_o``      out    4      strobes of those lanes
+``m_axi_wlast_o``      out    1      1
+``m_axi_bvalid_i``     in     1
+``m_axi_bready_o``     out    1
+``m_axi_bid_i``        in     1      not used
+``m_axi_bresp_i``      in     2
+``m_axi_arvalid_o``    out    1
+``m_axi_arready_i``    in     1
 ``m_axi_arid_o``       out    1      0
-``m_axi_araddr_o``     out    32     0
-``m_axi_arlen_o``      out    8      0
-``m_axi_arsize_o``     out    3      0
-``m_axi_arburst_o``    out    2      0
+``m_axi_araddr_o``     out    32     byte address of the load
+``m_axi_arlen_o``      out    8      0, a single beat
+``m_axi_arsize_o``     out    3      0, 1 or 2 for a byte, half or word
+``m_axi_arburst_o``    out    2      INCR
 ``m_axi_arlock_o``     out    1      0
 ``m_axi_arcache_o``    out    4      0
-``m_axi_arprot_o``     out    3      0
-``m_axi_rvalid_i``     in     1      ignored
-``m_axi_rready_o``     out    1      1, so a stray response is accepted
-``m_axi_rid_i``        in     1      ignored
-``m_axi_rdata_i``      in     32     ignored
-``m_axi_rresp_i``      in     2      ignored
-``m_axi_rlast_i``      in     1      ignored
+``m_axi_arprot_o``     out    3      as ``awprot``
+``m_axi_rvalid_i``     in     1
+``m_axi_rready_o``     out    1
+``m_axi_rid_i``        in     1      not used
+``m_axi_rdata_i``      in     32     load data in its byte lanes
+``m_axi_rresp_i``      in     2
+``m_axi_rlast_i``      in     1      not used
 =====================  =====  =====  ============================================
 
 TCM access (AXI4 slave)
@@ -231,9 +230,10 @@ one for every pending ITCM write as in strict mode (see *Requests that meet*),
 so an ITCM write waits at most until the counter next reads 15. The following
 keep running through a core reset: the TCM contents, both arbiters, the
 initializer if it is still running, the scrubbers, the slot counter, the error
-capture registers and the slave port. Once the master port is built, a master
-transfer that is outstanding when the core reset asserts completes on the bus
-and its response is dropped. The debug state of the hart (halt, step,
+capture registers, the slave port and the master port. A master transfer
+that is outstanding when the core reset asserts completes on the bus and its
+response is dropped. A new access from the restarted hart waits until that
+transfer has finished. The debug state of the hart (halt, step,
 ``dcsr``, ``dpc``, ``dscratch0`` and the breakpoint comparators) is reset
 with it, and every hart reset sets ``dbg_havereset_o``.
 
@@ -262,8 +262,10 @@ after the one at which the initializer reports that it has finished.
 
 No port accepts a transfer while the logic behind it is in reset. The slave
 port holds ``awready``, ``wready`` and ``arready`` low during ``rst_ni`` and
-until the initializer has finished. The debug register access port answers
-no request while the hart is in reset.
+until the initializer has finished. The master port holds every valid and
+ready low during ``rst_ni``, and starts no access while the hart's requests
+are blocked. The debug register access port answers no request while the hart
+is in reset.
 
 Address map
 -----------
@@ -290,15 +292,17 @@ refused by the PMP          reaches commit. A 32-bit instruction whose second ha
 load or store outside the   load or store access fault (``mcause`` 5 or 7,
 TCMs and peripheral space   ``mtval`` the address), nothing read or written
 load or store refused by    load or store access fault, no register and no memory
-the PMP                     written
-load or store to            load or store access fault today. Once the master port is
-peripheral space            built it goes out on the bus.
+the PMP                     written, nothing on the bus
+load or store to            a single beat on the master port when it reaches WB. A
+peripheral space            SLVERR or DECERR response gives a load or store access
+                            fault with ``mtval`` the address.
 slave port outside the      DECERR
 TCMs
 ==========================  =========================================================
 
 A misaligned load or store traps as misaligned wherever it points, because
-that check comes first (see the exception order in *Timing*). A load or store
+that check comes first (see the exception order in *Timing*), so a misaligned
+peripheral access never reaches the bus. A load or store
 to ITCM takes ITCM cycles from fetch and freezes issue as *Timing* describes,
 also when the PMP refuses it. A store into ITCM is a WB redirect (see
 *Timing*, section *WB redirects*), so the instructions after it are fetched
@@ -733,27 +737,31 @@ illegal in U-mode, and in M-mode it waits as *Interrupts* describes.
 Bus ports
 ---------
 
-The AXI master is not built yet. Its ports are final, and today they behave
-as the port table above gives. Its planned behaviour follows, so that the
-testbench's bus model can be written now.
+Master port
+~~~~~~~~~~~
 
-Master port (not built yet)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The master port carries loads and stores to peripheral space. An access goes
+out in the cycle its instruction reaches WB, unless an older instruction of
+its pair traps, so it is never speculative. The PMP has checked it in MEM, and
+a refused access never reaches the bus. There is at most one access
+outstanding. Every access is a single beat (``len`` 0, burst INCR) of the
+load or store's size, with the fields the port table gives. AW and W are
+presented in the same cycle, each valid is held with a stable payload until
+its own handshake, and the response channel's ready is high from the last
+address handshake until the response. For example, a ``sh`` to 0x4000_0006
+drives ``wdata[31:16]`` with ``wstrb`` 4'b1100.
 
-The master port carries loads and stores to peripheral space. An access
-leaves when its instruction reaches WB, so it is never speculative, and it
-holds WB until the response arrives. There is at most one access outstanding.
-Every access is a single beat (``len`` 0, burst INCR) of the load or store's
-size, with ID 0, ``lock`` 0 and ``cache`` 0. ``prot[0]`` is set when the
-access's data privilege is M, and the other ``prot`` bits are 0. A store
-drives its data in the byte lanes of the aligned 32-bit word with the
-matching ``wstrb``. A SLVERR or DECERR response raises a precise load or store
-access fault with ``mtval`` the address, and a load that faults writes no
-register. From the cycle the access reaches WB until its response arrives
-the whole hart is frozen, so no younger load or store can write a TCM before
-the access is known to have succeeded. *Timing*, section *Peripheral
-accesses*, gives the cost, and how an interrupt that falls in the wait is
-taken.
+From the cycle ``w`` the access reaches WB until the cycle ``r`` in which its
+response is taken, the whole hart is frozen, so no younger load or store can
+write a TCM before the access is known to have succeeded. The access commits
+in ``r``. OKAY and EXOKAY count as success. SLVERR or DECERR raise a precise
+load or store access fault in ``r`` with ``mtval`` the address, and a load
+that faults writes no register. A response that arrives in a slot cycle is
+held in the port and taken in the next unfrozen cycle. *Timing*, section
+*Peripheral accesses*, gives the cost. ``rvalid`` and ``bvalid`` reach the
+hart's stage enables and the fetch request in the same cycle, so they must
+arrive early in the cycle. The timing constraints do not yet give them a
+smaller input delay than the other inputs.
 
 Slave port
 ~~~~~~~~~~
@@ -923,9 +931,19 @@ outcomes that matter at the ports are:
    * - debug halt request and a slot, a slave ITCM write refetch or an
        ``mret`` in WB
      - The halt is taken in the first cycle after them.
-   * - interrupt and a peripheral access (master port not built yet)
-     - A take that would fall while the access waits for its response is
-       taken in the response cycle, after the access commits.
+   * - interrupt or debug halt and a peripheral access
+     - A take or a halt that would fall while the access waits for its
+       response comes in the response cycle, after the access commits. An
+       interrupt taken in the response cycle of an access that faulted wins
+       over the fault, and the access goes out again after the handler
+       returns.
+   * - slave write into ITCM and a peripheral access
+     - The refetch waits for the response cycle, because the access may
+       already be on the bus, and leaves from there to the pc after the
+       access.
+   * - core reset and a master transfer
+     - The transfer completes on the bus and its response is dropped. The
+       restarted hart's first access waits until it has finished.
 
 Rules of the second review
 --------------------------
