@@ -82,8 +82,7 @@ address map makes no access and freezes nothing. The PMP checks a data
 access in MEM, after its read, so an access that the PMP refuses freezes like
 any other (a refused store freezes its two cycles but writes nothing). Once a
 WB redirect happens in cycle ``w``, every freeze due after ``w`` is cancelled,
-because the
-instruction behind it is flushed.
+because the instruction behind it is flushed.
 
 Data accesses to DTCM freeze nothing.
 
