@@ -6,7 +6,8 @@ and what passes between them. The externally visible behaviour is specified in
 the interface specification and in the timing page. Shared types and constants
 live in ``ams_pkg`` (``rtl/pkg/ams_pkg.sv``), and each unit keeps its own
 types in a package beside it (``ams_fetch_pkg``, ``ams_backend_pkg``,
-``ams_irq_pkg``, ``ams_axi_slave_pkg``, ``ams_secded_pkg``).
+``ams_irq_pkg``, ``ams_axi_slave_pkg``, ``ams_master_pkg``,
+``ams_secded_pkg``).
 
 Hierarchy
 ---------
@@ -22,6 +23,8 @@ Hierarchy
                                error capture
       ams_axi_slave            AXI4 slave: read and write channels, beat
                                scheduler, ITCM write slots
+      ams_axi_master           AXI4 master: one single-beat peripheral
+                               access at a time
       ams_core                 the hart
         ams_irq                interrupt controller: synchronizers (ams_sync),
                                two-stage priority tree (ams_irq_tree), CSRs
@@ -52,11 +55,10 @@ Hierarchy
                                have-reset, register access port
             ams_debug_breakpoint  four comparators, mbpaddr and mbpctrl
 
-The AXI master is not built yet. ``ams_top`` ties its ports off as the
-interface specification gives.
-
-Every pipeline register of the hart holds while ``freeze_i`` is high. The slot
-counter's ``slot_o`` drives it, so the hart is frozen in every slot cycle.
+Every pipeline register of the hart holds while its freeze is high. The slot
+counter's ``slot_o`` drives ``freeze_i`` of ``ams_core``, and ``ams_core``
+adds the back end's ``periph_stall_o``, so the hart is frozen in every slot
+cycle and while WB waits for a peripheral response.
 The back end in turn raises ``slot_hold_o`` from the take of an interrupt
 entry or tail chain until the handler issues, and the slot counter moves a
 slot due in that window to the first cycle after it.
@@ -130,6 +132,12 @@ port                        dir    meaning
 ``dbg_*``                   both   the debug ports of ``ams_top`` except
                                    ``dbg_running_o``, which ``ams_top`` forms from
                                    ``dbg_halted_o``, the hart reset and the block
+``periph_req_o``            out    the peripheral access in WB (``periph_req_t``:
+                                   direction, address, size, data in its lanes,
+                                   strobes, M-mode data privilege)
+``periph_rsp_i``            in     its response (``periph_rsp_t``: valid, error,
+                                   read data), valid until the hart takes it
+``periph_ack_o``            out    WB commits or traps the access this cycle
 ``sleep_o``                 out    a ``wfi`` waits in WB
 ``ecc_uncorrectable_o``     out    pulse with a trap caused by an uncorrectable
                                    error
@@ -234,6 +242,9 @@ ports                               dir    meaning
 ``priv_o``, ``pmp_cfg_o``,          out    privilege and PMP settings for the fetch checks
 ``pmp_addr_o``
 ``dbg_*``                           both   debug ports, to ``ams_debug``
+``periph_req_o``,                   both   peripheral access, to and from
+``periph_rsp_i``, ``periph_ack_o``         ``ams_axi_master``
+``periph_stall_o``                  out    WB waits for the response, freeze the hart
 ==================================  =====  ====================================================
 
 Leaf module ports
@@ -281,14 +292,16 @@ value, divide by zero and overflow included.
 ``ams_lsu``: one memory op a cycle from pipe 1. In EX it takes the valid bit
 (already cleared for a killed op), load or store, size, sign, the byte
 address, the store data and the data privilege (``ex_priv_i``), and raises
-the TCM request. It reports misalignment, an address outside the TCMs and an
+the TCM request. It reports misalignment, an address outside the TCMs and peripheral
+space, an aligned peripheral address (``ex_periph_o``, no TCM request) and an
 ITCM access in EX. In MEM it shows the word address, the privilege and the
 direction on ``mem_check_*`` and takes the PMP answer on
 ``mem_check_allow_i`` in the same cycle. At the end of MEM it gives the
 aligned load data, an uncorrectable error (``mem_ecc_fault_o``) and a PMP
 refusal (``mem_pmp_fault_o``). ``mem_kill_i`` stops a store in MEM from
-writing, and neither fault lets it write. Peripheral addresses fault in EX
-until the master port is built.
+writing, and neither fault lets it write. A peripheral access makes no TCM
+request. The back end marks it in the stage registers and presents it to the
+master port from WB.
 
 ``ams_pmp``: the sixteen configuration bytes and address registers, the
 privilege, the byte address, the size and one of fetch, load or store, and
