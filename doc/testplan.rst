@@ -208,6 +208,18 @@ while the hart is halted, every error of the register port, and have-reset
 with its acknowledge. Slot mode is not used, so frozen cycles during a halt or
 an access are not covered.
 
+AXI4 master port (``test-master``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/master`` drives the port from a stand-in for WB with random
+accesses of every size, direction and privilege, against a slave model with
+random ready and response delays and OKAY, SLVERR and DECERR answers, and
+with hart resets in mid-transfer.
+
+Cover points: reads, writes, both error responses, a response held over a
+frozen cycle, a response dropped after a hart reset, and a request blocked
+while the hart's requests are blocked.
+
 Top-level tests
 ---------------
 
@@ -314,9 +326,17 @@ runs every program below on fixed seeds, starting from a random state.
        ``dv/tests/cases/debug/`` with the testbench's debug module model, and
        ``dv/unit/debug/tb_debug.sv``
      - covered, without slot mode
-   * - master port
-     - peripheral programs and the bus model, once the port is wired in
-     - not built yet
+   * - peripheral loads and stores: latencies, bus errors, misaligned
+       accesses, AxPROT under U-mode and MPRV, wrong paths that never reach
+       the bus, interrupts during a wait and against a faulting access, core
+       resets during a load and a store
+     - ``periph_lat1.S``, ``periph_lat3.S``, ``periph_lat9.S``,
+       ``periph_errors.S``, ``periph_misaligned.S``, ``periph_umode.S``,
+       ``periph_wrong_path.S``, ``periph_irq.S``, ``periph_irq_error.S``,
+       ``periph_core_reset_load.S``, ``periph_core_reset_store.S`` in
+       ``dv/tests/cases/periph/`` with the testbench's bus model, and random
+       programs with peripheral accesses
+     - covered
 
 Top-level cover points:
 
