@@ -116,12 +116,17 @@ First review
        peripheral load returned its bus error.
      - high
      - The instruction in WB always completes unless it carries the exception
-       being taken, and a store in MEM does not write in a take cycle. A TCM
-       memory op waits in ID while an older peripheral access is in EX, MEM or
-       WB.
+       being taken, and a store in MEM does not write in a take cycle. For
+       the peripheral case the review asked that a TCM memory op wait in ID
+       behind an older peripheral access. The design instead freezes the
+       whole hart from the access's WB cycle to its response, so a store
+       behind it writes only after the access has succeeded and is flushed
+       when it fails.
      - ``dv/tests/cases/timing/store_next_to_trap.S`` (a store in MEM
-       beside a trap) and ``dv/tests/cases/irq/irq_exception.S``. The
-       peripheral case waits for the master port.
+       beside a trap), ``dv/tests/cases/irq/irq_exception.S``, and for the
+       peripheral case ``dv/tests/cases/periph/periph_errors.S`` (nothing
+       younger done after a bus error) and ``periph_irq_error.S`` in the same
+       folder
    * - DR-8
      - In slot mode a core loop stores to one DTCM word every cycle, and a
        slave partial write to that word re-reads it in every slot because the
