@@ -18,8 +18,8 @@ inhibits it.
 An instruction that *issues* in cycle ``c`` is in EX in ``c+1``, in MEM in
 ``c+2`` and in WB in ``c+3``, where it commits. Nothing below ID stalls for
 TCM code, so these offsets hold for every instruction except the divide
-(which commits in ``c+18``) and, once the master port is built, peripheral
-accesses. Traps are taken in WB.
+(which commits in ``c+18``) and peripheral accesses (see *Peripheral
+accesses*). Traps are taken in WB.
 
 Issue groups
 ------------
