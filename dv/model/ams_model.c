@@ -2181,6 +2181,10 @@ int ams_model_debug_resume(unsigned cycle) {
   return (int)r;
 }
 
+int ams_model_slot_cycle(unsigned cycle) {
+  return m && m->slot_phase_known && is_slot((int64_t)cycle);
+}
+
 int ams_model_debug_access(unsigned cycle, int write, unsigned regno, unsigned wdata,
                            unsigned *rdata, int *unknown) {
   *rdata = 0;

@@ -89,6 +89,10 @@ void ams_model_debug_halt_request(unsigned cycle);
    halted. Returns the cycle the resume is taken in, or -1. */
 int ams_model_debug_resume(unsigned cycle);
 
+/* 1 when the hart is frozen by a slave slot in `cycle`, as far as the model
+   knows the slot counter's phase and the mode */
+int ams_model_slot_cycle(unsigned cycle);
+
 /* A register access through the debug port, made in `cycle` while the hart
    is halted. regno numbers as the debug specification does. Returns 1 when
    the access fails (nothing changes and rdata is 0). unknown is set when the

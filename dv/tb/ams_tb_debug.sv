@@ -21,6 +21,7 @@ module ams_tb_debug (
 
   import "DPI-C" function void ams_model_debug_halt_request(input int unsigned cycle);
   import "DPI-C" function int ams_model_debug_resume(input int unsigned cycle);
+  import "DPI-C" function int ams_model_slot_cycle(input int unsigned cycle);
   import "DPI-C" function int ams_model_debug_access(
     input  int unsigned cycle,
     input  int          write,
@@ -30,8 +31,6 @@ module ams_tb_debug (
     output int          unknown
   );
 
-  // The register port answers in the second cycle after the request
-  localparam int unsigned ACCESS_LATENCY = 2;
   localparam int unsigned WAIT_LIMIT = 20000;
   localparam int unsigned GPR_BASE = 32'h1000;
 
@@ -383,9 +382,11 @@ module ams_tb_debug (
     resume_req_o = 1'b0;
   endtask
 
-  // One access: captured in a, made in a+1, done in a+2
+  // One access: captured in a, made in a+1, done in a+2. A slot cycle puts
+  // the access off by one cycle each.
   task automatic run_access(bit write, int unsigned regno, int unsigned value, bit hidden);
     int          start;
+    int          access_cycle;
     bit          expect_error;
     int unsigned expect_rdata;
     int          unknown;
@@ -393,15 +394,17 @@ module ams_tb_debug (
 
     while (!cycle_known_i) next_cycle();
     start = now();
+    access_cycle = start + 1;
+    while (ams_model_slot_cycle(access_cycle) != 0) access_cycle++;
     unknown = 0;
     expect_rdata = 0;
     if (hidden) begin
       expect_error = 1'b0;
       unknown = 1;
-    end else if (halted_expected(start) && halted_expected(start + 1) && model_halted) begin
+    end else if (halted_expected(start) && halted_expected(access_cycle) && model_halted) begin
       int unsigned model_rdata;
 
-      expect_error = ams_model_debug_access(start + 1, int'(write), regno, value, model_rdata,
+      expect_error = ams_model_debug_access(access_cycle, int'(write), regno, value, model_rdata,
                                             unknown) != 0;
       expect_rdata = model_rdata;
     end else begin
@@ -427,9 +430,9 @@ module ams_tb_debug (
       end
     end
     if (reg_done_i === 1'b1) begin
-      if (cycle_i != start + int'(ACCESS_LATENCY))
+      if (cycle_i != access_cycle + 1)
         fail($sformatf("%s %04h requested in cycle %0d: done in cycle %0d, expected %0d",
-                       write ? "write" : "read", regno, start, cycle_i, start + ACCESS_LATENCY));
+                       write ? "write" : "read", regno, start, cycle_i, access_cycle + 1));
       if (reg_error_i !== expect_error)
         fail($sformatf("%s %04h in cycle %0d: error expected %0b seen %0b", write ? "write" : "read",
                        regno, start, expect_error, reg_error_i));
