@@ -42,7 +42,7 @@ target                 what it runs
                        A target that runs the suite on it and reports the figures
                        is planned.
 ``mutants``            every row of the mutant table against its test, side by
-                       side. The table has not been drawn yet (see *Mutants*).
+                       side (see *Mutants*)
 =====================  ==============================================================
 
 Unit tests
@@ -320,12 +320,16 @@ runs every program below on fixed seeds, starting from a random state.
        ``dv/tests/cases/pmp/``
      - covered
    * - debug halt, resume, step, ``ebreak``, breakpoints, register access,
-       have-reset, halts held back by an entry or an ``mret``
-     - ``debug_halt.S``, ``debug_step.S``, ``debug_ebreak.S``,
-       ``debug_trigger.S``, ``debug_havereset.S``, ``debug_holdback.S`` in
+       have-reset, halts held back by an entry or an ``mret``, halts against
+       stores, exceptions and a waiting ``wfi``, ``dcsr.prv``, interrupts
+       during steps, slot mode
+     - ``debug_halt.S``, ``debug_step.S``, ``debug_step_irq.S``,
+       ``debug_ebreak.S``, ``debug_trigger.S``, ``debug_havereset.S``,
+       ``debug_holdback.S``, ``debug_stores.S``, ``debug_exception.S``,
+       ``debug_wfi.S``, ``debug_privilege.S``, ``debug_slots.S`` in
        ``dv/tests/cases/debug/`` with the testbench's debug module model, and
        ``dv/unit/debug/tb_debug.sv``
-     - covered, without slot mode
+     - covered
    * - peripheral loads and stores: latencies, bus errors, misaligned
        accesses, AxPROT under U-mode and MPRV, wrong paths that never reach
        the bus, interrupts during a wait and against a faulting access, core
@@ -436,4 +440,4 @@ test. It reports the row as killed, survived, or not judged when the mutant
 does not build, its line has changed or the test fails without the mutant. A
 survivor gets a new test or is shown equivalent, and at most two rows are
 waived, each with its reason in the test column. The table is committed before
-any run, and later draws only add rows. The table has not been drawn yet.
+any run, and later draws only add rows. The table holds its first 30 rows.

@@ -83,31 +83,30 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
-Measured from a clean export of commit 2a9b9f2 (`make test-top`, `make ipc`)
-and of c9e867b (`make synth`, `make formal`), whose RTL, proofs and
-constraints are the same as those of 2a9b9f2.
+Measured from a clean export of commit 856541e, in which the AXI master and
+debug are merged. `make formal` ran on c9e867b, whose proofs and proved RTL
+are the same.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| top-level runs against the reference model, every commit and its cycle | all pass | 103 of 109 pass. The six debug programs fail (see the known issues) | `make test-top` |
+| top-level runs against the reference model, every commit and its cycle | all pass | 131 of 131 pass | `make test-top` |
 | IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`) and on `btic_loops.S` and `btic_offsets.S` (hits) | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset) and in `irq_dma_strict.S` (DMA traffic in strict mode), one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` (handler issued seven unfrozen cycles after every take and chain) held in every run | `make test-top` |
-| worst slack at 2.5 ns, ASAP7 slow corner, before layout | at least 0 | -367 ps (total -262 ns), area 51,964 µm². Before the debug merge (270887d) it was +210 ps | `make synth` |
+| worst slack at 2.5 ns, ASAP7 slow corner, before layout | at least 0 | -778 ps, total -1976 ns, area 52,179 µm². The worst internal path has -639 ps. Before debug and the master port were merged (270887d) it was +210 ps | `make synth` |
 | formal proofs | all pass | 14 of 14 tasks and the 4 simulations of their checkers pass (*Formal proofs* gives the depths) | `make formal` |
 | line and branch coverage of the top-level suite | | not measured yet | |
 
 ## Known issues
 
-- The six debug programs in `dv/tests/cases/debug/` fail in `make test-top`.
-  The ports show the halt and the end of a register access one cycle before
-  the testbench's debug module expects them, so either the model of the
-  debug module or the design is off by a cycle.
-- The AXI4 master is not built into the top level. Its ports are tied off in
-  `ams_top`, and a load or store to peripheral space raises an access fault.
-- Synthesis misses 2.5 ns at the slow corner since debug was merged: worst
-  slack -367 ps on paths from fetch's IF1 state through the ITCM bank read
-  select and into the fetch queue. Before the merge it was +210 ps.
+- Synthesis misses 2.5 ns at the slow corner since debug and the master
+  port were merged. The worst path runs combinationally from
+  `m_axi_bvalid_i` to `ecc_uncorrectable_o` (-778 ps), because the
+  constraints give both ports 60% of the cycle. The worst internal path runs
+  from the fetch queue's head pointer into its entries (-639 ps). With debug
+  alone the worst slack was -367 ps, and before it +210 ps.
+- The constraints do not yet give `m_axi_rvalid_i` and `m_axi_bvalid_i` the
+  small input delay that the master port needs.
 - Place and route has not been run, so every timing figure is a pre-layout
   estimate.
 - A BTIC fill cut short by a redirect that does not flush its transfer leaves
@@ -126,7 +125,6 @@ constraints are the same as those of 2a9b9f2.
 - QEMU disagrees with the hart on two PMP points (a misaligned access in a
   refused region, and a 32-bit fetch at a halfword offset), so the PMP
   programs are not cross-checked with QEMU.
-- Debug is tested without slot mode, so no test halts, resumes or accesses
-  registers around a slot cycle.
 - Line and branch coverage of the top-level suite has not been measured yet.
-- The mutant table has not been drawn, so `make mutants` has nothing to run.
+- The mutant table is drawn, but `make mutants` was not run for these
+  results.
