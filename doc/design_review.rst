@@ -191,11 +191,13 @@ eight and four ``fakeram7_2048x39`` macros give 64 and 32 KiB. The
 1.25 IPC target could not be checked without the FOC code at the time.
 
 Both figures are measured now. ``make ipc`` gives 1.305 on the FOC step.
-``make synth`` met 2.5 ns at the slow corner before debug was merged (worst
-slack +210 ps, pre-layout), but with debug in the back end the worst slack is
--367 ps, on paths from fetch's IF1 state through the ITCM bank read select and
-into the fetch queue. The stage budget therefore no longer holds, and the
-README lists it as a known issue until it is fixed.
+``make synth`` met 2.5 ns at the slow corner before debug and the master port
+were merged (worst slack +210 ps, pre-layout). With debug it fell to -367 ps,
+on paths from fetch's IF1 state through the ITCM bank read select and into the
+fetch queue, and with the master port as well the worst internal path, from
+the fetch queue's head pointer into its entries, has -639 ps. The stage budget
+therefore no longer holds, and the README lists it as a known issue until it
+is fixed.
 
 Second review
 -------------
