@@ -169,16 +169,16 @@ Peripheral accesses
 A load or store to peripheral space makes no TCM access and takes the same
 path through EX and MEM as any other. In its WB cycle ``w`` it is presented on
 the master port (``arvalid``, or ``awvalid`` with ``wvalid``), unless an older
-instruction of its pair traps. The hart is frozen from ``w`` until the cycle
-``r`` in which the response is taken (``rvalid`` with ``rready``, or
-``bvalid`` with ``bready``). The access commits in ``r``, and cycles ``w`` to
-``r-1`` are frozen cycles for the release rule, and an older instruction in
-WB beside the access commits in ``r`` with it. With a bus that accepts the
+instruction of its pair traps. The response is taken in cycle ``r``
+(``rvalid`` with ``rready``, or ``bvalid`` with ``bready``) and registered, so
+the access commits in ``r+1``. The hart is frozen from ``w`` to ``r``, these
+cycles are frozen cycles for the release rule, and an older instruction in WB
+beside the access commits in ``r+1`` with it. With a bus that accepts the
 address at once and answers ``N`` cycles later, a peripheral access therefore
-costs ``N`` cycles more than a TCM access. An interrupt whose take would fall
-in ``w`` to ``r-1`` is taken in ``r``, after the access commits, so its
-handler issues in ``r+7``. A misaligned peripheral
-access traps without a bus access.
+costs ``N+1`` cycles more than a TCM access. An interrupt whose take would
+fall in ``w`` to ``r`` is taken in ``r+1``, after the access commits, so its
+handler issues in ``r+8``. A misaligned peripheral access traps without a bus
+access.
 
 Interrupts
 ----------

@@ -305,7 +305,7 @@ typedef struct {
 
   /* Peripheral bus. A stall begins at hart cycle stall_hart, the WB cycle
      of an access, which is real cycle stall_start, and the hart cycle
-     continues in stall_start + latency. */
+     continues in stall_start + latency + 1, the cycle after the response. */
   int bus_present;
   int bus_latency;
   uint32_t bus_mem_base, bus_mem_last;
@@ -888,7 +888,8 @@ static void bus_stall(int64_t hart, int64_t start) {
     fprintf(stderr, "ams_model: warning: slot mode and peripheral accesses together are not "
                     "modelled\n");
   }
-  segment_start(hart, start + m->bus_latency, slot);
+  /* The response is registered, so the access commits a cycle after it */
+  segment_start(hart, start + m->bus_latency + 1, slot);
   m->stall_valid = 1;
   m->stall_hart = hart;
   m->stall_start = start;
@@ -2383,7 +2384,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     if (take_now && out.trap) {
       /* The access that lost to the interrupt was on the bus all the same */
       memcpy(m, m_backup, sizeof(*m));
-      if (out.bus) bus_record(&out.bus_access, wb_first, wb_real);
+      if (out.bus) bus_record(&out.bus_access, wb_first, wb_real - 1);
       m->slot_b = slot_b_before;
       irq_enter(wb_real, source, 0);
       continue;
@@ -2397,7 +2398,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   }
   m->steps++;
   m->wb_hart = wb;
-  if (out.bus) bus_record(&out.bus_access, wb_first, wb_real);
+  if (out.bus) bus_record(&out.bus_access, wb_first, wb_real - 1);
   if (out.trap) {
     out.rd_we = 0;
     out.mem_we = 0;

@@ -140,16 +140,14 @@ module ams_axi_master
   // A response reaches the hart only if no hart reset came since the launch
   assign deliver = resp_handshake && !dropped_q && !hart_block_i;
 
+  // The response reaches the hart from a register, one cycle after the
+  // handshake, to keep the bus inputs off the pipeline's stage enables.
   always_comb begin
     rsp_o = '0;
     if (state_q == STATE_HELD) begin
       rsp_o.valid = !hart_block_i;
       rsp_o.error = held_q.error;
       rsp_o.rdata = held_q.rdata;
-    end else begin
-      rsp_o.valid = deliver;
-      rsp_o.error = resp_error;
-      rsp_o.rdata = m_axi_rdata_i;
     end
   end
 
@@ -169,7 +167,7 @@ module ams_axi_master
       end
       STATE_RESP: begin
         if (resp_handshake) begin
-          state_d = (deliver && !ack_i) ? STATE_HELD : STATE_IDLE;
+          state_d = deliver ? STATE_HELD : STATE_IDLE;
         end
       end
       default: begin

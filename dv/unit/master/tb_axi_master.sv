@@ -200,10 +200,11 @@ module tb_axi_master;
   // Slave model
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TX_NONE,
     TX_ADDR,
     TX_WAIT,
+    TX_REGISTERED,
     TX_ANSWERED
   } tx_phase_e;
 
@@ -391,6 +392,9 @@ module tb_axi_master;
     end
 
     // Response
+    if (tx_phase == TX_REGISTERED) begin
+      tx_phase = TX_ANSWERED;
+    end
     if (tx_phase == TX_WAIT && slave_resp_valid && resp_handshake) begin
       tx_error = (slave_resp == RESP_SLVERR) || (slave_resp == RESP_DECERR);
       tx_rdata = slave_rdata;
@@ -404,8 +408,10 @@ module tb_axi_master;
         if (tx_abandoned) count_dropped++;
         tx_phase = TX_NONE;
       end else begin
-        check(rsp.valid, $sformatf("response of access %0d not offered in its cycle", tx_id));
-        tx_phase = TX_ANSWERED;
+        // The response is registered: the hart sees it from the next cycle
+        check(!rsp.valid, $sformatf("response of access %0d offered in the handshake cycle",
+                                    tx_id));
+        tx_phase = TX_REGISTERED;
       end
     end else if (tx_phase == TX_WAIT) begin
       check(!rsp.valid, "response offered before the bus answered");
