@@ -184,9 +184,9 @@ Status
 port                      dir    width  meaning
 ========================  =====  =====  =====================================================
 ``sleep_o``               out    1      high in every cycle in which a ``wfi`` waits in WB
-``ecc_uncorrectable_o``   out    1      one-cycle pulse in the cycle an uncorrectable TCM
-                                        error causes a trap, or turns an interrupt entry
-                                        into an instruction access fault
+``ecc_uncorrectable_o``   out    1      one-cycle pulse in the cycle after an uncorrectable
+                                        TCM error causes a trap, or turns an interrupt
+                                        entry into an instruction access fault
 ========================  =====  =====  =====================================================
 
 Clock and resets
@@ -336,7 +336,7 @@ slave port read or partial    SLVERR and nothing written
 write
 ============================  ===============================================================
 
-``ecc_uncorrectable_o`` pulses in the cycle such a fault is taken. Every
+``ecc_uncorrectable_o`` pulses in the cycle after such a fault is taken. Every
 error, corrected or not, is reported to the TCM's error capture, whether or not
 it leads to a trap.
 

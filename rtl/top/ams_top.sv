@@ -289,6 +289,7 @@ module ams_top #(
   );
 
   // Hart
+  logic core_ecc_uncorrectable;
   logic                        tcm_ready;
   logic                        dbg_halted;
   logic                        slot_used;
@@ -357,7 +358,7 @@ module ams_top #(
     .periph_rsp_i         (master_core_rsp),
     .periph_ack_o         (core_master_ack),
     .sleep_o              (sleep_o),
-    .ecc_uncorrectable_o  (ecc_uncorrectable_o),
+    .ecc_uncorrectable_o  (core_ecc_uncorrectable),
     .commit_trace_o       (commit_trace)
   );
 
@@ -410,5 +411,14 @@ module ams_top #(
   // Debug status: the halted flag lives in the hart's reset domain
   assign dbg_halted_o  = dbg_halted;
   assign dbg_running_o = hart_rst_n && !hart_block && !dbg_halted;
+
+  // Status pulse from a flop, so the output carries no path from the pipeline
+  always_ff @(posedge clk_i or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      ecc_uncorrectable_o <= 1'b0;
+    end else begin
+      ecc_uncorrectable_o <= core_ecc_uncorrectable;
+    end
+  end
 
 endmodule
