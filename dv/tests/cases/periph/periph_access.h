@@ -104,78 +104,80 @@
   bne t0, t1, 2b
   CHECK_EQ a0, 0x7878, 24
 
-  // Cost: each access holds WB for LATENCY cycles, whatever else is in
-  // flight. The figures are those of a DTCM access plus the stalls.
+  // Cost: each access holds WB for LATENCY + 1 cycles, the response cycle
+  // and the registered commit behind it, whatever else is in flight. The
+  // figures are those of a DTCM access plus the stalls.
+#define STALL (LATENCY + 1)
   P_START
   lw a0, 0(s1)
-  P_CHECK 2 + LATENCY, 30
+  P_CHECK 2 + STALL, 30
 
   P_START
   lw a0, 0(s1)
   addi a2, a0, 1
-  P_CHECK 4 + LATENCY, 31
+  P_CHECK 4 + STALL, 31
 
   P_START
   sw a1, 0(s1)
-  P_CHECK 2 + LATENCY, 32
+  P_CHECK 2 + STALL, 32
 
   // two in a row stall twice
   P_START
   lw a0, 0(s1)
   lw a2, 4(s1)
-  P_CHECK 3 + 2 * LATENCY, 33
+  P_CHECK 3 + 2 * STALL, 33
 
   // a store, then a load two cycles later by the store rule
   P_START
   sw a1, 0(s1)
   lw a0, 4(s1)
-  P_CHECK 4 + 2 * LATENCY, 34
+  P_CHECK 4 + 2 * STALL, 34
 
   // as slot B behind an ALU op, and as slot A with one behind it; both
   // partners commit with the access
   P_START
   addi a2, a3, 1
   lw a0, 0(s1)
-  P_CHECK 2 + LATENCY, 35
+  P_CHECK 2 + STALL, 35
   P_START
   lw a0, 0(s1)
   addi a2, a3, 1
-  P_CHECK 2 + LATENCY, 36
+  P_CHECK 2 + STALL, 36
 
   // DTCM accesses issue right behind; the freeze keeps them from writing
   P_START
   lw a0, 0(s1)
   lw a2, 0(s2)
-  P_CHECK 3 + LATENCY, 37
+  P_CHECK 3 + STALL, 37
   P_START
   lw a0, 0(s1)
   sw a3, 0(s2)
-  P_CHECK 3 + LATENCY, 38
+  P_CHECK 3 + STALL, 38
 
   // A jal in the access's group: its target may issue once two unfrozen
   // cycles lie behind it, and c0 + 4 is the access's WB cycle, so the
-  // target issues when the response comes
+  // target issues in the commit cycle after the response
   P_START
   lw a0, 0(s1)
   j 3f
 3:
-  P_CHECK 4 + LATENCY, 39
+  P_CHECK 4 + STALL, 39
 
   // A jal one group later: one unfrozen cycle before the stall and the
-  // response cycle make two, so the target issues a cycle after it
+  // commit cycle make two, so the target issues a cycle after the commit
   P_START
   lw a0, 0(s1)
   addi a2, a3, 1
   j 4f
 4:
-  P_CHECK 5 + LATENCY, 40
+  P_CHECK 5 + STALL, 40
 
   // A mispredicted forward branch beside the access: four unfrozen cycles
   P_START
   lw a0, 0(s1)
   beq zero, zero, 5f
 5:
-  P_CHECK 6 + LATENCY, 41
+  P_CHECK 6 + STALL, 41
 
   TEST_PASS
 

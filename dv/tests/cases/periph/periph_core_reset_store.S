@@ -1,6 +1,6 @@
 // A core reset while a peripheral store waits for its response: the bus
 // completes the store and its response is dropped, and the rerun finds the
-// word written. The store reaches WB in cycle 101 (and the run cycle of the
+// word written. The store reaches WB in cycle 102 (and the run cycle of the
 // testbench is the cycle plus 3), so the reset asserts in cycle 106.
 // tb-args: +periph_mem=40000000:40000fff +periph_latency=30 +core_reset_at=109
 // tb-seeds: 1 2

@@ -90,16 +90,17 @@
   lw a0, 0(s1)
   CHECK_EQ a0, 0x6666, 24
 
-  // The trap is taken at the response: a load issued in c0 + 1 has its WB
-  // cycle in c0 + 4, the response in c0 + 4 + LATENCY and the handler's
-  // first instruction four cycles later, reading mcycle three after that
+  // The trap is taken when the registered response reaches WB: a load
+  // issued in c0 + 1 has its WB cycle in c0 + 4, the response in
+  // c0 + 4 + LATENCY, the trap a cycle later and the handler's first
+  // instruction four cycles after the trap, reading mcycle three after that
   SET_TRAP timed_handler
   P_START
   lw a0, 0(s3)
-  CHECK_EQ t3, 8 + LATENCY, 25
+  CHECK_EQ t3, 9 + LATENCY, 25
   P_START
   sb a1, 0(s5)
-  CHECK_EQ t3, 8 + LATENCY, 26
+  CHECK_EQ t3, 9 + LATENCY, 26
 
   // A misaligned access to the SLVERR range traps as misaligned, at once
   P_START

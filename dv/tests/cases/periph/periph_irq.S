@@ -1,11 +1,11 @@
 // An interrupt whose take falls while a peripheral access holds WB is taken
-// in the response cycle, after the access and its partner commit, and its
-// handler issues seven cycles later. Source 1 rises four times: the take
-// would fall in the access's WB cycle, in the middle of the wait, in the
-// last cycle before the response, and in the response cycle itself. A line
-// change in cycle C is taken in C + 4, and the accesses reach WB in cycles
-// 287, 357, 427 and 497.
-// tb-args: +periph_mem=40000000:40000fff +periph_latency=20 +irq=283:1:1,286:1:0,363:1:1,366:1:0,442:1:1,445:1:0,513:1:1,516:1:0
+// in the cycle after the response, when the access and its partner commit,
+// and its handler issues seven cycles later. Source 1 rises four times: the
+// take would fall in the access's WB cycle, in the middle of the wait, in
+// the last cycle before the response, and in the response cycle itself. A
+// line change in cycle C is taken in C + 4, and the accesses reach WB in
+// cycles 291, 362, 433 and 504.
+// tb-args: +periph_mem=40000000:40000fff +periph_latency=20 +irq=287:1:1,290:1:0,368:1:1,371:1:0,448:1:1,451:1:0,520:1:1,523:1:0
 #include "periph.h"
 
 #define LATENCY 20
@@ -15,10 +15,11 @@
 #define MIRQPRIO0 0xBD0
 #define MIE_MEIE 0x800
 
-// The access issues in c0 + 1, its WB cycle is c0 + 4 and the response comes
-// in c0 + 4 + LATENCY. The handler's mcycle read issues seven cycles after
-// that and reads three cycles later, 11 + LATENCY after the opening read.
-#define HANDLER_READ (11 + LATENCY)
+// The access issues in c0 + 1, its WB cycle is c0 + 4, the response comes
+// in c0 + 4 + LATENCY and the access commits a cycle later. The handler's
+// mcycle read issues seven cycles after the commit and reads three cycles
+// later, 12 + LATENCY after the opening read.
+#define HANDLER_READ (12 + LATENCY)
 
 // Wait for the handler's count in s9, then check its log: the mcycle
 // distance in s6, mepc in s7 and the loaded register as the handler saw it
@@ -87,7 +88,7 @@ after_3:
   addi a2, a0, 1
   AWAIT 3, after_3, 0x33333333, 30
 
-  // Due in the response cycle, which is an ordinary take
+  // Due in the response cycle, the last frozen one
   P_START
   lw a0, 12(s1)
 after_4:

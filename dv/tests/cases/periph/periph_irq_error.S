@@ -1,6 +1,6 @@
 // An interrupt whose take falls while a faulting peripheral load holds WB:
-// in the response cycle the interrupt and the access fault meet, the
-// interrupt wins and the load does not commit. It goes out again after the
+// in the cycle after the response the interrupt and the access fault meet,
+// the interrupt wins and the load does not commit. It goes out again after the
 // handler returns and then traps. A line change in cycle C is taken in
 // C + 4, and the load first reaches WB in cycle 202.
 // tb-args: +periph_mem=40000000:40000fff +periph_slverr=40001000:400010ff +periph_latency=12 +irq=203:1:1,206:1:0

@@ -47,7 +47,7 @@
   CHECK_EQ t3, 8, 14
   P_START
   lh a0, 2(s1)
-  P_CHECK 2 + 10, 15
+  P_CHECK 2 + 10 + 1, 15
   CHECK_EQ a0, 0x1234, 16
   TEST_PASS
 
