@@ -56,7 +56,7 @@ passes its own unit test where it has one.
 | interrupt controller (64 sources, priorities, nesting, tail chains, `wfi`) | built |
 | debug, core side (halt, resume, step, breakpoints, register access) | built |
 | AXI4 slave (TCM access for DMA and boot, ITCM writes in slots) | built |
-| AXI4 master (peripheral bus) | not built yet |
+| AXI4 master (peripheral bus, one single-beat access at a time) | built |
 
 ## Building and testing
 
@@ -83,13 +83,14 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
-Measured from a clean export of commit 856541e, in which the AXI master and
-debug are merged. `make formal` ran on c9e867b, whose proofs and proved RTL
-are the same.
+Measured from clean exports of the repository: the tests and the FOC run at
+commit d89a042, `make synth` at 856541e, whose RTL and constraints are the
+same, and `make formal` at c9e867b, whose proofs and proved RTL are the same.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| top-level runs against the reference model, every commit and its cycle | all pass | 131 of 131 pass | `make test-top` |
+| unit tests | all pass | all 12 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug) | the `test-*` targets of `make test` |
+| top-level runs against the reference model, every commit and its cycle | all pass | 133 of 133 pass | `make test-top` |
 | IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`) and on `btic_loops.S` and `btic_offsets.S` (hits) | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset) and in `irq_dma_strict.S` (DMA traffic in strict mode), one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` (handler issued seven unfrozen cycles after every take and chain) held in every run | `make test-top` |
