@@ -751,17 +751,15 @@ its own handshake, and the response channel's ready is high from the last
 address handshake until the response. For example, a ``sh`` to 0x4000_0006
 drives ``wdata[31:16]`` with ``wstrb`` 4'b1100.
 
-From the cycle ``w`` the access reaches WB until the cycle ``r`` in which its
-response is taken, the whole hart is frozen, so no younger load or store can
-write a TCM before the access is known to have succeeded. The access commits
-in ``r``. OKAY and EXOKAY count as success. SLVERR or DECERR raise a precise
-load or store access fault in ``r`` with ``mtval`` the address, and a load
-that faults writes no register. A response that arrives in a slot cycle is
-held in the port and taken in the next unfrozen cycle. *Timing*, section
-*Peripheral accesses*, gives the cost. ``rvalid`` and ``bvalid`` reach the
-hart's stage enables and the fetch request in the same cycle, so they must
-arrive early in the cycle. The timing constraints do not yet give them a
-smaller input delay than the other inputs.
+The response is taken in cycle ``r`` and registered in the port, so the bus
+inputs reach no pipeline logic in that cycle. From the cycle ``w`` the access
+reaches WB to ``r`` the whole hart is frozen, so no younger load or store can
+write a TCM before the access is known to have succeeded, and the access
+commits in ``r+1``. OKAY and EXOKAY count as success. SLVERR or DECERR raise
+a precise load or store access fault in ``r+1`` with ``mtval`` the address,
+and a load that faults writes no register. A registered response that meets
+a slot cycle waits in the port for the next unfrozen cycle. *Timing*, section
+*Peripheral accesses*, gives the cost.
 
 Slave port
 ~~~~~~~~~~
@@ -933,14 +931,13 @@ outcomes that matter at the ports are:
      - The halt is taken in the first cycle after them.
    * - interrupt or debug halt and a peripheral access
      - A take or a halt that would fall while the access waits for its
-       response comes in the response cycle, after the access commits. An
-       interrupt taken in the response cycle of an access that faulted wins
-       over the fault, and the access goes out again after the handler
-       returns.
+       response comes in the cycle in which the access commits, after it. An
+       interrupt taken in the cycle of an access that faulted wins over the
+       fault, and the access goes out again after the handler returns.
    * - slave write into ITCM and a peripheral access
-     - The refetch waits for the response cycle, because the access may
-       already be on the bus, and leaves from there to the pc after the
-       access.
+     - The refetch waits for the cycle in which the access commits, because
+       the access may already be on the bus, and leaves from there to the pc
+       after the access.
    * - core reset and a master transfer
      - The transfer completes on the bus and its response is dropped. The
        restarted hart's first access waits until it has finished.
