@@ -33,22 +33,22 @@ same cycle, ``w``. A store drives its data in the byte lanes of the aligned
 32-bit word with the matching strobes, so a ``sh`` to 0x4000_0006 drives
 ``wdata[31:16]`` with ``wstrb`` 4'b1100.
 
-The hart is frozen from ``w`` until the response cycle ``r``. The response is
-offered to WB in the cycle of the handshake (``rvalid`` with ``rready``, or
-``bvalid`` with ``bready``), and the access commits then, together with the
-older instruction of its pair. A load's data is taken from its byte lanes,
-extended by sign or zero and written to ``rd``. An instruction in EX that
-reads that register gets the same value through the bypass in ``r``.
+The response is taken in cycle ``r`` (``rvalid`` with ``rready``, or
+``bvalid`` with ``bready``) and registered in the port, and the hart is frozen
+from ``w`` to ``r``. The access commits in ``r+1``, together with the older
+instruction of its pair. A load's data is taken from its byte lanes, extended
+by sign or zero and written to ``rd``. An instruction in EX that reads that
+register gets the same value through the bypass in ``r+1``.
 
 For example, with a bus that accepts the address at once and answers three
 cycles later::
 
-    cycle   w      w+1    w+2    w+3 = r
-    arvalid 1      0      0      0
-    rvalid  0      0      0      1
-    hart    frozen frozen frozen lw commits, the rest moves on
+    cycle   w      w+1    w+2    w+3 = r  w+4
+    arvalid 1      0      0      0        0
+    rvalid  0      0      0      1        0
+    hart    frozen frozen frozen frozen   lw commits, the rest moves on
 
-The load costs three cycles more than a DTCM load.
+The load costs four cycles more than a DTCM load.
 
 The freeze
 ----------
@@ -57,27 +57,26 @@ The back end raises ``periph_stall_o`` while the access waits, and
 ``ams_core`` adds it to the slot freeze, so fetch, every stage register, the
 scoreboard, the release count, the multiplier, the divider and the CSR file
 hold exactly as in a slot cycle. ``mcycle`` counts on. Cycles ``w`` to
-``r-1`` are therefore frozen cycles for the release rule, and a divide beside
+``r`` are therefore frozen cycles for the release rule, and a divide beside
 the access finishes that much later. A TCM load or store in MEM behind the
 access keeps its word in the load-store unit's held copy and writes nothing
 until the access is known to have succeeded.
 
-A slot cycle may fall in the wait or in the response cycle itself. The port
-keeps ``rready`` and ``bready`` high regardless, so a response that arrives
-in a slot cycle is held in the port and WB takes it in the next unfrozen
-cycle, which is then ``r``.
+A slot cycle may fall in the wait or in the cycle after the response. The
+port keeps ``rready`` and ``bready`` high regardless and holds the registered
+response until WB takes it in the next unfrozen cycle, in which the access
+commits.
 
-An interrupt whose take falls in the wait is taken in ``r``, after the access
-commits, and so is a debug halt request. The back end keeps the interrupt's slot hold low during the wait and
-raises it in ``r``, so a slot due in ``r`` moves behind the entry as usual.
-A slave write into ITCM during the wait cannot flush WB, because the access
-may already be on the bus. Its refetch waits for ``r`` instead, and it leaves
-from there as a WB redirect to the pc after the access.
+An interrupt whose take falls in the wait is taken in the cycle in which the
+access commits, after it, and so is a debug halt request. The back end keeps
+the interrupt's slot hold low during the wait and raises it in that cycle, so
+a slot due then moves behind the entry as usual. A slave write into ITCM
+during the wait cannot flush WB, because the access may already be on the
+bus. Its refetch waits for the commit cycle instead, and it leaves from there
+as a WB redirect to the pc after the access.
 
-The stall and the commit in ``r`` depend on ``rvalid`` and ``bvalid`` within
-the cycle. The path from those inputs to the hart's stage enables and fetch
-request is the longest the port adds, and the synthesis constraints must
-give these inputs a small input delay.
+The response reaches the hart from the port's register, so ``rvalid`` and
+``bvalid`` drive no stage enable and no fetch request in their own cycle.
 
 Bus signals
 -----------
@@ -90,12 +89,15 @@ from the last address handshake until the response.
 signal                 value
 =====================  ==========================================================
 ``awid``, ``arid``     0
-``awaddr``, ``araddr`` byte address of the access
+``awaddr``,            byte address of the access
+``araddr``
 ``awlen``, ``arlen``   0
-``awsize``, ``arsize`` 0, 1 or 2 for a byte, half or word
+``awsize``,            0, 1 or 2 for a byte, half or word
+``arsize``
 ``awburst``,           INCR
 ``arburst``
-``awlock``, ``arlock`` 0
+``awlock``,            0
+``arlock``
 ``awcache``,           0
 ``arcache``
 ``awprot``,            bit 0 set when the data privilege is M, bits 2:1 zero
@@ -110,11 +112,11 @@ Errors
 ------
 
 A response of SLVERR or DECERR makes the access a precise load or store
-access fault (``mcause`` 5 or 7) in ``r``, with ``mtval`` the address. The
+access fault (``mcause`` 5 or 7) in ``r+1``, with ``mtval`` the address. The
 older instruction of the pair commits, a load writes no register, and the
 younger instructions are flushed, so a store behind the access never writes
 its TCM. OKAY and EXOKAY both count as success, although EXOKAY cannot come
-since ``lock`` is 0. If an interrupt is taken in ``r`` as well, it wins over
+since ``lock`` is 0. If an interrupt is taken in ``r+1`` as well, it wins over
 the fault as over any exception, the access does not commit and ``mepc``
 points at it, so it goes out on the bus again after the handler returns.
 
@@ -142,11 +144,11 @@ IDLE        no transfer. A valid access from WB is put on the bus at once and
             its payload is copied for the following cycles.
 ADDR        the address (and for a store the data) waits for ``ready``
 RESP        the response channel's ``ready`` is high
-HELD        the response came in a frozen cycle and waits for WB
+HELD        the response has been taken and waits for WB
 ==========  ====================================================================
 
 The hart side is a request (``periph_req_t``), a response (``periph_rsp_t``,
-valid in the handshake cycle and in HELD) and ``ack_i``, which WB raises in
+valid in HELD, from the cycle after the handshake) and ``ack_i``, which WB raises in
 the cycle it commits or traps the access. A flag marks a transfer that a
 hart reset overtook, and its response never reaches the hart.
 
