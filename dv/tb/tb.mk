@@ -189,3 +189,5 @@ test-top: $(TOP_RESULTS)
 	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS)
 
 TOP_TESTS += test-top
+
+-include dv/cov/coverage.mk

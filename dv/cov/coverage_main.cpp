@@ -1,0 +1,40 @@
+// Main loop of the Verilator coverage builds
+//
+// From a random start, the resets that the design derives through flops only
+// assert at the first clock edge. The team simulator evaluates "disable iff"
+// on current values and so ignores that edge, where Verilator uses sampled
+// values and fails checkers on random state. We hold assertions off until the
+// time given by +coverage_assert_from=T (0 by default) for that reason only.
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+
+#include "verilated.h"
+#include "verilated_cov.h"
+#include VM_PREFIX_INCLUDE
+
+int main(int argc, char** argv) {
+    const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
+    context->commandArgs(argc, argv);
+    const std::unique_ptr<VM_PREFIX> top{new VM_PREFIX{context.get(), ""}};
+
+    const char* match = context->commandArgsPlusMatch("coverage_assert_from=");
+    const uint64_t assert_from
+        = match[0] ? std::strtoull(match + std::strlen("+coverage_assert_from="), nullptr, 10) : 0;
+    if (assert_from > 0) context->assertOn(false);
+
+    while (!context->gotFinish()) {
+        if (assert_from > 0 && context->time() >= assert_from) context->assertOn(true);
+        top->eval();
+        if (!top->eventsPending()) break;
+        context->time(top->nextTimeSlot());
+    }
+    top->final();
+    if (!context->gotFinish()) {
+        std::fprintf(stderr, "coverage_main: no events left before $finish\n");
+        return 1;
+    }
+    context->coveragep()->write();
+    return 0;
+}
