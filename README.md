@@ -70,6 +70,8 @@ make elab     # synthesis front end: latches, loops, undriven and multiply drive
 make synth    # synthesis of the full-size design with a timing estimate
 make formal   # proofs at small sizes
 make ipc      # instructions per cycle of the FOC step
+make coverage # line and branch coverage under Verilator
+make mutants  # each row of the mutant table against its test
 make qemu-check   # ISA programs on the reference model and on QEMU, commit by commit
 ```
 
@@ -83,9 +85,10 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
-Measured from clean exports of the repository: the tests and the FOC run at
-commit d89a042, `make synth` at 856541e, whose RTL and constraints are the
-same, and `make formal` at c9e867b, whose proofs and proved RTL are the same.
+Measured from clean exports of the repository: the top-level tests, the FOC
+run and synthesis at commit 23cb6bf, the unit tests at d89a042 (the master
+and debug tests again at 23cb6bf), and `make formal` at c9e867b, whose proofs
+and proved RTL are the same as at 23cb6bf.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -94,22 +97,14 @@ same, and `make formal` at c9e867b, whose proofs and proved RTL are the same.
 | IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`) and on `btic_loops.S` and `btic_offsets.S` (hits) | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset) and in `irq_dma_strict.S` (DMA traffic in strict mode), one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` (handler issued seven unfrozen cycles after every take and chain) held in every run | `make test-top` |
-| worst slack at 2.5 ns, ASAP7 slow corner, before layout | at least 0 | -778 ps, total -1976 ns, area 52,179 µm². The worst internal path has -639 ps. Before debug and the master port were merged (270887d) it was +210 ps | `make synth` |
+| worst slack at 2.5 ns, ASAP7 slow corner | at least 0 | +37 ps, no failing endpoint, area 52,912 µm². A pre-layout estimate | `make synth` |
 | formal proofs | all pass | 14 of 14 tasks and the 4 simulations of their checkers pass (*Formal proofs* gives the depths) | `make formal` |
-| line and branch coverage of the top-level suite | | not measured yet | |
+| line and branch coverage of the RTL | at least 90% | not measured for this README | `make coverage` |
 
 ## Known issues
 
-- Synthesis misses 2.5 ns at the slow corner since debug and the master
-  port were merged. The worst path runs combinationally from
-  `m_axi_bvalid_i` to `ecc_uncorrectable_o` (-778 ps), because the
-  constraints give both ports 60% of the cycle. The worst internal path runs
-  from the fetch queue's head pointer into its entries (-639 ps). With debug
-  alone the worst slack was -367 ps, and before it +210 ps.
-- The constraints do not yet give `m_axi_rvalid_i` and `m_axi_bvalid_i` the
-  small input delay that the master port needs.
-- Place and route has not been run, so every timing figure is a pre-layout
-  estimate.
+- Place and route has not been run, so the timing figure is a pre-layout
+  estimate with 37 ps of margin.
 - A BTIC fill cut short by a redirect that does not flush its transfer leaves
   an entry with fewer than 16 bytes. Later hits on it can offer the target up
   to 2 cycles after the model's prediction. The fetch unit test counts and
@@ -126,6 +121,6 @@ same, and `make formal` at c9e867b, whose proofs and proved RTL are the same.
 - QEMU disagrees with the hart on two PMP points (a misaligned access in a
   refused region, and a 32-bit fetch at a halfword offset), so the PMP
   programs are not cross-checked with QEMU.
-- Line and branch coverage of the top-level suite has not been measured yet.
+- Line and branch coverage has not been measured for this README.
 - The mutant table is drawn, but `make mutants` was not run for these
   results.
