@@ -190,14 +190,12 @@ divider and the write-back of AXI loads, four pending fills are enough, and
 eight and four ``fakeram7_2048x39`` macros give 64 and 32 KiB. The
 1.25 IPC target could not be checked without the FOC code at the time.
 
-Both figures are measured now. ``make ipc`` gives 1.305 on the FOC step.
-``make synth`` met 2.5 ns at the slow corner before debug and the master port
-were merged (worst slack +210 ps, pre-layout). With debug it fell to -367 ps,
-on paths from fetch's IF1 state through the ITCM bank read select and into the
-fetch queue, and with the master port as well the worst internal path, from
-the fetch queue's head pointer into its entries, has -639 ps. The stage budget
-therefore no longer holds, and the README lists it as a known issue until it
-is fixed.
+Both figures are measured now. ``make ipc`` gives 1.305 on the FOC step, and
+``make synth`` meets 2.5 ns at the slow corner before layout with a worst
+slack of +37 ps. The margin was lost for a while when debug and the master
+port were merged (down to -639 ps inside the hart), and came back once the
+master port registered its response, which costs a peripheral access one more
+cycle.
 
 Second review
 -------------

@@ -38,9 +38,9 @@ target                 what it runs
                        commit by commit
 ``formal``             the proofs at small sizes and the simulator forms of their
                        extra checkers
-``coverage-build``     the top-level testbench under Verilator with line coverage.
-                       A target that runs the suite on it and reports the figures
-                       is planned.
+``coverage``           line and branch coverage of the RTL under Verilator over the
+                       top-level programs and the unit testbenches, against a 90%
+                       floor
 ``mutants``            every row of the mutant table against its test, side by
                        side (see *Mutants*)
 =====================  ==============================================================
