@@ -1,10 +1,10 @@
 // Main loop of the Verilator coverage builds
 //
-// From a random start, the resets that the design derives through flops only
-// assert at the first clock edge. The team simulator evaluates "disable iff"
-// on current values and so ignores that edge, where Verilator uses sampled
-// values and fails checkers on random state. We hold assertions off until the
-// time given by +coverage_assert_from=T (0 by default) for that reason only.
+// From a random start, Verilator sees no falling edge on a reset input that
+// starts at 0, and resets that the design derives through flops assert only at
+// the first clock edge, so bound checkers fail on random state there. We hold
+// assertions off until the time given by +coverage_assert_from=T (0 by
+// default) for that reason only.
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>

@@ -2,6 +2,7 @@
 """Line and branch coverage of the RTL from a merged Verilator coverage file."""
 
 import argparse
+import glob
 import re
 import sys
 from collections import defaultdict
@@ -201,6 +202,11 @@ def main():
     branch_percent = percent(grand[3], grand[4])
     out.append(f"{'total':<10} {grand[0]:>5} {grand[1]:>7}/{grand[2]:<7} {line_percent:>6.1f} "
                f"{grand[3]:>7}/{grand[4]:<7} {branch_percent:>6.1f}")
+    # Files that only hold continuous assignments and instances have no points
+    silent = sorted(name for name in glob.glob("rtl/**/*.sv", recursive=True)
+                    if rtl_file(name) and name not in sources)
+    if silent:
+        out.append("no line or branch points in " + ", ".join(silent))
     excluded_lines = sum(len(lines) for lines in excluded.values())
     out.append(f"{len(exclusions)} exclusions over {excluded_lines} lines, "
                f"listed in {args.exclusions}")
@@ -236,9 +242,9 @@ def main():
 
     verdict = []
     if line_percent < args.minimum:
-        verdict.append(f"line coverage {line_percent:.1f}% is below {args.minimum:.0f}%")
+        verdict.append(f"line coverage {line_percent:.1f}% is below {args.minimum:g}%")
     if branch_percent < args.minimum:
-        verdict.append(f"branch coverage {branch_percent:.1f}% is below {args.minimum:.0f}%")
+        verdict.append(f"branch coverage {branch_percent:.1f}% is below {args.minimum:g}%")
     if failed:
         verdict.append(f"{len(failed)} runs failed")
     verdict += errors
