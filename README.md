@@ -99,6 +99,7 @@ and proved RTL are the same as at 23cb6bf.
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset) and in `irq_dma_strict.S` (DMA traffic in strict mode), one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` (handler issued seven unfrozen cycles after every take and chain) held in every run | `make test-top` |
 | worst slack at 2.5 ns, ASAP7 slow corner | at least 0 | +37 ps, no failing endpoint, area 52,912 µm². A pre-layout estimate | `make synth` |
 | formal proofs | all pass | 14 of 14 tasks and the 4 simulations of their checkers pass (*Formal proofs* gives the depths) | `make formal` |
+| mutants (30 one-line faults drawn across the units) | every one killed, at most two waived | 29 killed, 1 waived with its reason (M005) | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | not measured for this README | `make coverage` |
 
 ## Known issues
@@ -122,5 +123,9 @@ and proved RTL are the same as at 23cb6bf.
   refused region, and a 32-bit fetch at a halfword offset), so the PMP
   programs are not cross-checked with QEMU.
 - Line and branch coverage has not been measured for this README.
-- The mutant table is drawn, but `make mutants` was not run for these
-  results.
+- Mutant M005 (the divider abort widened to every WB redirect) survives its
+  test and is waived as equivalent by argument, not by a proof. It was killed
+  by the same program in an earlier run on an older design.
+- Slot mode together with peripheral accesses is not modelled, so no
+  top-level program runs both; the master port page states the rule the
+  design follows.
