@@ -87,8 +87,8 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 Measured from clean exports of the repository: the top-level tests, the FOC
 run and synthesis at commit 23cb6bf, the unit tests at d89a042 (the master
-and debug tests again at 23cb6bf), and `make formal` at c9e867b, whose proofs
-and proved RTL are the same as at 23cb6bf.
+and debug tests again at 23cb6bf), and `make formal` and `make mutants` at
+02b75a8.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
