@@ -589,3 +589,101 @@ lets no take or chain happen in a slot cycle fails ``irq_slot_hold`` with a
 commit one cycle off, and a model that does not save the level on an
 exception fails ``irq_ecall_level``: it expects ``mirqlevel`` 0x05 in the
 ecall handler and 0x00 after its ``mret``, where the design reads 0x55.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with
+Verilator, since the team simulator counts none. It builds the top-level
+testbench and every unit testbench with ``--coverage-line``, runs every
+program of ``test-top`` with the plusargs and seeds of its source (the checks
+that must fail are left out) and every run of the unit fragments with their
+seeds and plusargs, merges the data with ``verilator_coverage --write`` and
+prints a table per RTL folder and the totals. Checker, bind and package files
+are not counted. The target fails when a run fails, when an exclusion has no
+reason or matches nothing, or when the total line or branch figure is below
+90%.
+
+Verilator counts a line for every statement in a procedural block and a
+branch for every arm of an ``if``, ``else if`` or ``case`` (``default``
+included) and each side of a ``?:``. Continuous assignments hold no line of
+their own, so a file made of assignments and instances only has no points,
+and the report names it. A point counts once per source line, whatever
+instance or testbench reached it, so the synthesis branch of the RAM wrapper
+is covered by ``tb_ram72``.
+
+==============================  ================================================
+file                            contents
+==============================  ================================================
+``dv/cov/coverage.mk``          builds, runs and report (included by ``tb.mk``)
+``dv/cov/sim_coverage.sh``      stands in for the simulator in
+                                ``dv/tb/run_program.sh``
+``dv/cov/run_unit.sh``          one unit testbench run and its result line
+``dv/cov/coverage_main.cpp``    main loop of every coverage build
+``dv/cov/coverage_report.py``   figures, least covered files, missed lines
+``dv/cov/exclusions.txt``       excluded lines, each with its reason
+==============================  ================================================
+
+The outputs go to ``build/cov/``: ``report.txt`` with the table and every
+missed line and branch arm per file, ``annotated/`` with the sources and
+their counts, ``merged.dat``, and a log and result line per run.
+
+A run that takes ``--random-init`` in the simulator starts from
+``+verilator+rand+reset+2`` with the seed in ``+verilator+seed+N``. The
+top-level runs hold assertions off until time 10, just past the first rising
+edge (``+coverage_assert_from``). From a random start Verilator sees no
+falling edge on a reset input that happens to start at 0, and resets that
+the design derives through flops (the hart's among them) assert only at that
+edge, so bound checkers fail on random state there. The simulator runs of
+``test-top`` do check that edge.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+Measured on the design as committed together with this section, from a clean
+build folder: 201 runs (128 top-level, 73 unit), all passing. The run took
+6.5 minutes on 8 cores, builds included, and 3 minutes with the builds in
+place.
+
+==========  =====  ===================  ===================
+folder      files  lines                branches
+==========  =====  ===================  ===================
+core        15     1257 / 1268, 99.1%   562 / 568, 98.9%
+debug       2      130 / 132, 98.5%     61 / 62, 98.4%
+fetch       5      686 / 686, 100%      233 / 234, 99.6%
+irq         2      117 / 117, 100%      66 / 66, 100%
+lib         2      14 / 14, 100%        4 / 4, 100%
+master      1      49 / 49, 100%        35 / 35, 100%
+pmp         1      8 / 8, 100%          6 / 6, 100%
+slave       4      254 / 254, 100%      116 / 116, 100%
+tcm         10     173 / 173, 100%      51 / 51, 100%
+top         3      12 / 12, 100%        4 / 4, 100%
+total       45     2700 / 2713, 99.5%   1138 / 1146, 99.3%
+==========  =====  ===================  ===================
+
+``ams_secded_dec.sv`` and ``ams_tcm_arb.sv`` have no points. The one
+exclusion is the three arms of ``use_latency`` in ``ams_issue.sv``: Verilator
+never counts a ``case`` arm that ends in ``return`` inside a function (we
+checked this on a small module), although the function runs in every issue
+cycle.
+
+What is missed, and what would reach it:
+
+* ``ams_backend.sv`` (the slave write redirect and its pending flag),
+  ``ams_wb_commit.sv`` (the ``refetch_after_i`` redirect) and
+  ``ams_debug.sv`` (a refetch while stepping) need a slave write into ITCM
+  while the hart runs. The model cannot predict that refetch, so the
+  programs write ITCM through the slave port only with the hart in reset,
+  and ``tb_catches_dma_interference``, which does it while the hart runs,
+  is left out because its commits are meant to disagree. A program that
+  checks its own results with the cycle compare off would reach them.
+* ``ams_wb_commit.sv``, the debug cause taken from lane 1: a debug entry
+  caused by the younger instruction of a pair (``ebreak`` or a trigger hit).
+* ``ams_wb_commit.sv``, a divide in WB beside a trapping instruction in the
+  other lane.
+* ``ams_branch_cmp.sv``, the ``default`` arm: an illegal instruction with the
+  branch opcode and ``funct3`` 2 or 3 in EX, which no program executes.
+* ``ams_btic.sv``, the clamp of ``kept`` in the discard logic. A commit
+  notice only counts while ``committed_count`` is below ``fill_count_q``, so
+  the clamp looks unreachable, but it stays counted until the BTIC's owner
+  confirms it.

@@ -5,7 +5,9 @@ COV_BUILD = $(BUILD_DIR)/cov
 COV_DATA = $(COV_BUILD)/data
 COV_MIN_PERCENT = 90
 COV_EXCLUSIONS = dv/cov/exclusions.txt
-COV_BUILD_JOBS ?= 2
+# Also the number of C++ files Verilator writes, so a large testbench such as
+# tb_tcm compiles on all cores
+COV_BUILD_JOBS ?= 8
 
 COV_VERILATOR_FLAGS = --cc --exe --build --timing --assert --coverage-line -Wno-fatal \
                       -j $(COV_BUILD_JOBS)
