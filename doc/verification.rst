@@ -600,9 +600,9 @@ program of ``test-top`` with the plusargs and seeds of its source (the checks
 that must fail are left out) and every run of the unit fragments with their
 seeds and plusargs, merges the data with ``verilator_coverage --write`` and
 prints a table per RTL folder and the totals. Checker, bind and package files
-are not counted. The target fails when a run fails, when an exclusion has no
-reason or matches nothing, or when the total line or branch figure is below
-90%.
+are not counted. The target fails when a run fails, when a folder under
+``dv/unit/`` has no run in ``coverage.mk``, when an exclusion has no reason or
+matches nothing, or when the total line or branch figure is below 90%.
 
 Verilator counts a line for every statement in a procedural block and a
 branch for every arm of an ``if``, ``else if`` or ``case`` (``default``
@@ -642,8 +642,8 @@ Coverage results
 
 Measured on the design as committed together with this section, from a clean
 build folder: 201 runs (128 top-level, 73 unit), all passing. The run took
-6.5 minutes on 8 cores, builds included, and 3 minutes with the builds in
-place.
+6.5 minutes on 8 cores, builds included, and under a minute with the builds
+in place.
 
 ==========  =====  ===================  ===================
 folder      files  lines                branches

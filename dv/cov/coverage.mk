@@ -112,10 +112,16 @@ $(foreach seed,$(TCM_SEEDS),$(eval $(call COV_UNIT_RUN,tb_tcm,$(seed),0,exit)))
 $(foreach seed,1 2,$(eval $(call COV_UNIT_RUN,tb_ram72,$(seed),0,exit)))
 $(foreach seed,$(DEBUG_SEEDS),$(eval $(call COV_UNIT_RUN,tb_debug,$(seed),0,debug,+seed=$(seed))))
 
+# Every unit folder must have a bench here, so a new unit test is not left out
+COV_UNIT_FOLDERS = $(sort $(foreach bench,$(COV_BENCHES),$(word 3,$(subst /, ,$(bench)))))
+COV_MISSING_UNITS = $(filter-out $(COV_UNIT_FOLDERS),$(notdir $(wildcard dv/unit/*)))
+
 # Fresh data on every call: the runs go in a sub-make so that make -j runs
 # them side by side, then the report merges what they wrote
 .PHONY: coverage coverage-runs
 coverage:
+	@test -z "$(COV_MISSING_UNITS)" || \
+	  { echo "coverage: no coverage run for dv/unit/ $(COV_MISSING_UNITS)"; exit 1; }
 	@rm -rf $(COV_DATA) $(COV_BUILD)/top/run $(COV_BUILD)/unit/run $(COV_BUILD)/annotated
 	@$(MAKE) --no-print-directory coverage-runs
 	@test -d $(COV_DATA) || { echo "coverage: no run wrote data"; exit 1; }
