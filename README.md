@@ -100,7 +100,7 @@ and debug tests again at 23cb6bf), and `make formal` and `make mutants` at
 | worst slack at 2.5 ns, ASAP7 slow corner | at least 0 | +37 ps, no failing endpoint, area 52,912 µm². A pre-layout estimate | `make synth` |
 | formal proofs | all pass | 14 of 14 tasks and the 4 simulations of their checkers pass (*Formal proofs* gives the depths) | `make formal` |
 | mutants (30 one-line faults drawn across the units) | every one killed, at most two waived | 29 killed, 1 waived with its reason (M005) | `make mutants` |
-| line and branch coverage of the RTL | at least 90% | not measured for this README | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 99.5% of lines (2700 of 2713) and 99.3% of branches (1138 of 1146) over 201 runs, one exclusion with its reason | `make coverage` |
 
 ## Known issues
 
@@ -122,7 +122,9 @@ and debug tests again at 23cb6bf), and `make formal` and `make mutants` at
 - QEMU disagrees with the hart on two PMP points (a misaligned access in a
   refused region, and a 32-bit fetch at a halfword offset), so the PMP
   programs are not cross-checked with QEMU.
-- Line and branch coverage has not been measured for this README.
+- Coverage misses the hart's refetch after a slave write into ITCM while it
+  runs, for the same reason, and a few lane-1 debug and divide-beside-trap
+  arms (*Verification*, Coverage).
 - Mutant M005 (the divider abort widened to every WB redirect) survives its
   test and is waived as equivalent by argument, not by a proof. It was killed
   by the same program in an earlier run on an older design.
