@@ -28,12 +28,12 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/tb.mk
 -include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab synth clean
 
 all: lint test elab
 
 # Lint
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_FILES) rtl/lint/waivers.vlt
@@ -42,6 +42,17 @@ lint-verilator:
 lint-slang:
 	slang --quiet --top $(TOP) -f $(RTL_FILES)
 	slang --quiet --top $(TOP) $(SMALL_PARAMS) -f $(RTL_FILES)
+
+# Every RTL and checker file must already be in Verible's format
+VERIBLE_FLAGS := rtl/lint/verible_format.flags
+
+lint-format:
+	@files=$$(find rtl -name '*.sv' | sort); \
+	  [ -n "$$files" ] || { echo "lint-format: no RTL files found" >&2; exit 1; }; \
+	  bad=0; for f in $$files; do \
+	    verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify $$f >/dev/null 2>&1 || \
+	      { echo "lint-format: $$f is not formatted" >&2; bad=1; }; \
+	  done; [ $$bad -eq 0 ] && echo "lint-format: $$(echo $$files | wc -w) files formatted"
 
 # Tests
 test: $(UNIT_TESTS) $(TOP_TESTS)

@@ -441,3 +441,6 @@ does not build, its line has changed or the test fails without the mutant. A
 survivor gets a new test or is shown equivalent, and at most two rows are
 waived, each with its reason in the test column. The table is committed before
 any run, and later draws only add rows. The table holds its first 30 rows.
+When formatting or a split of a module moves a drawn line, its row keeps the
+same fault and is pointed at the same text in its new place (M018 was
+re-indented by the Verible format).

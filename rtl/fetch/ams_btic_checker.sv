@@ -11,27 +11,27 @@ module ams_btic_checker
     localparam int unsigned FILL_W       = $clog2(BTIC_FILLS),
     localparam int unsigned FILL_COUNT_W = $clog2(BTIC_FILLS + 1)
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       en_i,
-    input logic                                       lookup_valid_i,
-    input logic                                       lookup_take_i,
-    input logic                                       lookup_hit_o,
-    input logic                                       fill_free_o,
-    input btic_notice_t                               notice_i,
-    input logic                                       flush_any,
-    input logic                                       open_now,
-    input logic                                       retire_write,
-    input logic              [       INDEX_W-1:0]     retire_victim,
-    input logic              [        FILL_W-1:0]     fill_head_q,
-    input logic              [        FILL_W-1:0]     fill_youngest,
-    input logic              [  FILL_COUNT_W-1:0]     fill_count_q,
-    input logic              [  FILL_COUNT_W-1:0]     committed_count,
-    input logic              [    BTIC_FILLS-1:0]     fill_live_q,
-    input logic              [    BTIC_FILLS-1:0]     fill_committed_q,
-    input logic              [       ENTRIES-1:0]     entry_hit,
-    input logic              [    BTIC_FILLS-1:0]     fill_hit,
-    input logic              [       ENTRIES-1:0]     entry_valid_q
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            en_i,
+    input logic                            lookup_valid_i,
+    input logic                            lookup_take_i,
+    input logic                            lookup_hit_o,
+    input logic                            fill_free_o,
+    input btic_notice_t                    notice_i,
+    input logic                            flush_any,
+    input logic                            open_now,
+    input logic                            retire_write,
+    input logic         [     INDEX_W-1:0] retire_victim,
+    input logic         [      FILL_W-1:0] fill_head_q,
+    input logic         [      FILL_W-1:0] fill_youngest,
+    input logic         [FILL_COUNT_W-1:0] fill_count_q,
+    input logic         [FILL_COUNT_W-1:0] committed_count,
+    input logic         [  BTIC_FILLS-1:0] fill_live_q,
+    input logic         [  BTIC_FILLS-1:0] fill_committed_q,
+    input logic         [     ENTRIES-1:0] entry_hit,
+    input logic         [  BTIC_FILLS-1:0] fill_hit,
+    input logic         [     ENTRIES-1:0] entry_valid_q
 );
 
   // Every flush starts a new epoch. Each fill and each entry remembers the
@@ -50,7 +50,7 @@ module ams_btic_checker
         entry_epoch_q[retire_victim] <= fill_epoch_q[fill_head_q];
       end
       if (open_now) begin
-        fill_epoch_q[FILL_W'(32'(fill_head_q) + 32'(fill_count_q))] <= epoch_q;
+        fill_epoch_q[FILL_W'(32'(fill_head_q)+32'(fill_count_q))] <= epoch_q;
       end
       if (flush_any) begin
         epoch_q <= epoch_q + 1'b1;
@@ -74,8 +74,7 @@ module ams_btic_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i && lookup_hit_o |-> fresh);
 
   one_source_per_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $countones({entry_hit, fill_hit}) <= 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones({entry_hit, fill_hit}) <= 1);
 
   // Fills commit in program order: a commit always finds an uncommitted
   // fill, and the committed ones are the oldest
@@ -100,7 +99,9 @@ module ams_btic_checker
 
   fill_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(fill_count_q) <= BTIC_FILLS && $countones(fill_live_q) == 32'(fill_count_q));
+    32'(fill_count_q) <= BTIC_FILLS && $countones(
+      fill_live_q
+  ) == 32'(fill_count_q));
 
   // A miss opens a fill only when one is free, and never beside a flush
   open_needs_free_fill :

@@ -1,8 +1,8 @@
 // Reset synchronizer: asynchronous assertion, synchronous release
 module ams_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic meta_q;

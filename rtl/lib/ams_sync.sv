@@ -1,12 +1,12 @@
 // Two-flop synchronizer for a level signal
 module ams_sync #(
-  parameter int unsigned WIDTH = 1,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic [WIDTH-1:0] async_i,
-  output logic [WIDTH-1:0] sync_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [WIDTH-1:0] async_i,
+    output logic [WIDTH-1:0] sync_o
 );
 
   logic [WIDTH-1:0] meta_q;

@@ -144,12 +144,12 @@ package ams_pkg;
     ALU_SRA   = 4'd7,
     ALU_OR    = 4'd8,
     ALU_AND   = 4'd9,
-    ALU_PASSB = 4'd10       // lui
+    ALU_PASSB = 4'd10  // lui
   } alu_op_e;
 
   typedef enum logic [1:0] {
     SRC_A_RS1  = 2'd0,
-    SRC_A_PC   = 2'd1,      // auipc
+    SRC_A_PC   = 2'd1,  // auipc
     SRC_A_ZERO = 2'd2
   } src_a_e;
 
@@ -199,7 +199,7 @@ package ams_pkg;
     logic [REG_AW-1:0] rd;
     logic              rs1_en;
     logic              rs2_en;
-    logic              rd_en;       // writes a register other than x0
+    logic              rd_en;         // writes a register other than x0
     logic [31:0]       imm;
     alu_op_e           alu_op;
     src_a_e            src_a;
@@ -209,8 +209,8 @@ package ams_pkg;
     mem_size_e         mem_size;
     logic              mem_unsigned;
     csr_op_e           csr_op;
-    logic              csr_imm;     // operand is the 5-bit uimm in rs1
-    logic              csr_write;   // csrrw, or set/clear with a non-zero operand field
+    logic              csr_imm;       // operand is the 5-bit uimm in rs1
+    logic              csr_write;     // csrrw, or set/clear with a non-zero operand field
     logic [11:0]       csr_addr;
     sys_op_e           sys_op;
     logic              compressed;
@@ -283,17 +283,17 @@ package ams_pkg;
   localparam logic [11:0] CSR_MCONFIGPTR = 12'hF15;
 
   // Custom machine CSRs, read/write
-  localparam logic [11:0] CSR_MBTICSEL = 12'h7C0;     // BTIC entry select
-  localparam logic [11:0] CSR_MBTICTAG = 12'h7C1;     // target and lock of the selected entry
-  localparam logic [11:0] CSR_MTCMARB = 12'h7C8;      // arbiter mode
-  localparam logic [11:0] CSR_MITCMERR = 12'h7D0;     // ITCM error capture: flags and word address
-  localparam logic [11:0] CSR_MITCMSYN = 12'h7D1;     // ITCM error capture: syndrome
-  localparam logic [11:0] CSR_MDTCMERR = 12'h7D2;     // DTCM error capture: flags and word address
-  localparam logic [11:0] CSR_MDTCMSYN = 12'h7D3;     // DTCM error capture: syndrome
-  localparam logic [11:0] CSR_MBPADDR0 = 12'h7E0;     // breakpoint comparators 0 to 3
+  localparam logic [11:0] CSR_MBTICSEL = 12'h7C0;  // BTIC entry select
+  localparam logic [11:0] CSR_MBTICTAG = 12'h7C1;  // target and lock of the selected entry
+  localparam logic [11:0] CSR_MTCMARB = 12'h7C8;  // arbiter mode
+  localparam logic [11:0] CSR_MITCMERR = 12'h7D0;  // ITCM error capture: flags and word address
+  localparam logic [11:0] CSR_MITCMSYN = 12'h7D1;  // ITCM error capture: syndrome
+  localparam logic [11:0] CSR_MDTCMERR = 12'h7D2;  // DTCM error capture: flags and word address
+  localparam logic [11:0] CSR_MDTCMSYN = 12'h7D3;  // DTCM error capture: syndrome
+  localparam logic [11:0] CSR_MBPADDR0 = 12'h7E0;  // breakpoint comparators 0 to 3
   localparam logic [11:0] CSR_MBPADDR3 = 12'h7E3;
-  localparam logic [11:0] CSR_MBPCTRL = 12'h7E4;      // breakpoint enables and actions
-  localparam logic [11:0] CSR_MIRQEN0 = 12'hBC0;      // interrupt controller
+  localparam logic [11:0] CSR_MBPCTRL = 12'h7E4;  // breakpoint enables and actions
+  localparam logic [11:0] CSR_MIRQEN0 = 12'hBC0;  // interrupt controller
   localparam logic [11:0] CSR_MIRQEN1 = 12'hBC1;
   localparam logic [11:0] CSR_MIRQPEND0 = 12'hBC2;
   localparam logic [11:0] CSR_MIRQPEND1 = 12'hBC3;
@@ -303,11 +303,11 @@ package ams_pkg;
   localparam logic [11:0] CSR_MIRQLEVEL = 12'hBC7;
   localparam logic [11:0] CSR_MIRQVEC = 12'hBC8;
   localparam logic [11:0] CSR_MIRQID = 12'hBC9;
-  localparam logic [11:0] CSR_MIRQPRIO0 = 12'hBD0;    // eight CSRs, eight 4-bit priorities each
+  localparam logic [11:0] CSR_MIRQPRIO0 = 12'hBD0;  // eight CSRs, eight 4-bit priorities each
   localparam logic [11:0] CSR_MIRQPRIO7 = 12'hBD7;
 
   // Custom machine CSRs, read only
-  localparam logic [11:0] CSR_MSLOTCNT = 12'hFC0;     // slot counter
+  localparam logic [11:0] CSR_MSLOTCNT = 12'hFC0;  // slot counter
 
   // Fixed identification values
   localparam logic [31:0] MISA_VALUE = 32'h4010_1104;  // RV32 I M C U
@@ -334,25 +334,25 @@ package ams_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic        valid;         // retired, or trapped (trap set)
+    logic        valid;       // retired, or trapped (trap set)
     logic [31:0] pc;
     logic [31:0] instr;
     logic        rd_we;
     logic [4:0]  rd;
     logic [31:0] rd_wdata;
     logic        mem_we;
-    logic [31:0] mem_addr;      // byte address of the store
-    logic [3:0]  mem_strb;      // byte lanes within the aligned 32-bit word
-    logic [31:0] mem_wdata;     // store data placed in its byte lanes
-    logic        trap;          // this instruction trapped and did not retire
+    logic [31:0] mem_addr;    // byte address of the store
+    logic [3:0]  mem_strb;    // byte lanes within the aligned 32-bit word
+    logic [31:0] mem_wdata;   // store data placed in its byte lanes
+    logic        trap;        // this instruction trapped and did not retire
     logic [31:0] trap_cause;
     logic [31:0] trap_tval;
   } commit_lane_t;
 
   typedef struct packed {
-    logic [31:0]  cycle;        // cycle number, 0 in the hart's first fetch cycle
-    commit_lane_t lane1;        // younger
-    commit_lane_t lane0;        // older
+    logic [31:0]  cycle;  // cycle number, 0 in the hart's first fetch cycle
+    commit_lane_t lane1;  // younger
+    commit_lane_t lane0;  // older
   } commit_trace_t;
 
   // ---------------------------------------------------------------------------

@@ -8,74 +8,74 @@ module ams_axi_slave
   import ams_pkg::*;
   import ams_axi_slave_pkg::*;
 #(
-  parameter int unsigned ID_W = 4
+    parameter int unsigned ID_W = 4
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic tcm_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tcm_ready_i,
 
-  // AXI4 slave
-  input  logic            s_axi_awvalid_i,
-  output logic            s_axi_awready_o,
-  input  logic [ID_W-1:0] s_axi_awid_i,
-  input  logic [    31:0] s_axi_awaddr_i,
-  input  logic [     7:0] s_axi_awlen_i,
-  input  logic [     2:0] s_axi_awsize_i,
-  input  logic [     1:0] s_axi_awburst_i,
-  // Exclusive accesses are served as normal ones, cache and protection are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic            s_axi_awlock_i,
-  input  logic [     3:0] s_axi_awcache_i,
-  input  logic [     2:0] s_axi_awprot_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic            s_axi_wvalid_i,
-  output logic            s_axi_wready_o,
-  input  logic [    63:0] s_axi_wdata_i,
-  input  logic [     7:0] s_axi_wstrb_i,
-  // The beat count comes from awlen
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic            s_axi_wlast_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic            s_axi_bvalid_o,
-  input  logic            s_axi_bready_i,
-  output logic [ID_W-1:0] s_axi_bid_o,
-  output logic [     1:0] s_axi_bresp_o,
-  input  logic            s_axi_arvalid_i,
-  output logic            s_axi_arready_o,
-  input  logic [ID_W-1:0] s_axi_arid_i,
-  input  logic [    31:0] s_axi_araddr_i,
-  input  logic [     7:0] s_axi_arlen_i,
-  input  logic [     2:0] s_axi_arsize_i,
-  input  logic [     1:0] s_axi_arburst_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic            s_axi_arlock_i,
-  input  logic [     3:0] s_axi_arcache_i,
-  input  logic [     2:0] s_axi_arprot_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic            s_axi_rvalid_o,
-  input  logic            s_axi_rready_i,
-  output logic [ID_W-1:0] s_axi_rid_o,
-  output logic [    63:0] s_axi_rdata_o,
-  output logic [     1:0] s_axi_rresp_o,
-  output logic            s_axi_rlast_o,
+    // AXI4 slave
+    input  logic            s_axi_awvalid_i,
+    output logic            s_axi_awready_o,
+    input  logic [ID_W-1:0] s_axi_awid_i,
+    input  logic [    31:0] s_axi_awaddr_i,
+    input  logic [     7:0] s_axi_awlen_i,
+    input  logic [     2:0] s_axi_awsize_i,
+    input  logic [     1:0] s_axi_awburst_i,
+    // Exclusive accesses are served as normal ones, cache and protection are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            s_axi_awlock_i,
+    input  logic [     3:0] s_axi_awcache_i,
+    input  logic [     2:0] s_axi_awprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            s_axi_wvalid_i,
+    output logic            s_axi_wready_o,
+    input  logic [    63:0] s_axi_wdata_i,
+    input  logic [     7:0] s_axi_wstrb_i,
+    // The beat count comes from awlen
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            s_axi_wlast_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic            s_axi_bvalid_o,
+    input  logic            s_axi_bready_i,
+    output logic [ID_W-1:0] s_axi_bid_o,
+    output logic [     1:0] s_axi_bresp_o,
+    input  logic            s_axi_arvalid_i,
+    output logic            s_axi_arready_o,
+    input  logic [ID_W-1:0] s_axi_arid_i,
+    input  logic [    31:0] s_axi_araddr_i,
+    input  logic [     7:0] s_axi_arlen_i,
+    input  logic [     2:0] s_axi_arsize_i,
+    input  logic [     1:0] s_axi_arburst_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            s_axi_arlock_i,
+    input  logic [     3:0] s_axi_arcache_i,
+    input  logic [     2:0] s_axi_arprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic            s_axi_rvalid_o,
+    input  logic            s_axi_rready_i,
+    output logic [ID_W-1:0] s_axi_rid_o,
+    output logic [    63:0] s_axi_rdata_o,
+    output logic [     1:0] s_axi_rresp_o,
+    output logic            s_axi_rlast_o,
 
-  // ITCM requester
-  output tcm_req_t               itcm_req_o,
-  input  logic                   itcm_gnt_i,
-  input  logic            [71:0] itcm_even_rdata_i,
-  input  logic            [71:0] itcm_odd_rdata_i,
-  input  tcm_req_t               itcm_snoop_i,
-  output tcm_ecc_report_t        itcm_ecc_o,
-  input  logic                   slot_i,
-  output logic                   itcm_write_pending_o,
-  output logic                   itcm_write_done_o,
+    // ITCM requester
+    output tcm_req_t               itcm_req_o,
+    input  logic                   itcm_gnt_i,
+    input  logic            [71:0] itcm_even_rdata_i,
+    input  logic            [71:0] itcm_odd_rdata_i,
+    input  tcm_req_t               itcm_snoop_i,
+    output tcm_ecc_report_t        itcm_ecc_o,
+    input  logic                   slot_i,
+    output logic                   itcm_write_pending_o,
+    output logic                   itcm_write_done_o,
 
-  // DTCM requester
-  output tcm_req_t               dtcm_req_o,
-  input  logic                   dtcm_gnt_i,
-  input  logic            [71:0] dtcm_rdata_i,
-  input  tcm_req_t               dtcm_snoop_i,
-  output tcm_ecc_report_t        dtcm_ecc_o
+    // DTCM requester
+    output tcm_req_t               dtcm_req_o,
+    input  logic                   dtcm_gnt_i,
+    input  logic            [71:0] dtcm_rdata_i,
+    input  tcm_req_t               dtcm_snoop_i,
+    output tcm_ecc_report_t        dtcm_ecc_o
 );
 
   // Channels
@@ -91,64 +91,64 @@ module ams_axi_slave
   ams_axi_slave_read #(
       .ID_W(ID_W)
   ) u_read (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .tcm_ready_i      (tcm_ready_i),
-    .s_axi_arvalid_i  (s_axi_arvalid_i),
-    .s_axi_arready_o  (s_axi_arready_o),
-    .s_axi_arid_i     (s_axi_arid_i),
-    .s_axi_araddr_i   (s_axi_araddr_i),
-    .s_axi_arlen_i    (s_axi_arlen_i),
-    .s_axi_arsize_i   (s_axi_arsize_i),
-    .s_axi_arburst_i  (s_axi_arburst_i),
-    .s_axi_rvalid_o   (s_axi_rvalid_o),
-    .s_axi_rready_i   (s_axi_rready_i),
-    .s_axi_rid_o      (s_axi_rid_o),
-    .s_axi_rdata_o    (s_axi_rdata_o),
-    .s_axi_rresp_o    (s_axi_rresp_o),
-    .s_axi_rlast_o    (s_axi_rlast_o),
-    .read_sched_req_o (read_sched_req),
-    .sched_read_gnt_i (sched_read_gnt),
-    .itcm_even_rdata_i(itcm_even_rdata_i),
-    .itcm_odd_rdata_i (itcm_odd_rdata_i),
-    .dtcm_rdata_i     (dtcm_rdata_i),
-    .read_ecc_o       (read_ecc),
-    .read_ecc_dtcm_o  (read_ecc_dtcm)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tcm_ready_i      (tcm_ready_i),
+      .s_axi_arvalid_i  (s_axi_arvalid_i),
+      .s_axi_arready_o  (s_axi_arready_o),
+      .s_axi_arid_i     (s_axi_arid_i),
+      .s_axi_araddr_i   (s_axi_araddr_i),
+      .s_axi_arlen_i    (s_axi_arlen_i),
+      .s_axi_arsize_i   (s_axi_arsize_i),
+      .s_axi_arburst_i  (s_axi_arburst_i),
+      .s_axi_rvalid_o   (s_axi_rvalid_o),
+      .s_axi_rready_i   (s_axi_rready_i),
+      .s_axi_rid_o      (s_axi_rid_o),
+      .s_axi_rdata_o    (s_axi_rdata_o),
+      .s_axi_rresp_o    (s_axi_rresp_o),
+      .s_axi_rlast_o    (s_axi_rlast_o),
+      .read_sched_req_o (read_sched_req),
+      .sched_read_gnt_i (sched_read_gnt),
+      .itcm_even_rdata_i(itcm_even_rdata_i),
+      .itcm_odd_rdata_i (itcm_odd_rdata_i),
+      .dtcm_rdata_i     (dtcm_rdata_i),
+      .read_ecc_o       (read_ecc),
+      .read_ecc_dtcm_o  (read_ecc_dtcm)
   );
 
   ams_axi_slave_write #(
       .ID_W(ID_W)
   ) u_write (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .tcm_ready_i         (tcm_ready_i),
-    .slot_i              (slot_i),
-    .s_axi_awvalid_i     (s_axi_awvalid_i),
-    .s_axi_awready_o     (s_axi_awready_o),
-    .s_axi_awid_i        (s_axi_awid_i),
-    .s_axi_awaddr_i      (s_axi_awaddr_i),
-    .s_axi_awlen_i       (s_axi_awlen_i),
-    .s_axi_awsize_i      (s_axi_awsize_i),
-    .s_axi_awburst_i     (s_axi_awburst_i),
-    .s_axi_wvalid_i      (s_axi_wvalid_i),
-    .s_axi_wready_o      (s_axi_wready_o),
-    .s_axi_wdata_i       (s_axi_wdata_i),
-    .s_axi_wstrb_i       (s_axi_wstrb_i),
-    .s_axi_bvalid_o      (s_axi_bvalid_o),
-    .s_axi_bready_i      (s_axi_bready_i),
-    .s_axi_bid_o         (s_axi_bid_o),
-    .s_axi_bresp_o       (s_axi_bresp_o),
-    .write_sched_req_o   (write_sched_req),
-    .sched_write_gnt_i   (sched_write_gnt),
-    .itcm_even_rdata_i   (itcm_even_rdata_i),
-    .itcm_odd_rdata_i    (itcm_odd_rdata_i),
-    .dtcm_rdata_i        (dtcm_rdata_i),
-    .itcm_snoop_i        (itcm_snoop_i),
-    .dtcm_snoop_i        (dtcm_snoop_i),
-    .write_ecc_o         (write_ecc),
-    .write_ecc_dtcm_o    (write_ecc_dtcm),
-    .itcm_write_pending_o(itcm_write_pending_o),
-    .itcm_write_done_o   (itcm_write_done_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .tcm_ready_i         (tcm_ready_i),
+      .slot_i              (slot_i),
+      .s_axi_awvalid_i     (s_axi_awvalid_i),
+      .s_axi_awready_o     (s_axi_awready_o),
+      .s_axi_awid_i        (s_axi_awid_i),
+      .s_axi_awaddr_i      (s_axi_awaddr_i),
+      .s_axi_awlen_i       (s_axi_awlen_i),
+      .s_axi_awsize_i      (s_axi_awsize_i),
+      .s_axi_awburst_i     (s_axi_awburst_i),
+      .s_axi_wvalid_i      (s_axi_wvalid_i),
+      .s_axi_wready_o      (s_axi_wready_o),
+      .s_axi_wdata_i       (s_axi_wdata_i),
+      .s_axi_wstrb_i       (s_axi_wstrb_i),
+      .s_axi_bvalid_o      (s_axi_bvalid_o),
+      .s_axi_bready_i      (s_axi_bready_i),
+      .s_axi_bid_o         (s_axi_bid_o),
+      .s_axi_bresp_o       (s_axi_bresp_o),
+      .write_sched_req_o   (write_sched_req),
+      .sched_write_gnt_i   (sched_write_gnt),
+      .itcm_even_rdata_i   (itcm_even_rdata_i),
+      .itcm_odd_rdata_i    (itcm_odd_rdata_i),
+      .dtcm_rdata_i        (dtcm_rdata_i),
+      .itcm_snoop_i        (itcm_snoop_i),
+      .dtcm_snoop_i        (dtcm_snoop_i),
+      .write_ecc_o         (write_ecc),
+      .write_ecc_dtcm_o    (write_ecc_dtcm),
+      .itcm_write_pending_o(itcm_write_pending_o),
+      .itcm_write_done_o   (itcm_write_done_o)
   );
 
   // Beat scheduler

@@ -2,8 +2,8 @@
 module ams_axi_slave_burst
   import ams_axi_slave_pkg::*;
 (
-  input  burst_t        burst_i,
-  output logic   [31:0] next_addr_o
+    input  burst_t        burst_i,
+    output logic   [31:0] next_addr_o
 );
 
   logic [AXI_PAGE_W-1:0] beat_mask;

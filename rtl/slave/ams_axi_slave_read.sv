@@ -7,35 +7,35 @@ module ams_axi_slave_read
   import ams_pkg::*;
   import ams_axi_slave_pkg::*;
 #(
-  parameter int unsigned ID_W = 4
+    parameter int unsigned ID_W = 4
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic tcm_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tcm_ready_i,
 
-  // AXI read address and data
-  input  logic                  s_axi_arvalid_i,
-  output logic                  s_axi_arready_o,
-  input  logic [      ID_W-1:0] s_axi_arid_i,
-  input  logic [          31:0] s_axi_araddr_i,
-  input  logic [ AXI_LEN_W-1:0] s_axi_arlen_i,
-  input  logic [           2:0] s_axi_arsize_i,
-  input  logic [           1:0] s_axi_arburst_i,
-  output logic                  s_axi_rvalid_o,
-  input  logic                  s_axi_rready_i,
-  output logic [      ID_W-1:0] s_axi_rid_o,
-  output logic [TCM_DATA_W-1:0] s_axi_rdata_o,
-  output logic [           1:0] s_axi_rresp_o,
-  output logic                  s_axi_rlast_o,
+    // AXI read address and data
+    input  logic                  s_axi_arvalid_i,
+    output logic                  s_axi_arready_o,
+    input  logic [      ID_W-1:0] s_axi_arid_i,
+    input  logic [          31:0] s_axi_araddr_i,
+    input  logic [ AXI_LEN_W-1:0] s_axi_arlen_i,
+    input  logic [           2:0] s_axi_arsize_i,
+    input  logic [           1:0] s_axi_arburst_i,
+    output logic                  s_axi_rvalid_o,
+    input  logic                  s_axi_rready_i,
+    output logic [      ID_W-1:0] s_axi_rid_o,
+    output logic [TCM_DATA_W-1:0] s_axi_rdata_o,
+    output logic [           1:0] s_axi_rresp_o,
+    output logic                  s_axi_rlast_o,
 
-  // TCM access
-  output beat_req_t                        read_sched_req_o,
-  input  logic                             sched_read_gnt_i,
-  input  logic            [TCM_WORD_W-1:0] itcm_even_rdata_i,
-  input  logic            [TCM_WORD_W-1:0] itcm_odd_rdata_i,
-  input  logic            [TCM_WORD_W-1:0] dtcm_rdata_i,
-  output tcm_ecc_report_t                  read_ecc_o,
-  output logic                             read_ecc_dtcm_o
+    // TCM access
+    output beat_req_t                        read_sched_req_o,
+    input  logic                             sched_read_gnt_i,
+    input  logic            [TCM_WORD_W-1:0] itcm_even_rdata_i,
+    input  logic            [TCM_WORD_W-1:0] itcm_odd_rdata_i,
+    input  logic            [TCM_WORD_W-1:0] dtcm_rdata_i,
+    output tcm_ecc_report_t                  read_ecc_o,
+    output logic                             read_ecc_dtcm_o
 );
 
   localparam int unsigned QUEUE_DEPTH = 3;
@@ -72,8 +72,8 @@ module ams_axi_slave_read
   logic                    last_beat;
 
   ams_axi_slave_burst u_burst (
-    .burst_i    (burst_q),
-    .next_addr_o(next_addr)
+      .burst_i    (burst_q),
+      .next_addr_o(next_addr)
   );
 
   assign target          = decode_target(burst_q.addr);
@@ -156,11 +156,11 @@ module ams_axi_slave_read
   end
 
   ams_secded_dec u_dec (
-    .word_i         (raw_word),
-    .data_o         (corrected_data),
-    .syndrome_o     (syndrome),
-    .corrected_o    (corrected),
-    .uncorrectable_o(uncorrectable)
+      .word_i         (raw_word),
+      .data_o         (corrected_data),
+      .syndrome_o     (syndrome),
+      .corrected_o    (corrected),
+      .uncorrectable_o(uncorrectable)
   );
 
   assign from_tcm = flight_q.valid && (flight_q.target != TARGET_NONE);

@@ -2,20 +2,20 @@
 module ams_axi_slave_read_checker
   import ams_axi_slave_pkg::*;
 (
-  input logic            clk_i,
-  input logic            rst_ni,
-  input logic      [1:0] count_q,
-  input logic            push,
-  input logic            pop,
-  input logic            open_q,
-  input logic            advance,
-  input logic            s_axi_rvalid_o,
-  input logic            s_axi_rlast_o,
-  // Only the valid bit of the request matters here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input beat_req_t       read_sched_req_o,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic            sched_read_gnt_i
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic      [1:0] count_q,
+    input logic            push,
+    input logic            pop,
+    input logic            open_q,
+    input logic            advance,
+    input logic            s_axi_rvalid_o,
+    input logic            s_axi_rlast_o,
+    // Only the valid bit of the request matters here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input beat_req_t       read_sched_req_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            sched_read_gnt_i
 );
 
   localparam logic [1:0] QUEUE_DEPTH = 2'd3;

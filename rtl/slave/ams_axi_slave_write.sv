@@ -8,42 +8,42 @@ module ams_axi_slave_write
   import ams_pkg::*;
   import ams_axi_slave_pkg::*;
 #(
-  parameter int unsigned ID_W = 4
+    parameter int unsigned ID_W = 4
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic tcm_ready_i,
-  input logic slot_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tcm_ready_i,
+    input logic slot_i,
 
-  // AXI write address, data and response
-  input  logic                  s_axi_awvalid_i,
-  output logic                  s_axi_awready_o,
-  input  logic [      ID_W-1:0] s_axi_awid_i,
-  input  logic [          31:0] s_axi_awaddr_i,
-  input  logic [ AXI_LEN_W-1:0] s_axi_awlen_i,
-  input  logic [           2:0] s_axi_awsize_i,
-  input  logic [           1:0] s_axi_awburst_i,
-  input  logic                  s_axi_wvalid_i,
-  output logic                  s_axi_wready_o,
-  input  logic [TCM_DATA_W-1:0] s_axi_wdata_i,
-  input  logic [AXI_STRB_W-1:0] s_axi_wstrb_i,
-  output logic                  s_axi_bvalid_o,
-  input  logic                  s_axi_bready_i,
-  output logic [      ID_W-1:0] s_axi_bid_o,
-  output logic [           1:0] s_axi_bresp_o,
+    // AXI write address, data and response
+    input  logic                  s_axi_awvalid_i,
+    output logic                  s_axi_awready_o,
+    input  logic [      ID_W-1:0] s_axi_awid_i,
+    input  logic [          31:0] s_axi_awaddr_i,
+    input  logic [ AXI_LEN_W-1:0] s_axi_awlen_i,
+    input  logic [           2:0] s_axi_awsize_i,
+    input  logic [           1:0] s_axi_awburst_i,
+    input  logic                  s_axi_wvalid_i,
+    output logic                  s_axi_wready_o,
+    input  logic [TCM_DATA_W-1:0] s_axi_wdata_i,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb_i,
+    output logic                  s_axi_bvalid_o,
+    input  logic                  s_axi_bready_i,
+    output logic [      ID_W-1:0] s_axi_bid_o,
+    output logic [           1:0] s_axi_bresp_o,
 
-  // TCM access
-  output beat_req_t                        write_sched_req_o,
-  input  logic                             sched_write_gnt_i,
-  input  logic            [TCM_WORD_W-1:0] itcm_even_rdata_i,
-  input  logic            [TCM_WORD_W-1:0] itcm_odd_rdata_i,
-  input  logic            [TCM_WORD_W-1:0] dtcm_rdata_i,
-  input  tcm_req_t                         itcm_snoop_i,
-  input  tcm_req_t                         dtcm_snoop_i,
-  output tcm_ecc_report_t                  write_ecc_o,
-  output logic                             write_ecc_dtcm_o,
-  output logic                             itcm_write_pending_o,
-  output logic                             itcm_write_done_o
+    // TCM access
+    output beat_req_t                        write_sched_req_o,
+    input  logic                             sched_write_gnt_i,
+    input  logic            [TCM_WORD_W-1:0] itcm_even_rdata_i,
+    input  logic            [TCM_WORD_W-1:0] itcm_odd_rdata_i,
+    input  logic            [TCM_WORD_W-1:0] dtcm_rdata_i,
+    input  tcm_req_t                         itcm_snoop_i,
+    input  tcm_req_t                         dtcm_snoop_i,
+    output tcm_ecc_report_t                  write_ecc_o,
+    output logic                             write_ecc_dtcm_o,
+    output logic                             itcm_write_pending_o,
+    output logic                             itcm_write_done_o
 );
 
   localparam int unsigned QUEUE_DEPTH = 2;
@@ -68,8 +68,8 @@ module ams_axi_slave_write
   logic                     b_accept;
 
   ams_axi_slave_burst u_burst (
-    .burst_i    (burst_q),
-    .next_addr_o(next_addr)
+      .burst_i    (burst_q),
+      .next_addr_o(next_addr)
   );
 
   // Beat queue
@@ -130,11 +130,11 @@ module ams_axi_slave_write
   end
 
   ams_secded_dec u_dec (
-    .word_i         (raw_word),
-    .data_o         (corrected_data),
-    .syndrome_o     (syndrome),
-    .corrected_o    (corrected),
-    .uncorrectable_o(uncorrectable)
+      .word_i         (raw_word),
+      .data_o         (corrected_data),
+      .syndrome_o     (syndrome),
+      .corrected_o    (corrected),
+      .uncorrectable_o(uncorrectable)
   );
 
   // Beat sequencing
@@ -210,8 +210,8 @@ module ams_axi_slave_write
   assign write_data = (state_q == BEAT_WRITE) ? held_q : head.data;
 
   ams_secded_enc u_enc (
-    .data_i(write_data),
-    .word_o(write_word)
+      .data_i(write_data),
+      .word_o(write_word)
   );
 
   always_comb begin

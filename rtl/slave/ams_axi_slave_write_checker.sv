@@ -3,19 +3,19 @@ module ams_axi_slave_write_checker
   import ams_pkg::*;
   import ams_axi_slave_pkg::*;
 (
-  input logic              clk_i,
-  input logic              rst_ni,
-  input logic              slot_i,
-  // Requests are checked only in the fields that matter here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input beat_req_t         write_sched_req_o,
-  input logic              sched_write_gnt_i,
-  input logic              head_valid,
-  input logic              full,
-  input logic              empty_strobe,
-  input beat_state_e       state_q,
-  input logic        [1:0] count_q
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              slot_i,
+    // Requests are checked only in the fields that matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input beat_req_t         write_sched_req_o,
+    input logic              sched_write_gnt_i,
+    input logic              head_valid,
+    input logic              full,
+    input logic              empty_strobe,
+    input beat_state_e       state_q,
+    input logic        [1:0] count_q
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic read_request;

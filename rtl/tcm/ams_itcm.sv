@@ -6,27 +6,27 @@
 module ams_itcm
   import ams_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              hart_block_i,
-  output logic                              init_done_o,
-  input  logic                              slot_i,
-  input  itcm_fetch_req_t                   fetch_req_i,
-  output logic                              fetch_gnt_o,
-  input  tcm_req_t                          data_req_i,
-  output logic                              data_gnt_o,
-  input  tcm_req_t                          slave_req_i,
-  output logic                              slave_gnt_o,
-  output logic             [TCM_WORD_W-1:0] even_rdata_o,
-  output logic             [TCM_WORD_W-1:0] odd_rdata_o,
-  output tcm_req_t                          snoop_o,
-  input  tcm_ecc_report_t                   fetch_even_ecc_i,
-  input  tcm_ecc_report_t                   fetch_odd_ecc_i,
-  input  tcm_ecc_report_t                   data_ecc_i,
-  input  tcm_ecc_report_t                   slave_ecc_i,
-  output tcm_ecc_capture_t                  capture_o,
-  input  logic                              capture_clear_i,
-  output logic                              corrected_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              hart_block_i,
+    output logic                              init_done_o,
+    input  logic                              slot_i,
+    input  itcm_fetch_req_t                   fetch_req_i,
+    output logic                              fetch_gnt_o,
+    input  tcm_req_t                          data_req_i,
+    output logic                              data_gnt_o,
+    input  tcm_req_t                          slave_req_i,
+    output logic                              slave_gnt_o,
+    output logic             [TCM_WORD_W-1:0] even_rdata_o,
+    output logic             [TCM_WORD_W-1:0] odd_rdata_o,
+    output tcm_req_t                          snoop_o,
+    input  tcm_ecc_report_t                   fetch_even_ecc_i,
+    input  tcm_ecc_report_t                   fetch_odd_ecc_i,
+    input  tcm_ecc_report_t                   data_ecc_i,
+    input  tcm_ecc_report_t                   slave_ecc_i,
+    output tcm_ecc_capture_t                  capture_o,
+    input  logic                              capture_clear_i,
+    output logic                              corrected_o
 );
 
   localparam int unsigned NUM_REPORTS = 4;
@@ -39,16 +39,16 @@ module ams_itcm
   ams_tcm_init #(
       .WORD_AW(ITCM_BANK_AW)
   ) u_init (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .busy_o(init_busy),
-    .addr_o(init_addr),
-    .done_o(init_done_o)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .busy_o(init_busy),
+      .addr_o(init_addr),
+      .done_o(init_done_o)
   );
 
   ams_secded_enc u_init_enc (
-    .data_i('0),
-    .word_o(init_word)
+      .data_i('0),
+      .word_o(init_word)
   );
 
   // Arbiter
@@ -56,17 +56,17 @@ module ams_itcm
   logic     scrub_gnt;
 
   ams_tcm_arb u_arb (
-    .init_busy_i (init_busy),
-    .slot_i      (slot_i),
-    .hart_block_i(hart_block_i),
-    .fetch_req_i (fetch_req_i.req),
-    .data_req_i  (data_req_i.req),
-    .slave_req_i (slave_req_i.req),
-    .scrub_req_i (scrub_req.req),
-    .fetch_gnt_o (fetch_gnt_o),
-    .data_gnt_o  (data_gnt_o),
-    .slave_gnt_o (slave_gnt_o),
-    .scrub_gnt_o (scrub_gnt)
+      .init_busy_i (init_busy),
+      .slot_i      (slot_i),
+      .hart_block_i(hart_block_i),
+      .fetch_req_i (fetch_req_i.req),
+      .data_req_i  (data_req_i.req),
+      .slave_req_i (slave_req_i.req),
+      .scrub_req_i (scrub_req.req),
+      .fetch_gnt_o (fetch_gnt_o),
+      .data_gnt_o  (data_gnt_o),
+      .slave_gnt_o (slave_gnt_o),
+      .scrub_gnt_o (scrub_gnt)
   );
 
   // One-word access of the winner
@@ -136,23 +136,23 @@ module ams_itcm
   ams_ram72 #(
       .WORDS(ITCM_BANK_WORDS)
   ) u_ram_even (
-    .clk_i  (clk_i),
-    .en_i   (even_en),
-    .we_i   (even_we),
-    .addr_i (even_addr),
-    .wdata_i(even_wdata),
-    .rdata_o(even_rdata_o)
+      .clk_i  (clk_i),
+      .en_i   (even_en),
+      .we_i   (even_we),
+      .addr_i (even_addr),
+      .wdata_i(even_wdata),
+      .rdata_o(even_rdata_o)
   );
 
   ams_ram72 #(
       .WORDS(ITCM_BANK_WORDS)
   ) u_ram_odd (
-    .clk_i  (clk_i),
-    .en_i   (odd_en),
-    .we_i   (odd_we),
-    .addr_i (odd_addr),
-    .wdata_i(odd_wdata),
-    .rdata_o(odd_rdata_o)
+      .clk_i  (clk_i),
+      .en_i   (odd_en),
+      .we_i   (odd_we),
+      .addr_i (odd_addr),
+      .wdata_i(odd_wdata),
+      .rdata_o(odd_rdata_o)
   );
 
   // Granted write, initializer excepted
@@ -177,25 +177,25 @@ module ams_itcm
   ams_tcm_capture #(
       .NUM_REPORTS(NUM_REPORTS)
   ) u_capture (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .reports_i  (reports),
-    .clear_i    (capture_clear_i),
-    .capture_o  (capture_o),
-    .corrected_o(corrected_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reports_i  (reports),
+      .clear_i    (capture_clear_i),
+      .capture_o  (capture_o),
+      .corrected_o(corrected_o)
   );
 
   ams_tcm_scrub #(
       .NUM_REPORTS(NUM_REPORTS),
       .WORD_AW    (ITCM_WORD_AW)
   ) u_scrub (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .reports_i    (reports),
-    .write_valid_i(snoop_o.req),
-    .write_addr_i (snoop_o.addr[ITCM_WORD_AW-1:0]),
-    .gnt_i        (scrub_gnt),
-    .req_o        (scrub_req)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .reports_i    (reports),
+      .write_valid_i(snoop_o.req),
+      .write_addr_i (snoop_o.addr[ITCM_WORD_AW-1:0]),
+      .gnt_i        (scrub_gnt),
+      .req_o        (scrub_req)
   );
 
 endmodule

@@ -2,19 +2,19 @@
 module ams_itcm_checker
   import ams_pkg::*;
 (
-  input logic            clk_i,
-  input logic            rst_ni,
-  input logic            hart_block_i,
-  input logic            init_done_o,
-  input itcm_fetch_req_t fetch_req_i,
-  input logic            fetch_gnt_o,
-  input tcm_req_t        data_req_i,
-  input logic            data_gnt_o,
-  input tcm_req_t        slave_req_i,
-  input logic            slave_gnt_o,
-  input tcm_req_t        scrub_req,
-  input logic            scrub_gnt,
-  input tcm_req_t        snoop_o
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            hart_block_i,
+    input logic            init_done_o,
+    input itcm_fetch_req_t fetch_req_i,
+    input logic            fetch_gnt_o,
+    input tcm_req_t        data_req_i,
+    input logic            data_gnt_o,
+    input tcm_req_t        slave_req_i,
+    input logic            slave_gnt_o,
+    input tcm_req_t        scrub_req,
+    input logic            scrub_gnt,
+    input tcm_req_t        snoop_o
 );
 
   localparam int unsigned COUNT_W = $clog2(TCM_INIT_CYCLES) + 1;

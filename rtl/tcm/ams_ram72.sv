@@ -4,14 +4,14 @@
 // Simulation uses a behavioral array that starts from random contents and
 // gives testbenches backdoor access.
 module ams_ram72 #(
-  parameter int unsigned WORDS = 4096
+    parameter int unsigned WORDS = 4096
 ) (
-  input  logic                     clk_i,
-  input  logic                     en_i,
-  input  logic                     we_i,
-  input  logic [$clog2(WORDS)-1:0] addr_i,
-  input  logic [             71:0] wdata_i,
-  output logic [             71:0] rdata_o
+    input  logic                     clk_i,
+    input  logic                     en_i,
+    input  logic                     we_i,
+    input  logic [$clog2(WORDS)-1:0] addr_i,
+    input  logic [             71:0] wdata_i,
+    output logic [             71:0] rdata_o
 );
 
   localparam int unsigned WORD_W = 72;
@@ -66,21 +66,21 @@ module ams_ram72 #(
   // Macros, two per row
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     fakeram7_2048x39 u_macro_low (
-      .clk   (clk_i),
-      .ce_in (row_en[r]),
-      .we_in (we_i),
-      .addr_in(addr_i[MACRO_AW-1:0]),
-      .wd_in (macro_wdata_low),
-      .rd_out(row_rdata_low[r])
+        .clk   (clk_i),
+        .ce_in (row_en[r]),
+        .we_in (we_i),
+        .addr_in(addr_i[MACRO_AW-1:0]),
+        .wd_in (macro_wdata_low),
+        .rd_out(row_rdata_low[r])
     );
 
     fakeram7_2048x39 u_macro_high (
-      .clk   (clk_i),
-      .ce_in (row_en[r]),
-      .we_in (we_i),
-      .addr_in(addr_i[MACRO_AW-1:0]),
-      .wd_in (macro_wdata_high),
-      .rd_out(row_rdata_high[r])
+        .clk   (clk_i),
+        .ce_in (row_en[r]),
+        .we_in (we_i),
+        .addr_in(addr_i[MACRO_AW-1:0]),
+        .wd_in (macro_wdata_high),
+        .rd_out(row_rdata_high[r])
     );
   end
 

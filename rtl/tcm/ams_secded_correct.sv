@@ -5,14 +5,14 @@
 module ams_secded_correct
   import ams_secded_pkg::*;
 (
-  // Check bits pass through the syndrome only
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [ SECDED_WORD_W-1:0] word_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [SECDED_CHECK_W-1:0] syndrome_i,
-  output logic [ SECDED_DATA_W-1:0] data_o,
-  output logic                      corrected_o,
-  output logic                      uncorrectable_o
+    // Check bits pass through the syndrome only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ SECDED_WORD_W-1:0] word_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [SECDED_CHECK_W-1:0] syndrome_i,
+    output logic [ SECDED_DATA_W-1:0] data_o,
+    output logic                      corrected_o,
+    output logic                      uncorrectable_o
 );
 
   logic [SECDED_DATA_W-1:0] flip;

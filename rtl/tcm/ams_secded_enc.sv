@@ -2,8 +2,8 @@
 module ams_secded_enc
   import ams_secded_pkg::*;
 (
-  input  logic [SECDED_DATA_W-1:0] data_i,
-  output logic [SECDED_WORD_W-1:0] word_o
+    input  logic [SECDED_DATA_W-1:0] data_i,
+    output logic [SECDED_WORD_W-1:0] word_o
 );
 
   logic [SECDED_CHECK_W-1:0] check;

@@ -4,13 +4,13 @@
 // interrupt entry or tail chain) is moved to the first cycle after the hold,
 // and the count runs on unchanged.
 module ams_slot_counter (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  logic       slot_mode_i,
-  input  logic       itcm_write_pending_i,
-  input  logic       hold_i = 1'b0,
-  output logic [3:0] count_o,
-  output logic       slot_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       slot_mode_i,
+    input  logic       itcm_write_pending_i,
+    input  logic       hold_i = 1'b0,
+    output logic [3:0] count_o,
+    output logic       slot_o
 );
 
   localparam logic [3:0] SLOT_COUNT = 4'd15;

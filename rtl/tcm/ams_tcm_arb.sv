@@ -4,17 +4,17 @@
 // fetch, slave port outside its slot, scrubber. Hart requests are ignored
 // while hart_block_i is high.
 module ams_tcm_arb (
-  input  logic init_busy_i,
-  input  logic slot_i,
-  input  logic hart_block_i,
-  input  logic fetch_req_i,
-  input  logic data_req_i,
-  input  logic slave_req_i,
-  input  logic scrub_req_i,
-  output logic fetch_gnt_o,
-  output logic data_gnt_o,
-  output logic slave_gnt_o,
-  output logic scrub_gnt_o
+    input  logic init_busy_i,
+    input  logic slot_i,
+    input  logic hart_block_i,
+    input  logic fetch_req_i,
+    input  logic data_req_i,
+    input  logic slave_req_i,
+    input  logic scrub_req_i,
+    output logic fetch_gnt_o,
+    output logic data_gnt_o,
+    output logic slave_gnt_o,
+    output logic scrub_gnt_o
 );
 
   logic free;

@@ -6,14 +6,14 @@
 module ams_tcm_capture
   import ams_pkg::*;
 #(
-  parameter int unsigned NUM_REPORTS = 4
+    parameter int unsigned NUM_REPORTS = 4
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  tcm_ecc_report_t  reports_i  [NUM_REPORTS],
-  input  logic             clear_i,
-  output tcm_ecc_capture_t capture_o,
-  output logic             corrected_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  tcm_ecc_report_t  reports_i  [NUM_REPORTS],
+    input  logic             clear_i,
+    output tcm_ecc_capture_t capture_o,
+    output logic             corrected_o
 );
 
   tcm_ecc_capture_t                   capture_q;

@@ -1,12 +1,12 @@
 // TCM initializer: writes one word of every bank a cycle after reset
 module ams_tcm_init #(
-  parameter int unsigned WORD_AW = ams_pkg::ITCM_BANK_AW
+    parameter int unsigned WORD_AW = ams_pkg::ITCM_BANK_AW
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  output logic               busy_o,
-  output logic [WORD_AW-1:0] addr_o,
-  output logic               done_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    output logic               busy_o,
+    output logic [WORD_AW-1:0] addr_o,
+    output logic               done_o
 );
 
   localparam logic [WORD_AW-1:0] LAST_ADDR = '1;

@@ -6,16 +6,16 @@
 module ams_tcm_scrub
   import ams_pkg::*;
 #(
-  parameter int unsigned NUM_REPORTS = 4,
-  parameter int unsigned WORD_AW     = TCM_WORD_AW
+    parameter int unsigned NUM_REPORTS = 4,
+    parameter int unsigned WORD_AW     = TCM_WORD_AW
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  tcm_ecc_report_t               reports_i    [NUM_REPORTS],
-  input  logic                          write_valid_i,
-  input  logic            [WORD_AW-1:0] write_addr_i,
-  input  logic                          gnt_i,
-  output tcm_req_t                      req_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  tcm_ecc_report_t               reports_i    [NUM_REPORTS],
+    input  logic                          write_valid_i,
+    input  logic            [WORD_AW-1:0] write_addr_i,
+    input  logic                          gnt_i,
+    output tcm_req_t                      req_o
 );
 
   logic                             valid_q;
@@ -85,8 +85,8 @@ module ams_tcm_scrub
   end
 
   ams_secded_enc u_enc (
-    .data_i(data_q),
-    .word_o(word)
+      .data_i(data_q),
+      .word_o(word)
   );
 
   always_comb begin

@@ -1,17 +1,17 @@
 // Assertions on the scrubber: a scrub never writes a word that another
 // requester wrote after its report
 module ams_tcm_scrub_checker #(
-  parameter int unsigned WORD_AW = ams_pkg::TCM_WORD_AW
+    parameter int unsigned WORD_AW = ams_pkg::TCM_WORD_AW
 ) (
-  input logic               clk_i,
-  input logic               rst_ni,
-  input logic               load,
-  input logic               written_now,
-  input logic               valid_q,
-  input logic [WORD_AW-1:0] addr_q,
-  input logic               write_valid_i,
-  input logic [WORD_AW-1:0] write_addr_i,
-  input logic               gnt_i
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               load,
+    input logic               written_now,
+    input logic               valid_q,
+    input logic [WORD_AW-1:0] addr_q,
+    input logic               write_valid_i,
+    input logic [WORD_AW-1:0] write_addr_i,
+    input logic               gnt_i
 );
 
   logic stale_q;

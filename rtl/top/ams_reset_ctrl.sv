@@ -5,12 +5,12 @@
 // reset from a flop one cycle later, so a hart reset can never disturb a TCM
 // write or a bus transfer in the middle of a cycle.
 module ams_reset_ctrl (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic core_rst_ni,
-  output logic sys_rst_no,
-  output logic hart_rst_no,
-  output logic hart_block_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic core_rst_ni,
+    output logic sys_rst_no,
+    output logic hart_rst_no,
+    output logic hart_block_o
 );
 
   logic sys_rst_n;
@@ -18,19 +18,19 @@ module ams_reset_ctrl (
   logic hart_rst_n_q;
 
   ams_rst_sync u_sys_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(sys_rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(sys_rst_n)
   );
 
   ams_sync #(
-    .WIDTH      (1),
-    .RESET_VALUE(1'b0)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
   ) u_core_rst_sync (
-    .clk_i  (clk_i),
-    .rst_ni (sys_rst_n),
-    .async_i(core_rst_ni),
-    .sync_o (core_run_sync)
+      .clk_i  (clk_i),
+      .rst_ni (sys_rst_n),
+      .async_i(core_rst_ni),
+      .sync_o (core_run_sync)
   );
 
   // Hart reset one cycle after the block

@@ -5,115 +5,115 @@
 // hart in reset. So does the peripheral bus master, so that a transfer in
 // flight when the hart's reset asserts still completes on the bus.
 module ams_top #(
-  parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
-  parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
-  parameter int unsigned NUM_IRQ           = ams_pkg::NUM_IRQ_DEFAULT,
-  parameter int unsigned S_AXI_ID_W        = 4
+    parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
+    parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
+    parameter int unsigned NUM_IRQ           = ams_pkg::NUM_IRQ_DEFAULT,
+    parameter int unsigned S_AXI_ID_W        = 4
 ) (
-  // Clock and resets
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  core_rst_ni,
+    // Clock and resets
+    input logic clk_i,
+    input logic rst_ni,
+    input logic core_rst_ni,
 
-  // Configuration
-  input  logic [31:0]           boot_addr_i,
-  input  logic [31:0]           hart_id_i,
+    // Configuration
+    input logic [31:0] boot_addr_i,
+    input logic [31:0] hart_id_i,
 
-  // Interrupt sources
-  input  logic [NUM_IRQ-1:0]    irq_i,
+    // Interrupt sources
+    input logic [NUM_IRQ-1:0] irq_i,
 
-  // Peripheral bus, AXI4 master
-  output logic                  m_axi_awvalid_o,
-  input  logic                  m_axi_awready_i,
-  output logic [0:0]            m_axi_awid_o,
-  output logic [31:0]           m_axi_awaddr_o,
-  output logic [7:0]            m_axi_awlen_o,
-  output logic [2:0]            m_axi_awsize_o,
-  output logic [1:0]            m_axi_awburst_o,
-  output logic                  m_axi_awlock_o,
-  output logic [3:0]            m_axi_awcache_o,
-  output logic [2:0]            m_axi_awprot_o,
-  output logic                  m_axi_wvalid_o,
-  input  logic                  m_axi_wready_i,
-  output logic [31:0]           m_axi_wdata_o,
-  output logic [3:0]            m_axi_wstrb_o,
-  output logic                  m_axi_wlast_o,
-  input  logic                  m_axi_bvalid_i,
-  output logic                  m_axi_bready_o,
-  input  logic [0:0]            m_axi_bid_i,
-  input  logic [1:0]            m_axi_bresp_i,
-  output logic                  m_axi_arvalid_o,
-  input  logic                  m_axi_arready_i,
-  output logic [0:0]            m_axi_arid_o,
-  output logic [31:0]           m_axi_araddr_o,
-  output logic [7:0]            m_axi_arlen_o,
-  output logic [2:0]            m_axi_arsize_o,
-  output logic [1:0]            m_axi_arburst_o,
-  output logic                  m_axi_arlock_o,
-  output logic [3:0]            m_axi_arcache_o,
-  output logic [2:0]            m_axi_arprot_o,
-  input  logic                  m_axi_rvalid_i,
-  output logic                  m_axi_rready_o,
-  input  logic [0:0]            m_axi_rid_i,
-  input  logic [31:0]           m_axi_rdata_i,
-  input  logic [1:0]            m_axi_rresp_i,
-  input  logic                  m_axi_rlast_i,
+    // Peripheral bus, AXI4 master
+    output logic        m_axi_awvalid_o,
+    input  logic        m_axi_awready_i,
+    output logic [ 0:0] m_axi_awid_o,
+    output logic [31:0] m_axi_awaddr_o,
+    output logic [ 7:0] m_axi_awlen_o,
+    output logic [ 2:0] m_axi_awsize_o,
+    output logic [ 1:0] m_axi_awburst_o,
+    output logic        m_axi_awlock_o,
+    output logic [ 3:0] m_axi_awcache_o,
+    output logic [ 2:0] m_axi_awprot_o,
+    output logic        m_axi_wvalid_o,
+    input  logic        m_axi_wready_i,
+    output logic [31:0] m_axi_wdata_o,
+    output logic [ 3:0] m_axi_wstrb_o,
+    output logic        m_axi_wlast_o,
+    input  logic        m_axi_bvalid_i,
+    output logic        m_axi_bready_o,
+    input  logic [ 0:0] m_axi_bid_i,
+    input  logic [ 1:0] m_axi_bresp_i,
+    output logic        m_axi_arvalid_o,
+    input  logic        m_axi_arready_i,
+    output logic [ 0:0] m_axi_arid_o,
+    output logic [31:0] m_axi_araddr_o,
+    output logic [ 7:0] m_axi_arlen_o,
+    output logic [ 2:0] m_axi_arsize_o,
+    output logic [ 1:0] m_axi_arburst_o,
+    output logic        m_axi_arlock_o,
+    output logic [ 3:0] m_axi_arcache_o,
+    output logic [ 2:0] m_axi_arprot_o,
+    input  logic        m_axi_rvalid_i,
+    output logic        m_axi_rready_o,
+    input  logic [ 0:0] m_axi_rid_i,
+    input  logic [31:0] m_axi_rdata_i,
+    input  logic [ 1:0] m_axi_rresp_i,
+    input  logic        m_axi_rlast_i,
 
-  // TCM access for DMA and boot, AXI4 slave
-  input  logic                  s_axi_awvalid_i,
-  output logic                  s_axi_awready_o,
-  input  logic [S_AXI_ID_W-1:0] s_axi_awid_i,
-  input  logic [31:0]           s_axi_awaddr_i,
-  input  logic [7:0]            s_axi_awlen_i,
-  input  logic [2:0]            s_axi_awsize_i,
-  input  logic [1:0]            s_axi_awburst_i,
-  input  logic                  s_axi_awlock_i,
-  input  logic [3:0]            s_axi_awcache_i,
-  input  logic [2:0]            s_axi_awprot_i,
-  input  logic                  s_axi_wvalid_i,
-  output logic                  s_axi_wready_o,
-  input  logic [63:0]           s_axi_wdata_i,
-  input  logic [7:0]            s_axi_wstrb_i,
-  input  logic                  s_axi_wlast_i,
-  output logic                  s_axi_bvalid_o,
-  input  logic                  s_axi_bready_i,
-  output logic [S_AXI_ID_W-1:0] s_axi_bid_o,
-  output logic [1:0]            s_axi_bresp_o,
-  input  logic                  s_axi_arvalid_i,
-  output logic                  s_axi_arready_o,
-  input  logic [S_AXI_ID_W-1:0] s_axi_arid_i,
-  input  logic [31:0]           s_axi_araddr_i,
-  input  logic [7:0]            s_axi_arlen_i,
-  input  logic [2:0]            s_axi_arsize_i,
-  input  logic [1:0]            s_axi_arburst_i,
-  input  logic                  s_axi_arlock_i,
-  input  logic [3:0]            s_axi_arcache_i,
-  input  logic [2:0]            s_axi_arprot_i,
-  output logic                  s_axi_rvalid_o,
-  input  logic                  s_axi_rready_i,
-  output logic [S_AXI_ID_W-1:0] s_axi_rid_o,
-  output logic [63:0]           s_axi_rdata_o,
-  output logic [1:0]            s_axi_rresp_o,
-  output logic                  s_axi_rlast_o,
+    // TCM access for DMA and boot, AXI4 slave
+    input  logic                  s_axi_awvalid_i,
+    output logic                  s_axi_awready_o,
+    input  logic [S_AXI_ID_W-1:0] s_axi_awid_i,
+    input  logic [          31:0] s_axi_awaddr_i,
+    input  logic [           7:0] s_axi_awlen_i,
+    input  logic [           2:0] s_axi_awsize_i,
+    input  logic [           1:0] s_axi_awburst_i,
+    input  logic                  s_axi_awlock_i,
+    input  logic [           3:0] s_axi_awcache_i,
+    input  logic [           2:0] s_axi_awprot_i,
+    input  logic                  s_axi_wvalid_i,
+    output logic                  s_axi_wready_o,
+    input  logic [          63:0] s_axi_wdata_i,
+    input  logic [           7:0] s_axi_wstrb_i,
+    input  logic                  s_axi_wlast_i,
+    output logic                  s_axi_bvalid_o,
+    input  logic                  s_axi_bready_i,
+    output logic [S_AXI_ID_W-1:0] s_axi_bid_o,
+    output logic [           1:0] s_axi_bresp_o,
+    input  logic                  s_axi_arvalid_i,
+    output logic                  s_axi_arready_o,
+    input  logic [S_AXI_ID_W-1:0] s_axi_arid_i,
+    input  logic [          31:0] s_axi_araddr_i,
+    input  logic [           7:0] s_axi_arlen_i,
+    input  logic [           2:0] s_axi_arsize_i,
+    input  logic [           1:0] s_axi_arburst_i,
+    input  logic                  s_axi_arlock_i,
+    input  logic [           3:0] s_axi_arcache_i,
+    input  logic [           2:0] s_axi_arprot_i,
+    output logic                  s_axi_rvalid_o,
+    input  logic                  s_axi_rready_i,
+    output logic [S_AXI_ID_W-1:0] s_axi_rid_o,
+    output logic [          63:0] s_axi_rdata_o,
+    output logic [           1:0] s_axi_rresp_o,
+    output logic                  s_axi_rlast_o,
 
-  // Debug, core side
-  input  logic                  dbg_halt_req_i,
-  input  logic                  dbg_resume_req_i,
-  output logic                  dbg_halted_o,
-  output logic                  dbg_running_o,
-  output logic                  dbg_havereset_o,
-  input  logic                  dbg_ackhavereset_i,
-  input  logic                  dbg_reg_req_i,
-  input  logic                  dbg_reg_we_i,
-  input  logic [15:0]           dbg_reg_regno_i,
-  input  logic [31:0]           dbg_reg_wdata_i,
-  output logic [31:0]           dbg_reg_rdata_o,
-  output logic                  dbg_reg_done_o,
-  output logic                  dbg_reg_error_o,
+    // Debug, core side
+    input  logic        dbg_halt_req_i,
+    input  logic        dbg_resume_req_i,
+    output logic        dbg_halted_o,
+    output logic        dbg_running_o,
+    output logic        dbg_havereset_o,
+    input  logic        dbg_ackhavereset_i,
+    input  logic        dbg_reg_req_i,
+    input  logic        dbg_reg_we_i,
+    input  logic [15:0] dbg_reg_regno_i,
+    input  logic [31:0] dbg_reg_wdata_i,
+    output logic [31:0] dbg_reg_rdata_o,
+    output logic        dbg_reg_done_o,
+    output logic        dbg_reg_error_o,
 
-  // Status
-  output logic                  sleep_o,
-  output logic                  ecc_uncorrectable_o
+    // Status
+    output logic sleep_o,
+    output logic ecc_uncorrectable_o
 );
 
   import ams_pkg::*;
@@ -124,12 +124,12 @@ module ams_top #(
   logic hart_block;
 
   ams_reset_ctrl u_reset_ctrl (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .core_rst_ni (core_rst_ni),
-    .sys_rst_no  (sys_rst_n),
-    .hart_rst_no (hart_rst_n),
-    .hart_block_o(hart_block)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_rst_ni (core_rst_ni),
+      .sys_rst_no  (sys_rst_n),
+      .hart_rst_no (hart_rst_n),
+      .hart_block_o(hart_block)
   );
 
   // Slot counter
@@ -141,88 +141,88 @@ module ams_top #(
   logic       core_slot_hold;
 
   ams_slot_counter u_slot_counter (
-    .clk_i               (clk_i),
-    .rst_ni              (sys_rst_n),
-    .slot_mode_i         (arb_slot_mode),
-    .itcm_write_pending_i(itcm_slave_write_pending),
-    .hold_i              (core_slot_hold),
-    .count_o             (slot_count),
-    .slot_o              (slot_now)
+      .clk_i               (clk_i),
+      .rst_ni              (sys_rst_n),
+      .slot_mode_i         (arb_slot_mode),
+      .itcm_write_pending_i(itcm_slave_write_pending),
+      .hold_i              (core_slot_hold),
+      .count_o             (slot_count),
+      .slot_o              (slot_now)
   );
 
   // TCMs
-  itcm_fetch_req_t           itcm_fetch_req;
-  logic                      itcm_fetch_gnt;
-  tcm_req_t                  itcm_data_req;
-  logic                      itcm_data_gnt;
-  tcm_req_t                  itcm_slave_req;
-  logic                      itcm_slave_gnt;
-  logic [TCM_WORD_W-1:0]     itcm_even_rdata;
-  logic [TCM_WORD_W-1:0]     itcm_odd_rdata;
-  tcm_req_t                  itcm_snoop;
-  tcm_ecc_report_t           itcm_fetch_even_ecc;
-  tcm_ecc_report_t           itcm_fetch_odd_ecc;
-  tcm_ecc_report_t           itcm_data_ecc;
-  tcm_ecc_report_t           itcm_slave_ecc;
-  tcm_ecc_capture_t          itcm_capture;
-  logic                      itcm_capture_clear;
-  logic                      itcm_corrected;
-  logic                      itcm_init_done;
+  itcm_fetch_req_t                   itcm_fetch_req;
+  logic                              itcm_fetch_gnt;
+  tcm_req_t                          itcm_data_req;
+  logic                              itcm_data_gnt;
+  tcm_req_t                          itcm_slave_req;
+  logic                              itcm_slave_gnt;
+  logic             [TCM_WORD_W-1:0] itcm_even_rdata;
+  logic             [TCM_WORD_W-1:0] itcm_odd_rdata;
+  tcm_req_t                          itcm_snoop;
+  tcm_ecc_report_t                   itcm_fetch_even_ecc;
+  tcm_ecc_report_t                   itcm_fetch_odd_ecc;
+  tcm_ecc_report_t                   itcm_data_ecc;
+  tcm_ecc_report_t                   itcm_slave_ecc;
+  tcm_ecc_capture_t                  itcm_capture;
+  logic                              itcm_capture_clear;
+  logic                              itcm_corrected;
+  logic                              itcm_init_done;
 
-  tcm_req_t                  dtcm_data_req;
-  logic                      dtcm_data_gnt;
-  tcm_req_t                  dtcm_slave_req;
-  logic                      dtcm_slave_gnt;
-  logic [TCM_WORD_W-1:0]     dtcm_rdata;
-  tcm_req_t                  dtcm_snoop;
-  tcm_ecc_report_t           dtcm_data_ecc;
-  tcm_ecc_report_t           dtcm_slave_ecc;
-  tcm_ecc_capture_t          dtcm_capture;
-  logic                      dtcm_capture_clear;
-  logic                      dtcm_corrected;
-  logic                      dtcm_init_done;
+  tcm_req_t                          dtcm_data_req;
+  logic                              dtcm_data_gnt;
+  tcm_req_t                          dtcm_slave_req;
+  logic                              dtcm_slave_gnt;
+  logic             [TCM_WORD_W-1:0] dtcm_rdata;
+  tcm_req_t                          dtcm_snoop;
+  tcm_ecc_report_t                   dtcm_data_ecc;
+  tcm_ecc_report_t                   dtcm_slave_ecc;
+  tcm_ecc_capture_t                  dtcm_capture;
+  logic                              dtcm_capture_clear;
+  logic                              dtcm_corrected;
+  logic                              dtcm_init_done;
 
   ams_itcm u_itcm (
-    .clk_i           (clk_i),
-    .rst_ni          (sys_rst_n),
-    .hart_block_i    (hart_block),
-    .init_done_o     (itcm_init_done),
-    .slot_i          (slot_now),
-    .fetch_req_i     (itcm_fetch_req),
-    .fetch_gnt_o     (itcm_fetch_gnt),
-    .data_req_i      (itcm_data_req),
-    .data_gnt_o      (itcm_data_gnt),
-    .slave_req_i     (itcm_slave_req),
-    .slave_gnt_o     (itcm_slave_gnt),
-    .even_rdata_o    (itcm_even_rdata),
-    .odd_rdata_o     (itcm_odd_rdata),
-    .snoop_o         (itcm_snoop),
-    .fetch_even_ecc_i(itcm_fetch_even_ecc),
-    .fetch_odd_ecc_i (itcm_fetch_odd_ecc),
-    .data_ecc_i      (itcm_data_ecc),
-    .slave_ecc_i     (itcm_slave_ecc),
-    .capture_o       (itcm_capture),
-    .capture_clear_i (itcm_capture_clear),
-    .corrected_o     (itcm_corrected)
+      .clk_i           (clk_i),
+      .rst_ni          (sys_rst_n),
+      .hart_block_i    (hart_block),
+      .init_done_o     (itcm_init_done),
+      .slot_i          (slot_now),
+      .fetch_req_i     (itcm_fetch_req),
+      .fetch_gnt_o     (itcm_fetch_gnt),
+      .data_req_i      (itcm_data_req),
+      .data_gnt_o      (itcm_data_gnt),
+      .slave_req_i     (itcm_slave_req),
+      .slave_gnt_o     (itcm_slave_gnt),
+      .even_rdata_o    (itcm_even_rdata),
+      .odd_rdata_o     (itcm_odd_rdata),
+      .snoop_o         (itcm_snoop),
+      .fetch_even_ecc_i(itcm_fetch_even_ecc),
+      .fetch_odd_ecc_i (itcm_fetch_odd_ecc),
+      .data_ecc_i      (itcm_data_ecc),
+      .slave_ecc_i     (itcm_slave_ecc),
+      .capture_o       (itcm_capture),
+      .capture_clear_i (itcm_capture_clear),
+      .corrected_o     (itcm_corrected)
   );
 
   ams_dtcm u_dtcm (
-    .clk_i          (clk_i),
-    .rst_ni         (sys_rst_n),
-    .hart_block_i   (hart_block),
-    .init_done_o    (dtcm_init_done),
-    .slot_i         (slot_now),
-    .data_req_i     (dtcm_data_req),
-    .data_gnt_o     (dtcm_data_gnt),
-    .slave_req_i    (dtcm_slave_req),
-    .slave_gnt_o    (dtcm_slave_gnt),
-    .rdata_o        (dtcm_rdata),
-    .snoop_o        (dtcm_snoop),
-    .data_ecc_i     (dtcm_data_ecc),
-    .slave_ecc_i    (dtcm_slave_ecc),
-    .capture_o      (dtcm_capture),
-    .capture_clear_i(dtcm_capture_clear),
-    .corrected_o    (dtcm_corrected)
+      .clk_i          (clk_i),
+      .rst_ni         (sys_rst_n),
+      .hart_block_i   (hart_block),
+      .init_done_o    (dtcm_init_done),
+      .slot_i         (slot_now),
+      .data_req_i     (dtcm_data_req),
+      .data_gnt_o     (dtcm_data_gnt),
+      .slave_req_i    (dtcm_slave_req),
+      .slave_gnt_o    (dtcm_slave_gnt),
+      .rdata_o        (dtcm_rdata),
+      .snoop_o        (dtcm_snoop),
+      .data_ecc_i     (dtcm_data_ecc),
+      .slave_ecc_i    (dtcm_slave_ecc),
+      .capture_o      (dtcm_capture),
+      .capture_clear_i(dtcm_capture_clear),
+      .corrected_o    (dtcm_corrected)
   );
 
   // TCM slave port
@@ -232,180 +232,180 @@ module ams_top #(
   assign slave_tcm_ready = itcm_init_done && dtcm_init_done;
 
   ams_axi_slave #(
-    .ID_W(S_AXI_ID_W)
+      .ID_W(S_AXI_ID_W)
   ) u_slave (
-    .clk_i               (clk_i),
-    .rst_ni              (sys_rst_n),
-    .tcm_ready_i         (slave_tcm_ready),
-    .s_axi_awvalid_i     (s_axi_awvalid_i),
-    .s_axi_awready_o     (s_axi_awready_o),
-    .s_axi_awid_i        (s_axi_awid_i),
-    .s_axi_awaddr_i      (s_axi_awaddr_i),
-    .s_axi_awlen_i       (s_axi_awlen_i),
-    .s_axi_awsize_i      (s_axi_awsize_i),
-    .s_axi_awburst_i     (s_axi_awburst_i),
-    .s_axi_awlock_i      (s_axi_awlock_i),
-    .s_axi_awcache_i     (s_axi_awcache_i),
-    .s_axi_awprot_i      (s_axi_awprot_i),
-    .s_axi_wvalid_i      (s_axi_wvalid_i),
-    .s_axi_wready_o      (s_axi_wready_o),
-    .s_axi_wdata_i       (s_axi_wdata_i),
-    .s_axi_wstrb_i       (s_axi_wstrb_i),
-    .s_axi_wlast_i       (s_axi_wlast_i),
-    .s_axi_bvalid_o      (s_axi_bvalid_o),
-    .s_axi_bready_i      (s_axi_bready_i),
-    .s_axi_bid_o         (s_axi_bid_o),
-    .s_axi_bresp_o       (s_axi_bresp_o),
-    .s_axi_arvalid_i     (s_axi_arvalid_i),
-    .s_axi_arready_o     (s_axi_arready_o),
-    .s_axi_arid_i        (s_axi_arid_i),
-    .s_axi_araddr_i      (s_axi_araddr_i),
-    .s_axi_arlen_i       (s_axi_arlen_i),
-    .s_axi_arsize_i      (s_axi_arsize_i),
-    .s_axi_arburst_i     (s_axi_arburst_i),
-    .s_axi_arlock_i      (s_axi_arlock_i),
-    .s_axi_arcache_i     (s_axi_arcache_i),
-    .s_axi_arprot_i      (s_axi_arprot_i),
-    .s_axi_rvalid_o      (s_axi_rvalid_o),
-    .s_axi_rready_i      (s_axi_rready_i),
-    .s_axi_rid_o         (s_axi_rid_o),
-    .s_axi_rdata_o       (s_axi_rdata_o),
-    .s_axi_rresp_o       (s_axi_rresp_o),
-    .s_axi_rlast_o       (s_axi_rlast_o),
-    .itcm_req_o          (itcm_slave_req),
-    .itcm_gnt_i          (itcm_slave_gnt),
-    .itcm_even_rdata_i   (itcm_even_rdata),
-    .itcm_odd_rdata_i    (itcm_odd_rdata),
-    .itcm_snoop_i        (itcm_snoop),
-    .itcm_ecc_o          (itcm_slave_ecc),
-    .slot_i              (slot_now),
-    .itcm_write_pending_o(itcm_slave_write_pending),
-    .itcm_write_done_o   (itcm_slave_write_done),
-    .dtcm_req_o          (dtcm_slave_req),
-    .dtcm_gnt_i          (dtcm_slave_gnt),
-    .dtcm_rdata_i        (dtcm_rdata),
-    .dtcm_snoop_i        (dtcm_snoop),
-    .dtcm_ecc_o          (dtcm_slave_ecc)
+      .clk_i               (clk_i),
+      .rst_ni              (sys_rst_n),
+      .tcm_ready_i         (slave_tcm_ready),
+      .s_axi_awvalid_i     (s_axi_awvalid_i),
+      .s_axi_awready_o     (s_axi_awready_o),
+      .s_axi_awid_i        (s_axi_awid_i),
+      .s_axi_awaddr_i      (s_axi_awaddr_i),
+      .s_axi_awlen_i       (s_axi_awlen_i),
+      .s_axi_awsize_i      (s_axi_awsize_i),
+      .s_axi_awburst_i     (s_axi_awburst_i),
+      .s_axi_awlock_i      (s_axi_awlock_i),
+      .s_axi_awcache_i     (s_axi_awcache_i),
+      .s_axi_awprot_i      (s_axi_awprot_i),
+      .s_axi_wvalid_i      (s_axi_wvalid_i),
+      .s_axi_wready_o      (s_axi_wready_o),
+      .s_axi_wdata_i       (s_axi_wdata_i),
+      .s_axi_wstrb_i       (s_axi_wstrb_i),
+      .s_axi_wlast_i       (s_axi_wlast_i),
+      .s_axi_bvalid_o      (s_axi_bvalid_o),
+      .s_axi_bready_i      (s_axi_bready_i),
+      .s_axi_bid_o         (s_axi_bid_o),
+      .s_axi_bresp_o       (s_axi_bresp_o),
+      .s_axi_arvalid_i     (s_axi_arvalid_i),
+      .s_axi_arready_o     (s_axi_arready_o),
+      .s_axi_arid_i        (s_axi_arid_i),
+      .s_axi_araddr_i      (s_axi_araddr_i),
+      .s_axi_arlen_i       (s_axi_arlen_i),
+      .s_axi_arsize_i      (s_axi_arsize_i),
+      .s_axi_arburst_i     (s_axi_arburst_i),
+      .s_axi_arlock_i      (s_axi_arlock_i),
+      .s_axi_arcache_i     (s_axi_arcache_i),
+      .s_axi_arprot_i      (s_axi_arprot_i),
+      .s_axi_rvalid_o      (s_axi_rvalid_o),
+      .s_axi_rready_i      (s_axi_rready_i),
+      .s_axi_rid_o         (s_axi_rid_o),
+      .s_axi_rdata_o       (s_axi_rdata_o),
+      .s_axi_rresp_o       (s_axi_rresp_o),
+      .s_axi_rlast_o       (s_axi_rlast_o),
+      .itcm_req_o          (itcm_slave_req),
+      .itcm_gnt_i          (itcm_slave_gnt),
+      .itcm_even_rdata_i   (itcm_even_rdata),
+      .itcm_odd_rdata_i    (itcm_odd_rdata),
+      .itcm_snoop_i        (itcm_snoop),
+      .itcm_ecc_o          (itcm_slave_ecc),
+      .slot_i              (slot_now),
+      .itcm_write_pending_o(itcm_slave_write_pending),
+      .itcm_write_done_o   (itcm_slave_write_done),
+      .dtcm_req_o          (dtcm_slave_req),
+      .dtcm_gnt_i          (dtcm_slave_gnt),
+      .dtcm_rdata_i        (dtcm_rdata),
+      .dtcm_snoop_i        (dtcm_snoop),
+      .dtcm_ecc_o          (dtcm_slave_ecc)
   );
 
   // Hart
-  logic core_ecc_uncorrectable;
-  logic                        tcm_ready;
-  logic                        dbg_halted;
-  logic                        slot_used;
-  logic [1:0]                  ecc_corrected_count;
-  commit_trace_t               commit_trace;
-  ams_master_pkg::periph_req_t core_master_req;
-  ams_master_pkg::periph_rsp_t master_core_rsp;
-  logic                        core_master_ack;
+  logic                              core_ecc_uncorrectable;
+  logic                              tcm_ready;
+  logic                              dbg_halted;
+  logic                              slot_used;
+  logic                        [1:0] ecc_corrected_count;
+  commit_trace_t                     commit_trace;
+  ams_master_pkg::periph_req_t       core_master_req;
+  ams_master_pkg::periph_rsp_t       master_core_rsp;
+  logic                              core_master_ack;
 
   assign tcm_ready           = itcm_init_done && dtcm_init_done && !hart_block;
   assign ecc_corrected_count = 2'(itcm_corrected) + 2'(dtcm_corrected);
 
   // A slot counts as used when the slave port was granted either TCM in it
-  assign slot_used = slot_now && (itcm_slave_gnt || dtcm_slave_gnt);
+  assign slot_used           = slot_now && (itcm_slave_gnt || dtcm_slave_gnt);
 
   ams_core #(
-    .BTIC_ENTRIES     (BTIC_ENTRIES),
-    .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
-    .NUM_IRQ          (NUM_IRQ)
+      .BTIC_ENTRIES     (BTIC_ENTRIES),
+      .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
+      .NUM_IRQ          (NUM_IRQ)
   ) u_core (
-    .clk_i                (clk_i),
-    .rst_ni               (hart_rst_n),
-    .tcm_ready_i          (tcm_ready),
-    .freeze_i             (slot_now),
-    .boot_addr_i          (boot_addr_i),
-    .hart_id_i            (hart_id_i),
-    .irq_i                (irq_i),
-    .itcm_fetch_req_o     (itcm_fetch_req),
-    .itcm_fetch_gnt_i     (itcm_fetch_gnt),
-    .itcm_data_req_o      (itcm_data_req),
-    .itcm_data_gnt_i      (itcm_data_gnt),
-    .itcm_even_rdata_i    (itcm_even_rdata),
-    .itcm_odd_rdata_i     (itcm_odd_rdata),
-    .itcm_snoop_i         (itcm_snoop),
-    .itcm_fetch_even_ecc_o(itcm_fetch_even_ecc),
-    .itcm_fetch_odd_ecc_o (itcm_fetch_odd_ecc),
-    .itcm_data_ecc_o      (itcm_data_ecc),
-    .dtcm_data_req_o      (dtcm_data_req),
-    .dtcm_data_gnt_i      (dtcm_data_gnt),
-    .dtcm_rdata_i         (dtcm_rdata),
-    .dtcm_snoop_i         (dtcm_snoop),
-    .dtcm_data_ecc_o      (dtcm_data_ecc),
-    .arb_slot_mode_o      (arb_slot_mode),
-    .slot_count_i         (slot_count),
-    .itcm_capture_i       (itcm_capture),
-    .dtcm_capture_i       (dtcm_capture),
-    .itcm_capture_clear_o (itcm_capture_clear),
-    .dtcm_capture_clear_o (dtcm_capture_clear),
-    .ecc_corrected_i      (ecc_corrected_count),
-    .slot_used_i          (slot_used),
-    .itcm_slave_write_i   (itcm_slave_write_done),
-    .slot_hold_o          (core_slot_hold),
-    .dbg_halt_req_i       (dbg_halt_req_i),
-    .dbg_resume_req_i     (dbg_resume_req_i),
-    .dbg_halted_o         (dbg_halted),
-    .dbg_havereset_o      (dbg_havereset_o),
-    .dbg_ackhavereset_i   (dbg_ackhavereset_i),
-    .dbg_reg_req_i        (dbg_reg_req_i),
-    .dbg_reg_we_i         (dbg_reg_we_i),
-    .dbg_reg_regno_i      (dbg_reg_regno_i),
-    .dbg_reg_wdata_i      (dbg_reg_wdata_i),
-    .dbg_reg_rdata_o      (dbg_reg_rdata_o),
-    .dbg_reg_done_o       (dbg_reg_done_o),
-    .dbg_reg_error_o      (dbg_reg_error_o),
-    .periph_req_o         (core_master_req),
-    .periph_rsp_i         (master_core_rsp),
-    .periph_ack_o         (core_master_ack),
-    .sleep_o              (sleep_o),
-    .ecc_uncorrectable_o  (core_ecc_uncorrectable),
-    .commit_trace_o       (commit_trace)
+      .clk_i                (clk_i),
+      .rst_ni               (hart_rst_n),
+      .tcm_ready_i          (tcm_ready),
+      .freeze_i             (slot_now),
+      .boot_addr_i          (boot_addr_i),
+      .hart_id_i            (hart_id_i),
+      .irq_i                (irq_i),
+      .itcm_fetch_req_o     (itcm_fetch_req),
+      .itcm_fetch_gnt_i     (itcm_fetch_gnt),
+      .itcm_data_req_o      (itcm_data_req),
+      .itcm_data_gnt_i      (itcm_data_gnt),
+      .itcm_even_rdata_i    (itcm_even_rdata),
+      .itcm_odd_rdata_i     (itcm_odd_rdata),
+      .itcm_snoop_i         (itcm_snoop),
+      .itcm_fetch_even_ecc_o(itcm_fetch_even_ecc),
+      .itcm_fetch_odd_ecc_o (itcm_fetch_odd_ecc),
+      .itcm_data_ecc_o      (itcm_data_ecc),
+      .dtcm_data_req_o      (dtcm_data_req),
+      .dtcm_data_gnt_i      (dtcm_data_gnt),
+      .dtcm_rdata_i         (dtcm_rdata),
+      .dtcm_snoop_i         (dtcm_snoop),
+      .dtcm_data_ecc_o      (dtcm_data_ecc),
+      .arb_slot_mode_o      (arb_slot_mode),
+      .slot_count_i         (slot_count),
+      .itcm_capture_i       (itcm_capture),
+      .dtcm_capture_i       (dtcm_capture),
+      .itcm_capture_clear_o (itcm_capture_clear),
+      .dtcm_capture_clear_o (dtcm_capture_clear),
+      .ecc_corrected_i      (ecc_corrected_count),
+      .slot_used_i          (slot_used),
+      .itcm_slave_write_i   (itcm_slave_write_done),
+      .slot_hold_o          (core_slot_hold),
+      .dbg_halt_req_i       (dbg_halt_req_i),
+      .dbg_resume_req_i     (dbg_resume_req_i),
+      .dbg_halted_o         (dbg_halted),
+      .dbg_havereset_o      (dbg_havereset_o),
+      .dbg_ackhavereset_i   (dbg_ackhavereset_i),
+      .dbg_reg_req_i        (dbg_reg_req_i),
+      .dbg_reg_we_i         (dbg_reg_we_i),
+      .dbg_reg_regno_i      (dbg_reg_regno_i),
+      .dbg_reg_wdata_i      (dbg_reg_wdata_i),
+      .dbg_reg_rdata_o      (dbg_reg_rdata_o),
+      .dbg_reg_done_o       (dbg_reg_done_o),
+      .dbg_reg_error_o      (dbg_reg_error_o),
+      .periph_req_o         (core_master_req),
+      .periph_rsp_i         (master_core_rsp),
+      .periph_ack_o         (core_master_ack),
+      .sleep_o              (sleep_o),
+      .ecc_uncorrectable_o  (core_ecc_uncorrectable),
+      .commit_trace_o       (commit_trace)
   );
 
   // Peripheral bus master, on the system reset so that a transfer in flight
   // completes across a hart reset
   ams_axi_master u_master (
-    .clk_i          (clk_i),
-    .rst_ni         (sys_rst_n),
-    .hart_block_i   (hart_block),
-    .req_i          (core_master_req),
-    .rsp_o          (master_core_rsp),
-    .ack_i          (core_master_ack),
-    .m_axi_awvalid_o(m_axi_awvalid_o),
-    .m_axi_awready_i(m_axi_awready_i),
-    .m_axi_awid_o   (m_axi_awid_o),
-    .m_axi_awaddr_o (m_axi_awaddr_o),
-    .m_axi_awlen_o  (m_axi_awlen_o),
-    .m_axi_awsize_o (m_axi_awsize_o),
-    .m_axi_awburst_o(m_axi_awburst_o),
-    .m_axi_awlock_o (m_axi_awlock_o),
-    .m_axi_awcache_o(m_axi_awcache_o),
-    .m_axi_awprot_o (m_axi_awprot_o),
-    .m_axi_wvalid_o (m_axi_wvalid_o),
-    .m_axi_wready_i (m_axi_wready_i),
-    .m_axi_wdata_o  (m_axi_wdata_o),
-    .m_axi_wstrb_o  (m_axi_wstrb_o),
-    .m_axi_wlast_o  (m_axi_wlast_o),
-    .m_axi_bvalid_i (m_axi_bvalid_i),
-    .m_axi_bready_o (m_axi_bready_o),
-    .m_axi_bid_i    (m_axi_bid_i),
-    .m_axi_bresp_i  (m_axi_bresp_i),
-    .m_axi_arvalid_o(m_axi_arvalid_o),
-    .m_axi_arready_i(m_axi_arready_i),
-    .m_axi_arid_o   (m_axi_arid_o),
-    .m_axi_araddr_o (m_axi_araddr_o),
-    .m_axi_arlen_o  (m_axi_arlen_o),
-    .m_axi_arsize_o (m_axi_arsize_o),
-    .m_axi_arburst_o(m_axi_arburst_o),
-    .m_axi_arlock_o (m_axi_arlock_o),
-    .m_axi_arcache_o(m_axi_arcache_o),
-    .m_axi_arprot_o (m_axi_arprot_o),
-    .m_axi_rvalid_i (m_axi_rvalid_i),
-    .m_axi_rready_o (m_axi_rready_o),
-    .m_axi_rid_i    (m_axi_rid_i),
-    .m_axi_rdata_i  (m_axi_rdata_i),
-    .m_axi_rresp_i  (m_axi_rresp_i),
-    .m_axi_rlast_i  (m_axi_rlast_i)
+      .clk_i          (clk_i),
+      .rst_ni         (sys_rst_n),
+      .hart_block_i   (hart_block),
+      .req_i          (core_master_req),
+      .rsp_o          (master_core_rsp),
+      .ack_i          (core_master_ack),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awlock_o (m_axi_awlock_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arlock_o (m_axi_arlock_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i)
   );
 
   // Debug status: the halted flag lives in the hart's reset domain

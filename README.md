@@ -64,7 +64,7 @@ Every command runs from the repository root, and outputs go to `build/`
 (`BUILD_DIR` moves them).
 
 ```
-make lint     # Verilator -Wall and slang, full size and the small proof sizes
+make lint     # Verilator -Wall and slang at full and proof sizes, Verible format check
 make test     # unit tests and top-level programs, with assertions on
 make elab     # synthesis front end: latches, loops, undriven and multiply driven nets
 make synth    # synthesis of the full-size design with a timing estimate
