@@ -142,6 +142,18 @@ When a predicted-taken transfer commits, its target is looked up:
   with that tag. When every entry is locked and none has the tag, nothing
   changes and every transfer to that target misses.
 
+A miss counts only once the first instruction at the target has issued. If
+the stream the transfer started ends before that, the miss leaves the table
+as it was: no entry is chosen and the pointer does not move, so the next
+transfer to the target misses again. Such a stream ends with a redirect that
+does not flush the transfer, for example an interrupt taken in the
+transfer's WB cycle or after it, or with a flush by a slave-port write into
+ITCM. The target must have issued in a cycle before the one in which the
+redirect is taken (the WB cycle of the interrupt) or the flush happens. For
+example, a ``jal`` that misses, issues in cycle ``c`` and commits in ``c+3``
+leaves no entry when an interrupt is taken in ``c+3``, because its target
+can issue in ``c+3`` at the earliest.
+
 A predicted-taken branch that resolves not taken (a mispredict) neither hits
 nor misses and leaves the table alone. ``mbtictag`` writes set the selected
 entry's tag and lock bit and clear its valid bit. A flush clears every valid
@@ -150,7 +162,9 @@ slave-port write into ITCM flush the table.
 
 The hardware looks entries up when the lookahead decoder predicts a transfer,
 long before it commits, and keeps pending fills so that its answers are the
-same as this table's.
+same as this table's. A fill writes its entry only after the target has
+issued, and by then it holds all 16 bytes or the stream's next transfer, so
+every hit costs exactly the K = 0 of the release rule.
 
 WB redirects
 ------------
