@@ -36,16 +36,187 @@ PERIPH_UNMAPPED = 0x50000
 PERIPH_BYTES = 1024
 
 
+# Interrupt controller CSRs
+MIRQEN0 = 0xBC0
+MIRQPEND0 = 0xBC2
+MIRQTRIG0 = 0xBC4
+MIRQTHRESH = 0xBC6
+MIRQLEVEL = 0xBC7
+MIRQVEC = 0xBC8
+MIRQID = 0xBC9
+MIRQPRIO0 = 0xBD0
+NUM_IRQ = 64
+
+# Handler frame: t0 to t2, x28, x29, mepc, mstatus, mirqlevel, then scratch
+HANDLER_FRAME = 48
+HANDLER_SCRATCH = 32
+
+# Registers the debug module may overwrite: data registers that no handler,
+# trap handler or end loop uses to hold an address or a saved value
+DEBUG_WRITABLE = [r for r in POOL if r not in (5, 6, 7)]
+DEBUG_READS = ["dpc", "dcsr", "mstatus", "mepc", "mcause", "mtval", "mscratch", "dscratch0",
+               "mcycle", "minstret", "bc7", "bc2", "bc9", "bc6", "7c8", "fc0", "b03"]
+
+
+class Source:
+    def __init__(self, number, edge, priority, kind):
+        self.number = number
+        self.edge = edge
+        self.priority = priority
+        self.kind = kind
+        self.busy_until = 0
+
+
+class TrafficPlan:
+    """What runs beside one random program: interrupt lines, DMA, the
+    peripheral responder and the debug module, all drawn from the seed."""
+
+    def __init__(self, seed):
+        rng = random.Random(seed * 7919 + 17)
+        self.rng = rng
+        self.slot_mode = seed % 2 == 1
+        self.slot_phase = rng.randrange(16)
+        self.end_cycle = rng.randint(5000, 9000)
+
+        # Slot mode with peripheral accesses is not in the model yet
+        self.periph_latency = 0 if self.slot_mode else rng.randint(1, 8)
+        self.faults = rng.random() < 0.4
+
+        self.draw_sources()
+        self.events = []
+        self.draw_schedule()
+        self.debug = self.draw_debug() if rng.random() < 0.75 else []
+        self.dma = self.draw_dma()
+
+    def draw_sources(self):
+        rng = self.rng
+        numbers = rng.sample(range(1, NUM_IRQ), rng.randint(4, 7) + 1)
+        self.heartbeat = Source(numbers[0], False, 0, "none")
+        self.sources = []
+        for number in numbers[1:]:
+            if self.sources and rng.random() < 0.25:
+                priority = rng.choice(self.sources).priority
+            else:
+                priority = rng.randint(1, 15)
+            kind = rng.choices(["plain", "nest", "ecall"], [5, 4, 2])[0]
+            self.sources.append(Source(number, rng.random() < 0.5, priority, kind))
+
+    def pulse(self, source, cycle, width):
+        if cycle <= source.busy_until or cycle + width >= self.end_cycle - 100:
+            return False
+        self.events.append((cycle, source.number, 1))
+        self.events.append((cycle + width, source.number, 0))
+        source.busy_until = cycle + width
+        return True
+
+    # Lines: single requests, groups that rise together (priority and ties),
+    # a second one while the first handler runs (nesting and tail chains),
+    # and a level line held for a while (chains into the same source). The
+    # heartbeat is an enabled source of priority 0, which never requests but
+    # ends a waiting wfi. Its line stays high from the end on, so that no
+    # wfi can wait for ever.
+    def draw_schedule(self):
+        rng = self.rng
+        cycle = 250
+        while cycle < self.end_cycle - 300 and len(self.events) < 200:
+            cycle += rng.randint(20, 260)
+            pattern = rng.random()
+            first = rng.choice(self.sources)
+            if pattern < 0.4:
+                width = rng.randint(1, 4) if first.edge else rng.randint(3, 60)
+                self.pulse(first, cycle, width)
+            elif pattern < 0.65:
+                for source in rng.sample(self.sources, rng.randint(2, 3)):
+                    self.pulse(source, cycle + rng.choice([0, 0, 1, 3]), rng.randint(2, 40))
+            elif pattern < 0.9:
+                self.pulse(first, cycle, rng.randint(2, 30))
+                self.pulse(rng.choice(self.sources), cycle + rng.randint(8, 45),
+                           rng.randint(2, 30))
+            else:
+                self.pulse(first, cycle, rng.randint(60, 200))
+        beat = 300
+        while beat < self.end_cycle - 200:
+            self.pulse(self.heartbeat, beat, rng.randint(1, 3))
+            beat += rng.randint(150, 450)
+        self.events.append((self.end_cycle - 100, self.heartbeat.number, 1))
+        self.events.sort()
+
+    # Halts at a random cycle, then each one some cycles after the last
+    # resume. Each halt reads and writes registers and may step. The last
+    # item ends well before the program's end loop does.
+    def draw_debug(self):
+        rng = self.rng
+        items = []
+        cycle = rng.randint(300, 1500)
+        items.append(f"halt:{cycle}")
+        latest = cycle
+        while True:
+            work = []
+            for _ in range(rng.randint(1, 5)):
+                name = rng.choice(DEBUG_READS + [f"x{r}" for r in range(1, 32)])
+                work.append(f"r:{name}")
+            for _ in range(rng.randint(0, 2)):
+                target = rng.choice(["mscratch", "dscratch0"] +
+                                    [f"x{r}" for r in DEBUG_WRITABLE])
+                work.append(f"w:{target}:{rng.getrandbits(32):x}")
+            rng.shuffle(work)
+            steps = rng.randint(1, 4) if rng.random() < 0.4 else 0
+            if steps:
+                # prv 01 keeps the privilege the hart halted in
+                work.append("w:dcsr:5")
+                for _ in range(steps):
+                    work += ["resume", "wait", "r:dpc"]
+                work.append("w:dcsr:1")
+            work.append("resume")
+            items += work
+            latest += 40 * len(work) + 60
+            gap = rng.randint(60, 900)
+            if latest + gap + 400 > self.end_cycle - 300 or len(items) > 60:
+                break
+            items.append(f"halt:+{gap}")
+            latest += gap
+        return items
+
+    def draw_dma(self):
+        rng = self.rng
+        args = ["+dma_traffic", f"+dma_delay={rng.randint(0, 4)}",
+                f"+dma_ready={rng.choice([40, 70, 100])}"]
+        if rng.random() < 0.5:
+            args.append("+dma_decerr")
+        if rng.random() < 0.5:
+            args += [f"+dma_double={rng.randint(1, 3)}", f"+dma_single={rng.randint(1, 3)}"]
+        if rng.random() < 0.2:
+            args.append("+dma_overlap")
+        # ITCM writes only with the hart in reset
+        if rng.random() < 0.4:
+            args.append(f"+dma_hold={rng.randint(500, 3000)}")
+        return args
+
+    def tb_args(self):
+        # The commit trace feeds the cover count of the whole set
+        args = ["+trace", f"+slot_phase={self.slot_phase}"] + self.dma
+        if self.periph_latency:
+            args += [f"+periph_mem={PERIPH_MEM:x}000:{PERIPH_MEM:x}{PERIPH_BYTES - 1:03x}",
+                     f"+periph_slverr={PERIPH_SLVERR:x}000:{PERIPH_SLVERR:x}fff",
+                     f"+periph_latency={self.periph_latency}"]
+        args.append("+irq=" + ",".join(f"{c}:{s}:{l}" for c, s, l in self.events))
+        if self.debug:
+            args.append("+dbg=" + ",".join(self.debug))
+        return " ".join(args)
+
+
 class Generator:
-    def __init__(self, seed, blocks, faults, periph=0):
+    def __init__(self, seed, blocks, faults, periph=0, traffic=None):
         self.rng = random.Random(seed)
         self.blocks = blocks
         self.faults = faults
         self.periph = periph
+        self.traffic = traffic
         self.lines = []
         self.label = 0
         self.subroutines = []
         self.in_outer = False
+        self.in_critical = False
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -71,8 +242,9 @@ class Generator:
     # Straight-line instructions, safe inside loops and skipped regions
     def simple(self):
         kind = self.rng.choices(
-            ["alu", "rvc", "load", "store", "mul", "div", "csr", "system", "periph"],
-            [30, 25, 12, 10, 8, 3, 4, 3, 10 if self.periph else 0])[0]
+            ["alu", "rvc", "load", "store", "mul", "div", "csr", "system", "periph", "irq"],
+            [30, 25, 12, 10, 8, 3, 4, 3, 10 if self.periph else 0,
+             4 if self.traffic and not self.in_critical else 0])[0]
         getattr(self, "gen_" + kind)()
 
     def gen_alu(self):
@@ -167,6 +339,11 @@ class Generator:
     # over it by adding 4 to mepc.
     def gen_system(self):
         forms = ["ecall", "ebreak", "fence.i", "fence", "csrw mie, zero", "csrs mstatus, zero"]
+        if self.traffic:
+            # MEIE stays set, so that the schedule keeps reaching the hart
+            forms.remove("csrw mie, zero")
+            if self.traffic.slot_mode:
+                forms += ["csrwi 0x7c8, 0", "csrwi 0x7c8, 1", "csrwi 0x7c8, 1"]
         if self.faults:
             size = self.rng.choice([2, 4])
             load = "lh" if size == 2 else "lw"
@@ -177,6 +354,34 @@ class Generator:
                       f"sb {self.reg()}, {self.rng.randint(-2048, 2047)}(zero)",
                       f".word 0x{self.rng.choice([0x0000000B, 0x00004073, 0x02001013]):08x}"]
         self.emit(self.rng.choice(forms))
+
+    # Interrupt controller work in the thread: wfi, threshold writes and
+    # stretches with interrupts masked. In U-mode each of these traps as
+    # illegal and the handler steps over it.
+    def gen_irq(self):
+        choice = self.rng.random()
+        if choice < 0.3:
+            self.emit("wfi")
+        elif choice < 0.65:
+            threshold = self.rng.choice([0, 0, 1, 2, 3, 4, 6, 8, 15])
+            self.emit(f"li x28, {threshold}")
+            self.emit(f"csrw 0x{MIRQTHRESH:x}, x28")
+        else:
+            self.in_critical = True
+            masked_meie = self.rng.random() < 0.3
+            if masked_meie:
+                self.emit("li x28, 0x800")
+                self.emit("csrc mie, x28")
+            else:
+                self.emit("csrci mstatus, 8")
+            for _ in range(self.rng.randint(1, 4)):
+                self.simple()
+            if masked_meie:
+                self.emit("li x28, 0x800")
+                self.emit("csrs mie, x28")
+            else:
+                self.emit("csrsi mstatus, 8")
+            self.in_critical = False
 
     # Control flow
     def gen_forward_branch(self):
@@ -275,6 +480,9 @@ class Generator:
     # accesses in it trap as illegal and the handler steps over them
     def gen_user(self):
         label = self.new_label()
+        if self.traffic:
+            # An entry between the mepc write and the mret would move mepc
+            self.emit("csrci mstatus, 8")
         self.emit("li x28, 0x1800")
         self.emit("csrc mstatus, x28")
         self.emit(f"la x28, {label}")
@@ -297,12 +505,120 @@ class Generator:
                            "call": "gen_call", "user": "gen_user",
                            "outer": "gen_outer"}[kind])()
 
+    # Vector table, priorities, triggers and enables, then MEIE, MIE and MPIE
+    def controller_setup(self):
+        plan = self.traffic
+        self.emit("la x28, random_irq_table")
+        self.emit(f"csrw 0x{MIRQVEC:x}, x28")
+        priority = [0] * (NUM_IRQ // 8)
+        trigger = [0, 0]
+        enable = [0, 0]
+        for source in plan.sources + [plan.heartbeat]:
+            priority[source.number // 8] |= source.priority << (4 * (source.number % 8))
+            trigger[source.number // 32] |= int(source.edge) << (source.number % 32)
+            enable[source.number // 32] |= 1 << (source.number % 32)
+        for index, word in enumerate(priority):
+            if word:
+                self.emit(f"li x28, 0x{word:08x}")
+                self.emit(f"csrw 0x{MIRQPRIO0 + index:x}, x28")
+        for index in range(2):
+            if trigger[index]:
+                self.emit(f"li x28, 0x{trigger[index]:08x}")
+                self.emit(f"csrw 0x{MIRQTRIG0 + index:x}, x28")
+            self.emit(f"li x28, 0x{enable[index]:08x}")
+            self.emit(f"csrw 0x{MIRQEN0 + index:x}, x28")
+        if plan.slot_mode:
+            self.emit("csrwi 0x7c8, 1")
+        self.emit("li x28, 0x800")
+        self.emit("csrw mie, x28")
+        self.emit("li x28, 0x88")
+        self.emit("csrs mstatus, x28")
+
+    # One instruction of a handler body, on t0 to t2 and the frame's scratch
+    def handler_instruction(self, kind):
+        rng = self.rng
+        temp = lambda: f"x{rng.choice([5, 6, 7])}"
+        choice = rng.random()
+        if choice < 0.35:
+            self.emit(f"{rng.choice(ALU_RR)} {temp()}, {temp()}, {temp()}")
+        elif choice < 0.5:
+            self.emit(f"{rng.choice(ALU_RI)} {temp()}, {temp()}, {rng.randint(-2048, 2047)}")
+        elif choice < 0.6:
+            self.emit(f"{rng.choice(MUL + DIV[:1])} {temp()}, {temp()}, {temp()}")
+        elif choice < 0.7:
+            self.emit(f"lw {temp()}, {rng.randrange(0, DTCM_BYTES, 4) - DTCM_BYTES // 2}(s0)")
+        elif choice < 0.75:
+            self.emit(f"lw {temp()}, {rng.randrange(0, ITCM_BYTES, 4)}(s1)")
+        elif choice < 0.85:
+            self.emit(f"sw {temp()}, {rng.randrange(HANDLER_SCRATCH, HANDLER_FRAME, 4)}(sp)")
+        elif choice < 0.95:
+            self.emit(f"csrr {temp()}, {rng.choice(['mcycle', '0xbc9', '0xbc7', 'minstret'])}")
+        elif kind == "ecall":
+            self.emit("ecall")
+        else:
+            self.emit(f"divu {temp()}, {temp()}, {temp()}")
+
+    # A plain handler saves what it uses. A nesting one also keeps mepc,
+    # mstatus and mirqlevel and lets higher priorities in, and an ecall one
+    # keeps them because its own trap overwrites them.
+    def handler(self, source):
+        kind = source.kind
+        self.lines.append("  .align 2")
+        self.lines.append(f"random_irq_{source.number}:")
+        self.emit(f"addi sp, sp, -{HANDLER_FRAME}")
+        saved = [5, 6, 7] + ([28, 29] if kind != "plain" else [])
+        for index, reg in enumerate(saved):
+            self.emit(f"sw x{reg}, {4 * index}(sp)")
+        if kind != "plain":
+            for offset, csr in ((20, "mepc"), (24, "mstatus"), (28, f"0x{MIRQLEVEL:x}")):
+                self.emit(f"csrr x5, {csr}")
+                self.emit(f"sw x5, {offset}(sp)")
+        if kind == "nest":
+            self.emit("csrsi mstatus, 8")
+        for _ in range(self.rng.randint(2, 9)):
+            self.handler_instruction(kind)
+        if kind == "ecall" and self.rng.random() < 0.7:
+            self.emit("ecall")
+        if kind != "plain":
+            self.emit("csrci mstatus, 8")
+            for offset, csr in ((28, f"0x{MIRQLEVEL:x}"), (24, "mstatus"), (20, "mepc")):
+                self.emit(f"lw x5, {offset}(sp)")
+                self.emit(f"csrw {csr}, x5")
+        for index, reg in enumerate(saved):
+            self.emit(f"lw x{reg}, {4 * index}(sp)")
+        self.emit(f"addi sp, sp, {HANDLER_FRAME}")
+        self.emit("mret")
+
+    def handlers(self):
+        plan = self.traffic
+        for source in plan.sources:
+            self.handler(source)
+
+        # A source with no handler of its own reports 0x200 plus its number
+        self.lines.append("  .align 2")
+        self.lines.append("random_irq_stray:")
+        self.emit(f"csrr x29, 0x{MIRQID:x}")
+        self.emit("addi x29, x29, 0x200")
+        self.emit("la x28, tohost")
+        self.emit("sw x29, 0(x28)")
+        self.lines.append("random_irq_stray_stop:")
+        self.emit("j random_irq_stray_stop")
+
+        handled = {source.number for source in plan.sources}
+        self.lines.append("  .align 2")
+        self.lines.append("random_irq_table:")
+        for number in range(NUM_IRQ):
+            target = f"random_irq_{number}" if number in handled else "random_irq_stray"
+            self.emit(f".word {target}")
+
     def program(self, seed):
         out = [f"# Random program, seed {seed}"]
-        if self.periph:
+        if self.periph and not self.traffic:
             out.append(f"# tb-args: +periph_mem={PERIPH_MEM:x}000:{PERIPH_MEM:x}{PERIPH_BYTES - 1:03x} "
                        f"+periph_slverr={PERIPH_SLVERR:x}000:{PERIPH_SLVERR:x}fff "
                        f"+periph_latency={self.periph}")
+        if self.traffic:
+            out.append(f"# tb-args: {self.traffic.tb_args()}")
         out += ['#include "ams_test.h"', "", "TEST_BEGIN", "  .option norvc"]
         self.emit(f"addi sp, sp, -{STACK_FRAME}")
         self.emit("la s0, random_dtcm + %d" % (DTCM_BYTES // 2))
@@ -314,10 +630,18 @@ class Generator:
         self.emit("csrw pmpaddr0, x28")
         self.emit("li x28, 0x1f")
         self.emit("csrw pmpcfg0, x28")
+        if self.traffic:
+            self.controller_setup()
         for reg in POOL + SINKS:
             self.emit(f"li x{reg}, 0x{self.value():08x}")
         for _ in range(self.blocks):
             self.block()
+        if self.traffic:
+            # Run on until every line change and debug item has come
+            self.emit(f"li x28, {self.traffic.end_cycle}")
+            self.lines.append("random_end_wait:")
+            self.emit("csrr x29, mcycle")
+            self.emit("bltu x29, x28, random_end_wait")
         self.emit(f"addi sp, sp, {STACK_FRAME}")
         self.emit("TEST_PASS")
         self.lines.append("  .align 2")
@@ -338,6 +662,8 @@ class Generator:
             self.lines.append(f"{name}:")
             self.lines.extend(body)
             self.emit("ret")
+        if self.traffic:
+            self.handlers()
         self.lines.append("  .align 3")
         self.lines.append("random_itcm:")
         for _ in range(ITCM_BYTES // 4):
@@ -358,10 +684,18 @@ def main():
                         help="add misaligned and out-of-map accesses and illegal instructions")
     parser.add_argument("--periph", action="store_true",
                         help="add peripheral loads and stores, with a latency from the seed")
+    parser.add_argument("--traffic", action="store_true",
+                        help="add an interrupt schedule, DMA traffic, peripheral accesses and "
+                             "debug halts, all drawn from the seed")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
-    latency = random.Random(args.seed).randint(1, 8) if args.periph else 0
-    text = Generator(args.seed, args.blocks, args.faults, latency).program(args.seed)
+    if args.traffic:
+        plan = TrafficPlan(args.seed)
+        generator = Generator(args.seed, args.blocks, plan.faults, plan.periph_latency, plan)
+    else:
+        latency = random.Random(args.seed).randint(1, 8) if args.periph else 0
+        generator = Generator(args.seed, args.blocks, args.faults, latency)
+    text = generator.program(args.seed)
     with open(args.output, "w") as handle:
         handle.write(text)
 

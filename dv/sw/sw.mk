@@ -45,6 +45,18 @@ $(SW_BUILD)/%.dis: $(SW_BUILD)/%.elf
 
 .PRECIOUS: $(SW_BUILD)/%.elf $(SW_BUILD)/%.hex $(SW_BUILD)/gen/%.S
 
+# Random programs with traffic: each seed also draws an interrupt schedule,
+# DMA traffic, the arbiter mode, peripheral latencies and errors and debug
+# halts and steps, which go on the program's tb-args line
+RANDOM_TRAFFIC_SEEDS = $(shell seq 1 24)
+RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS))
+
+$(SW_BUILD)/gen/random_traffic_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/gen_random.py --seed $* --traffic --output $@
+
+.SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_TRAFFIC_PROGRAMS)))
+
 # Directed ISA programs
 ISA_SOURCES = $(wildcard dv/tests/cases/isa/*.S dv/tests/cases/isa/*.c)
 ISA_PROGRAMS = $(sort $(basename $(notdir $(ISA_SOURCES))))

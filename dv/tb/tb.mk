@@ -10,7 +10,7 @@ TB_PLUSARGS ?=
 
 TOP_GROUPS = timing isa btic reset dma irq periph pmp debug
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
-TOP_PROGRAMS = $(sort $(basename $(notdir $(TOP_SOURCES)))) $(RANDOM_PROGRAMS)
+TOP_PROGRAMS = $(sort $(basename $(notdir $(TOP_SOURCES)))) $(RANDOM_PROGRAMS) $(RANDOM_TRAFFIC_PROGRAMS)
 TOP_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix .result,$(TOP_PROGRAMS)))
 
 TB_RUN_ENV = SIM="$(SIM)" RTL_SIM_FILES="$(RTL_SIM_FILES)" TB_FILES="$(TB_FILES)" \
@@ -182,6 +182,17 @@ $(TB_BUILD)/run/%_dma_boot.result: $(SW_BUILD)/%.hex $(TB_DEPS)
 	  dv/tb/run_program.sh $*_dma_boot $< $@
 
 TOP_RESULTS += $(TB_BUILD)/run/foc_dma_boot.result $(TB_BUILD)/run/loadstore_dma_boot.result
+
+# What the random programs with traffic reached, against the floors in the
+# script: entries, chains, nesting, wfi, halts, steps, DMA and bus traffic
+RANDOM_TRAFFIC_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix .result,$(RANDOM_TRAFFIC_PROGRAMS)))
+
+.PHONY: random-cover
+random-cover: $(RANDOM_TRAFFIC_RESULTS)
+	@python3 dv/scripts/random_cover.py --nm $(RISCV_PREFIX)nm --sw $(SW_BUILD) \
+	  --run $(TB_BUILD)/run $(RANDOM_TRAFFIC_PROGRAMS)
+
+TOP_TESTS += random-cover
 
 # Summary over every result, listed last so that all additions above count
 .PHONY: test-top
