@@ -131,6 +131,37 @@ as the timing page describes. Therefore no instruction that was fetched and
 checked under the old settings runs after the write. The same holds for the
 privilege, which only a trap, an interrupt or ``mret`` changes.
 
+Misaligned accesses and split instructions
+------------------------------------------
+
+Two outcomes are left open by the RISC-V privileged specification, and the
+hart makes these choices. Both are given by *Interface* and followed by the
+reference model.
+
+A misaligned load or store traps as misaligned (``mcause`` 4 or 6, ``mtval``
+the address) wherever it points, also when the PMP would refuse its word.
+The misalignment check comes first in the exception order, so the access
+reads nothing, writes nothing and never reaches the bus, and the PMP check in
+MEM only ever sees naturally aligned accesses. This order is legal: *The
+RISC-V Instruction Set Manual, Volume II: Privileged Architecture* (version
+20211203), section 3.1.15, *Machine Cause Register*, notes under its table of
+synchronous exception priorities that a load or store address-misaligned
+exception may have either higher or lower priority than a load or store
+access fault. QEMU gives the access fault first, which is why
+``pmp_misaligned`` is the one PMP program left out of the QEMU cross-check.
+
+A 32-bit instruction at a halfword offset touches two 32-bit words, and fetch
+checks each word on its own. The instruction runs when both words are
+allowed. When only the upper word is refused it faults with ``mepc`` = ``pc``
+and ``mtval`` = ``pc + 2``, and when the lower word is refused with ``mtval``
+= ``pc``. Section 3.7.1 of the same manual, *Physical Memory Protection CSRs*,
+under *Priority and Matching Logic*, allows a misaligned instruction fetch to
+be split into several accesses that are checked one by one, and section
+3.1.16, *Machine Trap Value Register*, asks that an instruction-fetch access
+fault with variable-length instructions write the address of the faulting
+portion to ``mtval`` while ``mepc`` points at the instruction. QEMU gives the
+same outcome, and ``pmp_exec`` checks it against QEMU.
+
 Implementation
 --------------
 
@@ -178,8 +209,10 @@ top-level suite. They check their own traps and memory contents:
 * ``pmp_data``: U-mode loads and stores of every size against NA4, TOR
   (bounds, and base above top) and NAPOT entries, an entry hidden behind a
   larger one, a word without permissions in front of a larger region, ITCM
-  as execute only, a misaligned access, and M-mode through entries that are
-  not locked;
+  as execute only, and M-mode through entries that are not locked;
+* ``pmp_misaligned``: misaligned loads and stores of words the PMP refuses,
+  in U-mode in DTCM and ITCM and in M-mode under a locked entry, each
+  trapping as misaligned with nothing read or written;
 * ``pmp_exec``: U-mode execute refused on targets that M-mode cached in the
   BTIC, per word within a packet, on the upper half of a 32-bit instruction,
   on packets read in sequence, on a target first filled from U-mode, and on
@@ -191,7 +224,8 @@ top-level suite. They check their own traps and memory contents:
 
 The reference model applies the same checks, so every refused access is also
 compared as a trap at its cycle, and ``make model-pmp`` runs the programs on
-the model alone.
+the model alone. ``make qemu-check`` compares every PMP program except
+``pmp_misaligned`` with QEMU, commit by commit.
 
 The checker ``ams_pmp_checker`` is bound to every copy in simulation. Since
 the module has no clock, its checks are deferred immediate assertions. They

@@ -23,9 +23,12 @@ model: $(MODEL_BIN)
 # counters or on CSRs that QEMU implements differently are compared up to the
 # first such branch where QEMU goes another way.
 # QEMU has neither the BTIC nor slot mode, so the programs that set their
-# CSRs are left out as well.
-QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock btic_tag_read slot_mode
-QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS) $(BTIC_PROGRAMS))
+# CSRs are left out as well. QEMU takes the PMP access fault ahead of the
+# misaligned trap, where the hart takes the misaligned trap first, so
+# pmp_misaligned is left out too.
+QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock btic_tag_read slot_mode \
+            pmp_misaligned
+QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS) $(BTIC_PROGRAMS) $(PMP_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model
 .PHONY: model-isa
@@ -127,11 +130,12 @@ model-irq: $(MODEL_BIN) $(IRQ_HEX)
 	  fi; \
 	done; exit $$status
 
-# PMP programs: each must pass on the model. QEMU is left out, because it
-# checks misalignment after the PMP and refuses some fetches the hart allows.
+# PMP programs: each must pass on the model, and all but pmp_misaligned on
+# QEMU as well
 PMP_SOURCES = $(wildcard dv/tests/cases/pmp/*.S dv/tests/cases/pmp/*.c)
 PMP_PROGRAMS = $(sort $(basename $(notdir $(PMP_SOURCES))))
 PMP_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(PMP_PROGRAMS)))
+qemu-check: $(PMP_HEX)
 
 .PHONY: model-pmp
 model-pmp: $(MODEL_BIN) $(PMP_HEX)

@@ -11,6 +11,7 @@ import time
 
 STATE_PC = re.compile(r"^ pc\s+([0-9a-f]+)")
 STATE_REG = re.compile(r"x(\d+)/\w+\s+([0-9a-f]+)")
+FETCH_FAULT = 1
 TRAP = re.compile(r"riscv_cpu_do_interrupt: hart:\d+, async:(\d), cause:([0-9a-f]+), "
                   r"epc:0x([0-9a-f]+), tval:0x([0-9a-f]+)")
 
@@ -97,9 +98,25 @@ def compare(commits, stream, boot):
         return ["QEMU never reached the boot address"], 0, ""
     errors = []
     steered = False
+    deferred = None
     for index, commit in enumerate(commits):
         pc, before, _ = state
         where = f"commit {index} pc {commit['pc']:08x}"
+
+        # A fetch that faults is a commit of the model, while QEMU logs the
+        # trap between two instructions, so it was read with the last one
+        if commit["cause"] == FETCH_FAULT:
+            if not deferred:
+                errors.append(f"{where}: the model's fetch faults, QEMU's does not")
+                return errors, index, ""
+            if (deferred[0][1], deferred[0][2], deferred[0][3]) != \
+                    (FETCH_FAULT, commit["pc"], commit["tval"]):
+                errors.append(f"{where}: fetch fault tval {commit['tval']:08x}, QEMU cause "
+                              f"{deferred[0][1]} epc {deferred[0][2]:08x} "
+                              f"tval {deferred[0][3]:08x}")
+                return errors, index + 1, ""
+            deferred = None
+            continue
         if pc != commit["pc"]:
             if steered:
                 return errors, index, ("stopped where QEMU took another path at a transfer "
@@ -114,6 +131,10 @@ def compare(commits, stream, boot):
             return errors, index, ""
         after = state[1]
         traps = [trap for trap in state[2] if trap[0] == 0]
+        following = commits[index + 1] if index + 1 < len(commits) else None
+        if following is not None and following["cause"] == FETCH_FAULT and \
+                commit["cause"] is None:
+            deferred, traps = traps, []
         if commit["cause"] is not None:
             if not traps:
                 errors.append(f"{where}: the model traps (cause {commit['cause']}), QEMU does not")

@@ -120,10 +120,6 @@ user_code:
   LOAD_REFUSED lhu, 0x7FC, 23
   LOAD_REFUSED lw, 0x1000, 24
 
-  # a misaligned access traps as misaligned even where it would be refused
-  li s0, PMP_PROBE + 0x00A
-  lw a1, 0(s0)
-  EXPECT_TRAP 4, PMP_PROBE + 0x00A, 25
 
   # ITCM is execute only for U-mode: a load and a store there are refused
   la s0, itcm_word
