@@ -272,9 +272,10 @@ waits for room still carries the right ``btic_hit`` bit.
 What the release rule can rely on for hits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A hit whose entry holds 16 bytes offers the target in the cycle after the
-transfer issues (K = 0) and never leaves the aligner short of bytes after
-it. The hit supplies all it has in one cycle, so issue uses at most 16 of its
+Every entry and fill that a hit can reach holds 16 bytes or ends at its own
+transfer (see *Misses and pending fills*). A hit offers the target in the
+cycle after the transfer issues (K = 0) and never leaves the aligner short
+of bytes after it. The hit supplies all it has in one cycle, so issue uses at most 16 of its
 bytes before the read that goes on after it arrives three cycles later. In
 the cycle the transfer issues, the queue holds at most two packets and the
 three of the hit fit, and the budget lets the read go out in that cycle.
@@ -295,14 +296,34 @@ The fill collects the halfwords of its stream (reads of that stream carry a
 in a packet's first IF3 cycle, whether or not the queue has room for the
 packet then, and writes them into the fill a cycle later. Taking them when the
 queue takes the packet would put the fill behind the late issue count. A hit
-on the youngest fill sees the halfwords that arrive in the same cycle. The
-fill writes its entry once its transfer has committed and it is closed. A
-redirect closes it in the cycle it reaches fetch, one cycle after the back end
-discards, so the packet IF3 held in the discard cycle still reaches a fill
-whose transfer has committed. Such a fill does not write its entry when an
-``mbtictag`` write to its victim came in between, because that write is
-younger. A miss that finds all four fills in use
-waits in IF1 until the oldest one has written its entry.
+on the youngest fill sees the halfwords that arrive in the same cycle. A
+redirect closes the fill in the cycle it reaches fetch, one cycle after the
+back end discards, so the packet IF3 held in the discard cycle still reaches
+the fill.
+
+A fill goes through three steps before it writes its entry. It is committed
+when its transfer commits, released when the transfer's target has issued,
+and closed when it holds its bytes or a redirect ends the stream. Fetch sees
+the release itself: when the last instruction of an issue group is a
+predicted-taken transfer that missed, the next issue is its target, and the
+BTIC is told a cycle later, because the issue count comes late in the cycle.
+The oldest fill writes its entry once it is released and closed. It does not
+when an ``mbtictag`` write to its victim came in between, because that write
+is younger. A miss that finds all four fills in use waits in IF1 until the
+oldest one has written its entry.
+
+We wait for the release because from then on a fill is known to be
+complete. The first read of the target goes out in the first cycle from the
+transfer's issue on that does not lose the ITCM, and the read of the third
+packet, when the target's offset needs one, in the next such cycle. Every
+cycle that loses the ITCM freezes the cycle after it, so that packet is in
+IF3 by the first cycle in which the release rule lets the target issue
+(after two unfrozen cycles), and a released fill holds 16 bytes or its
+transfer. A fill that a redirect or a flush catches before its
+release is dropped, whether or not its bytes happened to arrive early, so
+the model can tell from the program alone (see the BTIC section of
+*Timing*). The common case is an interrupt taken in the transfer's WB cycle,
+which the target can never beat.
 
 The back end sends three notices (``btic_notice_t``):
 
@@ -311,17 +332,19 @@ notice       meaning
 ===========  =================================================================
 ``commit``   a predicted-taken transfer that missed commits in WB, so the
              oldest fill that has not committed has
-``discard``  a back end redirect: every fill that has not committed is
+``discard``  a back end redirect: every fill that is not released is
              dropped, and the round-robin pointer goes back to where the
              oldest of them found it
 ``flush``    ``fence.i`` or a store into ITCM commits
 ===========  =================================================================
 
-No fill survives a back end redirect. A predicted-taken branch that resolves
-not taken drops its own fill and every younger one. A transfer that missed is
-in WB before its target can issue (K = 2), so every instruction that can
-redirect from EX or WB is either older than it (and the transfer is flushed)
-or comes after it has committed.
+A dropped fill leaves its victim as it was, still valid with its old tag if
+it was valid, and the pointer goes back, so the next lookup of the target
+misses at the ordinary cost. A predicted-taken branch that resolves not taken
+drops its own fill and every younger one. A transfer that missed is in WB
+before its target can issue (K = 2), so every instruction that can redirect
+from EX or WB is either older than it (and the transfer is flushed) or comes
+after its target, when the fill is released.
 
 Flushes
 ~~~~~~~
@@ -329,7 +352,8 @@ Flushes
 ``fence.i`` and a store into ITCM flush at commit, and so does a slave write
 into ITCM (``slave_flush_i``), in its own cycle even when that cycle is
 frozen. A flush clears every valid bit and every fill, and locked entries keep
-their tag and lock. Every flush comes with a refetch by the back end, so every
+their tag and lock. A released fill still writes its tag, and one that is not
+released is dropped as at a redirect. Every flush comes with a refetch by the back end, so every
 later lookup in program order sees the cleared BTIC, and a hit never supplies
 bytes fetched before the flush.
 
@@ -368,18 +392,6 @@ it.
 ``btic_check_fault_i`` faults every halfword of a supplied packet at once.
 The unit testbench drives it, and ``ams_core`` ties it to 0.
 
-Limits
-~~~~~~
-
-A fill that a redirect closes before it holds 16 bytes, and that still
-commits, leaves an entry with fewer bytes. A hit on it supplies what it has
-and reads on from there, so its target comes up to two cycles later than
-K = 0 allows, and the release rule would then wait for bytes. This needs a
-redirect that comes before the last of the 16 bytes has passed IF3 and that
-does not flush the transfer. An interrupt taken in the transfer's own WB cycle
-comes late enough, because the last packet is in IF3 in that cycle, unless
-ITCM cycles were lost to data accesses after the miss.
-
 Verification
 ------------
 
@@ -389,8 +401,8 @@ behavioral ITCM holds a random program of 16- and 32-bit instructions and
 transfers, encoded with the testbench's own SECDED code, with single and
 double errors planted in about 4% of the words. The testbench drops grants at
 random, raises slot cycles, sends redirects (in some phases every cycle), and
-models the back end taking 0 to 2 instructions a cycle, or as many as it may
-under the release rule with the freeze that follows every lost read. An order
+models the back end taking 0 to 2 instructions a cycle or as many as it may,
+always under the release rule with the freeze that follows every lost read. An order
 checker walks the image from every redirect target with the static rule and
 compares every offered slot. It also checks every ECC report to the cycle,
 the target offered at ``t+3`` and ``c+3`` at every offset, and, in the phases
@@ -402,7 +414,9 @@ states it. Every predicted-taken transfer that the back end model takes
 commits three unfrozen cycles later, and the table's hit or miss for it must
 equal the ``btic_hit`` bit the transfer was offered with. A hit's target must
 be offered in the next cycle and the aligner must not run short after it. The
-back end model discards fills at every redirect, flushes with a change of the
+table applies a miss when the transfer commits and undoes it when a redirect
+or a slave write comes before the target was taken. The back end model
+discards fills at every redirect, flushes with a change of the
 code at the start of a recurring target (so that a stale line would show as a
 wrong instruction), writes ``mbtictag`` with and without the lock, reads
 ``mbtictag`` against the table, and raises slave writes in slot cycles. Half
@@ -410,12 +424,13 @@ of the redirects go to eight recurring targets, so that transfers come back
 and hit, and one of them starts a chain of jumps that, with the back end
 stalled, opens every fill. In one phase the execute check faults every
 packet a hit supplies, and the target of every hit must then come with an
-instruction access fault. Hits on fills that a redirect cut short are counted
-and excused from the hit timing check (see *Limits*). The run fails if any
-cover point was not hit. The same testbench builds under Verilator.
+instruction access fault. The run fails if any cover point was not hit, one
+of them a miss undone in this way. The same testbench builds under Verilator.
 
 ``ams_fetch_checker`` asserts the queue, budget and lookup rules, among them
 that a lookup only runs with IF3 empty and that a miss with every fill in use
 makes no request. ``ams_btic_checker`` asserts that a hit always comes from
-the epoch of the last flush, that fills commit in order, and that a flush
-leaves no valid entry and no fill.
+the epoch of the last flush, that fills commit and are released in order,
+that every hit and every entry written holds 16 bytes or a transfer, that a
+redirect leaves only released fills, and that a flush leaves no valid entry
+and no fill. The BTIC proof covers freshness and the fills a redirect leaves.

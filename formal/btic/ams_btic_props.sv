@@ -1,6 +1,7 @@
 // BTIC freshness in the form the prover reads. A shadow bit per entry and per
 // fill says that all it holds was collected after the last flush, and a hit
-// may only come from such an entry or fill.
+// may only come from such an entry or fill. A redirect leaves released fills
+// only.
 module ams_btic_props
   import ams_pkg::*;
   import ams_fetch_pkg::*;
@@ -22,6 +23,11 @@ module ams_btic_props
     input logic [      FILL_W-1:0] fill_head_q,
     input logic [FILL_COUNT_W-1:0] fill_count_q,
     input logic [  BTIC_FILLS-1:0] fill_live_q,
+    input logic [  BTIC_FILLS-1:0] fill_committed_q,
+    input logic [  BTIC_FILLS-1:0] fill_released_q,
+    input logic [FILL_COUNT_W-1:0] committed_count,
+    input logic [FILL_COUNT_W-1:0] released_count,
+    input logic                    discard_now,
     input logic [  BTIC_FILLS-1:0] fill_hit,
     input logic [     ENTRIES-1:0] entry_valid_q,
     input logic [     ENTRIES-1:0] entry_hit
@@ -73,6 +79,25 @@ module ams_btic_props
     end
   end
 
+  // A redirect drops every fill whose target has not issued, so the fills
+  // left after it are all released
+  logic discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard_now;
+    end
+  end
+
+  always_comb begin
+    if (started && rst_ni) begin
+      kept_fills_released : assert (!discard_q || (fill_live_q & ~fill_released_q) == '0);
+      released_fill_committed : assert ((fill_live_q & fill_released_q & ~fill_committed_q) == '0);
+    end
+  end
+
   // Reachability
   logic flushed_q;
 
@@ -88,6 +113,8 @@ module ams_btic_props
     if (started && rst_ni) begin
       cover_entry_hit_after_flush : cover (flushed_q && lookup_valid_i && |entry_hit);
       cover_fill_hit_after_flush : cover (flushed_q && lookup_valid_i && |fill_hit);
+      cover_committed_fill_dropped : cover (discard_now && committed_count > released_count);
+      cover_released_fill_kept : cover (discard_now && released_count != '0);
     end
   end
 

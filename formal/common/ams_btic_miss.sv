@@ -21,6 +21,7 @@ module ams_btic
     input  logic          [       31:1] collect_target_i,
     input  logic                        stream_end_i,
     input  btic_notice_t                notice_i,
+    input  logic                        target_issued_i,
     input  logic                        slave_flush_i,
     input  logic          [INDEX_W-1:0] csr_index_i,
     input  logic                        csr_we_i,

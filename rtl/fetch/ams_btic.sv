@@ -1,9 +1,10 @@
 // Branch target instruction cache. Each entry holds the stream halfwords at
-// one target, looked up in IF1 by halfword address, and a miss opens one of
-// BTIC_FILLS pending fills that picks its victim at once and collects the
-// halfwords as they leave IF3. A fill writes its entry when its transfer
-// commits and is dropped, victim and round-robin pointer restored, when the
-// back end flushes the transfer, so hits follow the committed program alone.
+// one target and is looked up in IF1 by halfword address. A miss opens a
+// pending fill that picks its victim at once and collects the halfwords as
+// they leave IF3. The fill writes its entry once its transfer has committed
+// and its target has issued, and a redirect or flush before that drops it and
+// restores the round-robin pointer, so every hit holds 16 bytes and follows
+// the program alone.
 module ams_btic
   import ams_pkg::*;
   import ams_fetch_pkg::*;
@@ -28,6 +29,7 @@ module ams_btic
     // Back end and slave port
     input logic stream_end_i,  // back end redirect
     input btic_notice_t notice_i,
+    input logic target_issued_i,  // the target of the last missed transfer issued a cycle ago
     input logic slave_flush_i,  // acts in frozen cycles too
     // mbticsel and mbtictag
     input logic [INDEX_W-1:0] csr_index_i,
@@ -52,6 +54,7 @@ module ams_btic
   // Fills sit in a ring in program order, oldest at fill_head_q
   logic       [  BTIC_FILLS-1:0]              fill_live_q;
   logic       [  BTIC_FILLS-1:0]              fill_committed_q;
+  logic       [  BTIC_FILLS-1:0]              fill_released_q;  // its target has issued
   logic       [  BTIC_FILLS-1:0]              fill_open_q;
   logic       [  BTIC_FILLS-1:0]              fill_has_victim_q;
   logic       [  BTIC_FILLS-1:0][INDEX_W-1:0] fill_victim_q;
@@ -271,11 +274,17 @@ module ams_btic
   logic [  BTIC_FILLS-1:0] open_after;
   logic [  BTIC_FILLS-1:0] committed_after;
   logic [FILL_COUNT_W-1:0] committed_count;
+  logic                    release_now;
+  logic [      FILL_W-1:0] release_slot;
+  logic [  BTIC_FILLS-1:0] released_after;
+  logic [FILL_COUNT_W-1:0] released_count;
 
   always_comb begin
     committed_count = '0;
+    released_count  = '0;
     for (int unsigned f = 0; f < BTIC_FILLS; f++) begin
       committed_count += FILL_COUNT_W'(fill_live_q[f] && fill_committed_q[f]);
+      released_count += FILL_COUNT_W'(fill_live_q[f] && fill_released_q[f]);
     end
   end
 
@@ -285,30 +294,36 @@ module ams_btic
   assign commit_slot = fill_slot(fill_head_q, 32'(committed_count));
   assign discard_now = en_i && notice_i.discard;
 
-  // Every transfer that has not committed is at or behind a back end
-  // redirect. A transfer that missed is still in MEM or older only while its
-  // target cannot have issued, so no younger instruction can redirect then.
+  // A fill is released once its target has issued. Its transfer committed
+  // before that, so the released fills are the oldest committed ones.
+  assign release_now = (en_i || slave_flush_i) && target_issued_i && released_count < committed_count;
+  assign release_slot = fill_slot(fill_head_q, 32'(released_count));
+
+  // A redirect or a flush drops every fill that is not released, committed
+  // or not. A released fill already holds its 16 bytes, because the fill
+  // has them by the time the release rule lets the target issue.
   always_comb begin
     kept = fill_count_q;
     if (discard_now) begin
-      kept = committed_count + FILL_COUNT_W'(commit_now);
-      if (kept > fill_count_q) kept = fill_count_q;
+      kept = released_count + FILL_COUNT_W'(release_now);
     end
   end
 
   always_comb begin
     open_after      = fill_open_q;
     committed_after = fill_committed_q;
+    released_after  = fill_released_q;
     if (collect_now && collect_close) open_after[fill_youngest] = 1'b0;
     // A redirect ends the stream. The fill closes when it reaches fetch, a
     // cycle after the discard, so that the packet IF3 held in the discard
     // cycle still reaches a fill whose transfer has committed.
     if (en_i && stream_end_i) open_after = '0;
     if (commit_now) committed_after[commit_slot] = 1'b1;
+    if (release_now) released_after[release_slot] = 1'b1;
   end
 
-  // The oldest fill writes its entry once committed and closed
-  assign retire_now = fill_count_q != '0 && committed_after[fill_head_q]
+  // The oldest fill writes its entry once released and closed
+  assign retire_now = fill_count_q != '0 && released_after[fill_head_q]
                     && (!open_after[fill_head_q] || flush_any) && (en_i || slave_flush_i);
 
   assign open_now = en_i && lookup_valid_i && lookup_take_i && !lookup_hit_o && fill_free_o
@@ -318,6 +333,7 @@ module ams_btic
     if (!rst_ni) begin
       fill_live_q      <= '0;
       fill_committed_q <= '0;
+      fill_released_q  <= '0;
       fill_open_q      <= '0;
       fill_head_q      <= '0;
       fill_count_q     <= '0;
@@ -347,9 +363,11 @@ module ams_btic
       fill_head_q      <= head;
       fill_count_q     <= count + FILL_COUNT_W'(open_now);
       fill_committed_q <= committed_after & live;
+      fill_released_q  <= released_after & live;
       fill_open_q      <= open_after & live;
       if (open_now) begin
         fill_committed_q[fill_slot(head, 32'(count))] <= 1'b0;
+        fill_released_q[fill_slot(head, 32'(count))]  <= 1'b0;
         fill_open_q[fill_slot(head, 32'(count))]      <= 1'b1;
       end
     end
@@ -410,10 +428,10 @@ module ams_btic
     pointer_restore      = 1'b0;
     pointer_restore_slot = fill_slot(fill_head_q, 32'(kept));
     if ((discard_now || flush_any) && fill_count_q != '0) begin
-      // Committed fills have moved the pointer for good
+      // Released fills have moved the pointer for good
       if (flush_any) begin
-        pointer_restore_slot = fill_slot(fill_head_q, 32'(committed_count) + 32'(commit_now));
-        pointer_restore = 32'(committed_count) + 32'(commit_now) < 32'(fill_count_q);
+        pointer_restore_slot = fill_slot(fill_head_q, 32'(released_count) + 32'(release_now));
+        pointer_restore = 32'(released_count) + 32'(release_now) < 32'(fill_count_q);
       end else begin
         pointer_restore = kept < fill_count_q;
       end

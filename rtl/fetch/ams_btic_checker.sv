@@ -27,8 +27,12 @@ module ams_btic_checker
     input logic         [      FILL_W-1:0] fill_youngest,
     input logic         [FILL_COUNT_W-1:0] fill_count_q,
     input logic         [FILL_COUNT_W-1:0] committed_count,
+    input logic         [FILL_COUNT_W-1:0] released_count,
     input logic         [  BTIC_FILLS-1:0] fill_live_q,
     input logic         [  BTIC_FILLS-1:0] fill_committed_q,
+    input logic         [  BTIC_FILLS-1:0] fill_released_q,
+    input btic_line_t                      hit_line,
+    input btic_line_t                      retire_line,
     input logic         [     ENTRIES-1:0] entry_hit,
     input logic         [  BTIC_FILLS-1:0] fill_hit,
     input logic         [     ENTRIES-1:0] entry_valid_q
@@ -96,6 +100,39 @@ module ams_btic_checker
 
   committed_fills_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed_prefix);
+
+  // Released fills are the oldest committed ones
+  logic released_prefix;
+
+  always_comb begin
+    released_prefix = released_count <= committed_count;
+    for (int unsigned age = 0; age < BTIC_FILLS; age++) begin
+      if (32'(age) >= 32'(released_count) && 32'(age) < 32'(fill_count_q)
+          && fill_released_q[FILL_W'(32'(fill_head_q) + age)]) begin
+        released_prefix = 1'b0;
+      end
+    end
+  end
+
+  released_fills_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) released_prefix);
+
+  // A hit costs K = 0 only when it supplies 16 bytes or the stream's next
+  // transfer, so no entry or fill that a hit can reach may hold less
+  hit_is_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_i && lookup_hit_o |-> hit_line.count == BTIC_COUNT_W'(BTIC_HW)
+                                       || hit_line.transfer);
+
+  entry_written_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_write && !flush_any |-> retire_line.count == BTIC_COUNT_W'(BTIC_HW)
+                                   || retire_line.transfer);
+
+  // Fills left after a redirect all have their target issued
+  discard_keeps_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    en_i && notice_i.discard |=> (fill_live_q & ~fill_released_q) == '0);
 
   fill_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -590,6 +590,30 @@ module ams_fetch
     end
   end
 
+  // A missed transfer's fill is released once the next instruction, its
+  // target, has issued. The issue count comes late in the cycle, so the BTIC
+  // sees the release a cycle later.
+  logic [1:0] btic_issue_miss;
+  logic       btic_miss_issued_q;
+  logic       btic_target_issued_q;
+
+  assign btic_issue_miss[0] = id_instr_o[0].pred_taken && !id_instr_o[0].btic_hit;
+  assign btic_issue_miss[1] = id_instr_o[1].pred_taken && !id_instr_o[1].btic_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      btic_miss_issued_q   <= 1'b0;
+      btic_target_issued_q <= 1'b0;
+    end else if (advance) begin
+      btic_target_issued_q <= btic_miss_issued_q && id_issue_cnt_i != '0 && !redirect_i.valid;
+      if (redirect_i.valid) begin
+        btic_miss_issued_q <= 1'b0;
+      end else if (id_issue_cnt_i != '0) begin
+        btic_miss_issued_q <= btic_issue_miss[id_issue_cnt_i[1]];
+      end
+    end
+  end
+
   // BTIC
   ams_btic #(
       .ENTRIES(BTIC_ENTRIES)
@@ -608,6 +632,7 @@ module ams_fetch
       .collect_target_i(collect_target_q),
       .stream_end_i    (redirect_i.valid),
       .notice_i        (btic_notice_i),
+      .target_issued_i (btic_target_issued_q),
       .slave_flush_i   (slave_flush_i),
       .csr_index_i     (btic_csr_index_i),
       .csr_we_i        (btic_csr_we_i),

@@ -217,6 +217,7 @@ module tb_fetch #(
     COV_BTIC_CSR_READ,
     COV_BTIC_HIT_AFTER_FLUSH,
     COV_BTIC_EXECUTE_FAULT,
+    COV_BTIC_MISS_UNDONE,
     COV_COUNT
   } cover_e;
 
@@ -224,7 +225,7 @@ module tb_fetch #(
 
   typedef enum int {
     CONSUME_MAX,    // back end takes all it may, obeying the release rule
-    CONSUME_RANDOM  // back end takes 0 to 2 at random
+    CONSUME_RANDOM  // back end takes 0 to 2 at random once the stream is released
   } consume_mode_e;
 
   typedef struct {
@@ -315,15 +316,16 @@ module tb_fetch #(
   bit slave_redirect_pending;
   longint last_flush_ucycle;
   int btic_hits;
-  bit hit_short[$];  // per resolved hit, in order: less than 16 bytes, no transfer
-  bit hit_empty[$];  // per resolved hit: it supplied no halfword
-  bit stream_empty;
   bit deny_pending;  // the target of this hit stream must come faulted
   logic [31:0] deny_target;
-  bit hit_used_now;
-  bit stream_short;
-  int short_hits;
   int btic_misses;
+  int misses_undone;
+
+  // A miss counts only once its target has issued. Until then the table as
+  // it was before the miss is kept here, for a redirect or a slave flush.
+  bit undo_valid;
+  table_entry_t undo_entries[BTIC_ENTRIES];
+  int undo_pointer;
   int btic_flushes;
   int code_changes;
   int csr_writes;
@@ -370,10 +372,8 @@ module tb_fetch #(
     last_full      = -100;
     foreach (ecc_due[b, i]) ecc_due[b][i] = 0;
     foreach (table_entries[e]) table_entries[e] = '{valid: 0, lock: 0, tag: '0};
-    hit_short              = {};
-    hit_empty              = {};
     deny_pending           = 0;
-    hit_used_now           = 0;
+    undo_valid             = 0;
     table_pointer          = 0;
     flights                = {};
     slave_redirect_pending = 0;
@@ -439,19 +439,15 @@ module tb_fetch #(
     code_changes++;
   endfunction
 
-  function automatic bit current_hit_short();
-    return u_dut.u_btic.hit_line.count < 4'd8 && !u_dut.u_btic.hit_line.transfer;
-  endfunction
-
-  // Hits resolve in program order, possibly in the cycle their transfer issues
-  function automatic bit next_hit_short();
-    if (hit_short.size() > 0) begin
-      stream_empty = hit_empty.pop_front();
-      return hit_short.pop_front();
+  // The stream of a miss ended before its target issued
+  function automatic void table_undo();
+    if (undo_valid) begin
+      table_entries = undo_entries;
+      table_pointer = undo_pointer;
+      misses_undone++;
+      cover_hits[COV_BTIC_MISS_UNDONE]++;
     end
-    hit_used_now = 1;
-    stream_empty = u_dut.u_btic.hit_line.count == '0;
-    return current_hit_short();
+    undo_valid = 0;
   endfunction
 
   // With the execute check faulting every packet a hit supplies, the target
@@ -556,6 +552,7 @@ module tb_fetch #(
     if (frozen) begin
       if (exp_active && rng.chance_per_mille(phase.slave_per_mille)) begin
         slave_flush = 1'b1;
+        table_undo();
         table_flush();
         flights                = {};
         slave_redirect_pending = 1;
@@ -580,7 +577,12 @@ module tb_fetch #(
     if (flights.size() > 0 && flights[0].due <= ucycle) begin
       flight_t flight;
       bit      expected_hit;
-      flight       = flights.pop_front();
+      flight = flights.pop_front();
+      if (!flight.hit) begin
+        undo_entries = table_entries;
+        undo_pointer = table_pointer;
+        undo_valid   = 1;
+      end
       expected_hit = table_access(flight.target[31:1]);
       if (flight.hit) btic_hits++;
       else btic_misses++;
@@ -607,6 +609,7 @@ module tb_fetch #(
       if (32'(u_dut.u_btic.fill_count_q) > 32'(notice.commit)) begin
         cover_hits[COV_BTIC_DISCARD]++;
       end
+      table_undo();
       flights = {};
       if (flush) begin
         notice.flush = 1'b1;
@@ -716,7 +719,7 @@ module tb_fetch #(
         stall_left = 1 + rng.below(16);
       end else if (phase.mode == CONSUME_MAX) begin
         if (released) take = available;
-      end else begin
+      end else if (released) begin
         take = rng.below(available + 1);
       end
     end
@@ -757,7 +760,7 @@ module tb_fetch #(
                stream_steals
                ));
         end
-        if (TIMING_CHECKS && stream_kind == 2 && !stream_short && latency > 1) begin
+        if (TIMING_CHECKS && stream_kind == 2 && latency > 1) begin
           fail($sformatf(
                "BTIC hit target %08h offered %0d cycles after the transfer issued",
                stream_target,
@@ -781,8 +784,7 @@ module tb_fetch #(
 
       // Bubbles: from the release on, the back end never waits for bytes
       if (TIMING_CHECKS && phase.mode == CONSUME_MAX && exp_active && !halted && !redirect_now
-          && !issue_frozen && stall_left == 0 && released && !(stream_kind == 2 && stream_short))
-      begin
+          && !issue_frozen && stall_left == 0 && released) begin
         bubble = !id_instr[0].valid
                || (!id_instr[0].pred_taken && !id_instr[0].fault && !id_instr[1].valid);
         if (bubble) begin
@@ -800,6 +802,7 @@ module tb_fetch #(
       end
 
       // Instructions taken
+      if (take != 0) undo_valid = 0;
       for (int s = 0; s < take; s++) begin
         expect_t expected = expect_now(exp_pc);
         taken_total++;
@@ -828,13 +831,7 @@ module tb_fetch #(
             cover_hits[COV_BTIC_HIT_AFTER_FLUSH]++;
           end
           open_stream(hit ? 2 : 1, exp_pc);
-          // A fill that a redirect cut short still makes a hit, with fewer
-          // bytes. The target then comes by the miss bound instead.
-          stream_short = 0;
-          stream_empty = 1;
-          if (hit) stream_short = next_hit_short();
-          if (stream_short) short_hits++;
-          deny_pending = phase.deny_hits && hit && !stream_empty;
+          deny_pending = phase.deny_hits && hit;
           deny_target  = exp_pc;
           break;
         end
@@ -847,8 +844,6 @@ module tb_fetch #(
 
       // New stream from the back end
       if (redirect_now) begin
-        hit_short    = {};
-        hit_empty    = {};
         deny_pending = 0;
         redirects_total++;
         exp_active = 1;
@@ -884,14 +879,7 @@ module tb_fetch #(
         cover_hits[u_dut.if1_first?COV_LOST_FIRST_READ : COV_LOST_SEQUENTIAL_READ]++;
       end
       if (u_dut.queue_count >= QUEUE_DEPTH) last_full = ucycle;
-      if (u_dut.btic_hit_take) begin
-        cover_hits[COV_BTIC_HIT]++;
-        if (!hit_used_now) begin
-          hit_short.push_back(current_hit_short());
-          hit_empty.push_back(u_dut.u_btic.hit_line.count == '0);
-        end
-      end
-      hit_used_now = 0;
+      if (u_dut.btic_hit_take) cover_hits[COV_BTIC_HIT]++;
       if (u_dut.btic_miss_take) cover_hits[COV_BTIC_MISS]++;
       if (u_dut.btic_hit_take && u_dut.btic_supply.transfer) cover_hits[COV_BTIC_HIT_TRANSFER]++;
       if (u_dut.queue_push_merge) cover_hits[COV_BTIC_MERGE]++;
@@ -1122,7 +1110,8 @@ module tb_fetch #(
     $display(
         "BTIC: %0d committed hits, %0d committed misses, %0d flushes, %0d code changes, %0d mbtictag writes",
         btic_hits, btic_misses, btic_flushes, code_changes, csr_writes);
-    $display("BTIC hits on a fill that a redirect cut short: %0d", short_hits);
+    $display("BTIC misses undone by a redirect or flush before their target issued: %0d",
+             misses_undone);
     begin
       int used_kind[3][2];
       foreach (used_kind[k, u]) used_kind[k][u] = 0;
