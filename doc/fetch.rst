@@ -31,6 +31,10 @@ queue    ``FETCH_QUEUE_DEPTH + 1`` packets with their predecode bits and faults
 aligner  offers the two oldest instructions from the two head packets
 =======  ====================================================================
 
+IF1, with the BTIC lookup and the room budget, is its own module
+(``ams_fetch_if1``). IF2 and IF3 are written out in ``ams_fetch``, which also
+holds the BTIC, the queue and the aligner.
+
 With no lost ITCM cycle, a redirect that is valid in cycle ``t`` is read in
 ``t``, corrected in ``t+2`` and offered in ``t+3``.
 

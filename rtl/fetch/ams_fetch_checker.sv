@@ -20,7 +20,7 @@ module ams_fetch_checker
     input logic            [COUNT_W-1:0] queue_count,
     input logic            [        1:0] queue_push_cnt,
     input logic            [        1:0] queue_pop_cnt,
-    input logic                          if1_active_q,
+    input logic                          if1_active,
     input logic                          if3_hold,
     input fetch_lane_t     [        1:0] if2_lane_q,
     input fetch_lane_t     [        1:0] if3_lane_q,
@@ -29,7 +29,7 @@ module ams_fetch_checker
     input logic                          btic_hit_take,
     input logic                          btic_miss_take,
     input logic                          btic_fill_free,
-    input logic                          if1_lookup_q,
+    input logic                          if1_lookup,
     input logic                          if3_merge,
     input logic                          queue_push_supply,
     input logic            [        1:0] if3_push_done
@@ -96,7 +96,7 @@ module ams_fetch_checker
 
   lookup_makes_no_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    if1_lookup_q && !redirect_i.valid && !btic_hit_take && !btic_miss_take |-> !itcm_req_o.req);
+    if1_lookup && !redirect_i.valid && !btic_hit_take && !btic_miss_take |-> !itcm_req_o.req);
 
   hit_only_on_transfer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -109,7 +109,7 @@ module ams_fetch_checker
 
   no_request_before_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !if1_active_q && !redirect_i.valid |-> !itcm_req_o.req);
+    !if1_active && !redirect_i.valid |-> !itcm_req_o.req);
 
   request_names_a_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
