@@ -964,9 +964,7 @@ review*). All five are built.
    write, also while the hart is in reset. A slot that writes ITCM flushes the
    BTIC and makes the hart refetch from its next commit point, as a WB
    redirect anchored at that slot cycle. The cost is then fixed by the slot
-   counter. The reference model does not predict this refetch yet, so the
-   top-level programs write ITCM through the slave port only while the hart
-   is in reset.
+   counter (*Timing*, section *Slave writes into ITCM*).
 
 Simulation model
 ----------------

@@ -130,6 +130,23 @@ write is granted, so the hart can flush the BTIC and refetch. ITCM reads and
 all DTCM accesses are requested whenever there is work, and the arbiters
 grant them the cycles the hart leaves free or the slot.
 
+The cycle of a full-strobe write follows from the handshakes alone. AW is
+accepted only while no write burst is open, and W beats of a burst from the
+cycle after its AW handshake, so AW and W offered together in cycle ``c``
+give a W handshake in ``c+1``. A beat whose W handshake is in cycle ``d``
+reaches the head of the beat queue in ``d+1``, or in the cycle after the beat
+before it is done. From then on its ITCM write waits for the next slot, which
+is the next cycle with the slot counter at 15 (or the cycle it is held to by
+an interrupt entry, see *Timing*), and is granted there. For example, a
+single-beat full-strobe write offered in cycle 100 with the counter reading 0
+in cycle 96 is at the head in 102 and written in the slot of cycle 111.
+
+A partial-strobe beat into ITCM first reads its word, in a cycle the hart
+leaves ITCM free or in a slot, and writes it in the next slot after the read.
+When that read is granted depends on fetch traffic, so the slot of the write
+can move by one slot period. Software that needs a fixed refetch cost writes
+ITCM with full-strobe beats while the hart runs.
+
 Beat scheduler
 --------------
 

@@ -194,6 +194,31 @@ fall in ``w`` to ``r`` is taken in ``r+1``, after the access commits, so its
 handler issues in ``r+8``. A misaligned peripheral access traps without a bus
 access.
 
+Slave writes into ITCM
+----------------------
+
+The slave port writes ITCM only in a slot cycle ``s``, in both arbiter modes.
+In strict mode the slot counter opens the slot for a waiting write at its
+next count of 15. The BTIC is flushed in ``s`` and the hart refetches from
+the pc after its last commit. The instructions in EX, MEM and WB in ``s`` are
+dropped in the first unfrozen cycle after ``s`` without committing, and a
+divide in flight is abandoned and issued again later. The refetch is a WB
+redirect anchored at ``s`` with K = 3, so when no other cycle is frozen the
+next instruction issues in ``s+4``.
+
+A peripheral access in WB is the one exception, because it may already be on
+the bus. When the instruction in WB in cycle ``s`` is a peripheral access that
+goes out (neither it nor the older instruction of its pair traps), in its
+first WB cycle or while it waits for its response, it is not dropped. It
+commits in ``r+1`` together with its partner, as above, and the refetch then
+leaves as a WB redirect anchored at ``r+1`` to the pc after the access, again
+with K = 3. An interrupt that is taken in ``r+1`` wins over this refetch. Its
+entry keeps the timing of *Interrupts* and ``mepc`` is the pc after the
+access, while the write and the flush stay as made.
+
+When a slave write lands relative to its AXI handshakes is given in
+*AXI4 slave port*, section *ITCM writes*.
+
 Interrupts
 ----------
 
