@@ -4,3 +4,4 @@ dv/tb/ams_tb_dma.sv
 dv/tb/ams_tb_irq.sv
 dv/tb/ams_tb_debug.sv
 dv/tb/ams_tb.sv
+-f dv/cov/cover.f

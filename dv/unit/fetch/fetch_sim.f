@@ -15,3 +15,4 @@ rtl/fetch/ams_btic_checker.sv
 rtl/fetch/ams_btic_bind.sv
 dv/unit/fetch/tb_fetch_pkg.sv
 dv/unit/fetch/tb_fetch.sv
+dv/cov/ams_fetch_cover.sv

@@ -1,3 +1,4 @@
 -f rtl/irq/irq.f
 -f rtl/irq/irq_checkers.f
 dv/unit/irq/tb_irq.sv
+dv/cov/ams_irq_cover.sv

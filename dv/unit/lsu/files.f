@@ -7,3 +7,4 @@ rtl/tcm/ams_secded_dec.sv
 -f rtl/core/lsucsr.f
 -f rtl/core/lsucsr_checkers.f
 dv/unit/lsu/tb_lsu.sv
+dv/cov/ams_lsu_cover.sv

@@ -4,3 +4,4 @@ rtl/core/ams_div.sv
 rtl/core/ams_mul_checker.sv
 rtl/core/ams_div_checker.sv
 dv/unit/muldiv/tb_muldiv.sv
+dv/cov/ams_muldiv_cover.sv

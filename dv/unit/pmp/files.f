@@ -2,3 +2,4 @@
 dv/unit/pmp/tb_pmp_pkg.sv
 dv/unit/pmp/tb_pmp.sv
 dv/unit/pmp/tb_pmp_small.sv
+dv/cov/ams_pmp_cover.sv

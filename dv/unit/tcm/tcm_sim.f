@@ -7,3 +7,4 @@ rtl/tcm/ams_dtcm_bind.sv
 rtl/tcm/ams_tcm_scrub_bind.sv
 dv/unit/tcm/tcm_tb_pkg.sv
 dv/unit/tcm/tb_tcm.sv
+dv/cov/ams_tcm_cover.sv

@@ -1,0 +1,13 @@
+dv/cov/ams_tcm_cover.sv
+dv/cov/ams_slave_cover.sv
+dv/cov/ams_master_cover.sv
+dv/cov/ams_irq_cover.sv
+dv/cov/ams_pmp_cover.sv
+dv/cov/ams_debug_cover.sv
+dv/cov/ams_csr_cover.sv
+dv/cov/ams_lsu_cover.sv
+dv/cov/ams_issue_cover.sv
+dv/cov/ams_decoder_cover.sv
+dv/cov/ams_muldiv_cover.sv
+dv/cov/ams_fetch_cover.sv
+dv/cov/ams_top_cover.sv
