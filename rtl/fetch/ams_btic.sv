@@ -2,9 +2,7 @@
 // one target and is looked up in IF1 by halfword address. A miss opens a
 // pending fill that picks its victim at once and collects the halfwords as
 // they leave IF3. The fill writes its entry once its transfer has committed
-// and its target has issued, and a redirect or flush before that drops it and
-// restores the round-robin pointer, so every hit holds 16 bytes and follows
-// the program alone.
+// and its target has issued, and a redirect or flush before that drops it.
 module ams_btic
   import ams_pkg::*;
   import ams_fetch_pkg::*;
@@ -29,7 +27,7 @@ module ams_btic
     // Back end and slave port
     input logic stream_end_i,  // back end redirect
     input btic_notice_t notice_i,
-    input logic target_issued_i,  // the target of the last missed transfer issued a cycle ago
+    input logic target_issued_i,  // a missed transfer's target issued, a cycle late
     input logic slave_flush_i,  // acts in frozen cycles too
     // mbticsel and mbtictag
     input logic [INDEX_W-1:0] csr_index_i,
@@ -74,7 +72,7 @@ module ams_btic
     return FILL_W'(32'(base) + step);
   endfunction
 
-  // Age of each slot from the head, and the youngest live fill
+  // Fill ages and the youngest fill
   logic [BTIC_FILLS-1:0][FILL_W-1:0] fill_age;
   logic [    FILL_W-1:0]             fill_youngest;
 
@@ -135,8 +133,7 @@ module ams_btic
     end
   end
 
-  // Victim of a miss: a locked entry with the target's tag, else the first
-  // unlocked entry from the round-robin pointer on
+  // Victim of a miss
   logic [ENTRIES-1:0] locked_match;
   logic               victim_locked;
   logic [INDEX_W-1:0] victim_locked_index;
@@ -183,7 +180,7 @@ module ams_btic
   end
 
   // ---------------------------------------------------------------------------
-  // Supply: the hit's halfwords laid out as packets from the target's packet
+  // Hit halfwords as packets
   // ---------------------------------------------------------------------------
 
   always_comb begin
@@ -294,14 +291,13 @@ module ams_btic
   assign commit_slot = fill_slot(fill_head_q, 32'(committed_count));
   assign discard_now = en_i && notice_i.discard;
 
-  // A fill is released once its target has issued. Its transfer committed
-  // before that, so the released fills are the oldest committed ones.
+  // Release in program order
   assign release_now = (en_i || slave_flush_i) && target_issued_i && released_count < committed_count;
   assign release_slot = fill_slot(fill_head_q, 32'(released_count));
 
-  // A redirect or a flush drops every fill that is not released, committed
-  // or not. A released fill already holds its 16 bytes, because the fill
-  // has them by the time the release rule lets the target issue.
+  // A redirect drops every fill that is not released, even one whose bytes
+  // are all in, so that the model can tell which fills survive from the
+  // program alone. A released fill is always complete.
   always_comb begin
     kept = fill_count_q;
     if (discard_now) begin
@@ -314,15 +310,14 @@ module ams_btic
     committed_after = fill_committed_q;
     released_after  = fill_released_q;
     if (collect_now && collect_close) open_after[fill_youngest] = 1'b0;
-    // A redirect ends the stream. The fill closes when it reaches fetch, a
-    // cycle after the discard, so that the packet IF3 held in the discard
-    // cycle still reaches a fill whose transfer has committed.
+    // The fill closes when the redirect reaches fetch, a cycle after the
+    // discard, so that the packet IF3 held in the discard cycle still gets in.
     if (en_i && stream_end_i) open_after = '0;
     if (commit_now) committed_after[commit_slot] = 1'b1;
     if (release_now) released_after[release_slot] = 1'b1;
   end
 
-  // The oldest fill writes its entry once released and closed
+  // Oldest fill retires
   assign retire_now = fill_count_q != '0 && released_after[fill_head_q]
                     && (!open_after[fill_head_q] || flush_any) && (en_i || slave_flush_i);
 
@@ -420,7 +415,7 @@ module ams_btic
     end
   end
 
-  // Round-robin pointer: moved by a miss, put back by a discard
+  // Round-robin pointer
   logic              pointer_restore;
   logic [FILL_W-1:0] pointer_restore_slot;
 
@@ -497,7 +492,7 @@ module ams_btic
     end
   end
 
-  // Read layout: tag bits 31:2, valid in bit 1, lock in bit 0
+  // mbtictag read value
   assign csr_rdata_o = {
     entry_tag_q[csr_index_i][31:2], entry_valid_q[csr_index_i], entry_lock_q[csr_index_i]
   };

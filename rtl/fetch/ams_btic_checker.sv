@@ -1,4 +1,4 @@
-// Assertions on the BTIC: freshness, fill order and the lookup
+// BTIC assertions
 
 // The checker looks at a few fields of wide signals
 /* verilator lint_off UNUSEDSIGNAL */
@@ -80,8 +80,7 @@ module ams_btic_checker
   one_source_per_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones({entry_hit, fill_hit}) <= 1);
 
-  // Fills commit in program order: a commit always finds an uncommitted
-  // fill, and the committed ones are the oldest
+  // Fills commit in program order
   commit_finds_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     en_i && notice_i.commit |-> committed_count < fill_count_q);
@@ -101,7 +100,7 @@ module ams_btic_checker
   committed_fills_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed_prefix);
 
-  // Released fills are the oldest committed ones
+  // Release in program order
   logic released_prefix;
 
   always_comb begin
@@ -118,7 +117,7 @@ module ams_btic_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) released_prefix);
 
   // A hit costs K = 0 only when it supplies 16 bytes or the stream's next
-  // transfer, so no entry or fill that a hit can reach may hold less
+  // transfer, so no entry or fill that a hit can reach may hold less.
   hit_is_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_valid_i && lookup_hit_o |-> hit_line.count == BTIC_COUNT_W'(BTIC_HW)
@@ -129,7 +128,7 @@ module ams_btic_checker
     retire_write && !flush_any |-> retire_line.count == BTIC_COUNT_W'(BTIC_HW)
                                    || retire_line.transfer);
 
-  // Fills left after a redirect all have their target issued
+  // Only released fills survive a redirect
   discard_keeps_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     en_i && notice_i.discard |=> (fill_live_q & ~fill_released_q) == '0);

@@ -1,11 +1,8 @@
-// Front end: IF1 to IF3, the BTIC, the fetch queue and the aligner. IF1
-// reads the packet at a redirect target and the next one, then one packet a
-// cycle, as long as the queue, IF2 and IF3 together have room for what it
-// reads. IF2 takes the raw words and their syndromes, and IF3 corrects them,
-// predecodes them and registers the redirect of the first predicted-taken
-// transfer, whose target IF1 looks up in the BTIC before it reads. A vector
-// redirect reads one word of the interrupt vector table instead, and IF3
-// sends IF1 on to the handler address it holds.
+// Fetch front end, from the ITCM read to the two instructions offered to ID.
+// IF1 reads a redirect target and the packet after it, then one packet a
+// cycle. IF2 takes the raw words and their syndromes, and IF3 corrects and
+// predecodes them and sends the first predicted-taken transfer's target back
+// to IF1, which looks it up in the BTIC before it reads.
 module ams_fetch
   import ams_pkg::*;
   import ams_fetch_pkg::*;
@@ -56,7 +53,7 @@ module ams_fetch
   localparam int unsigned COUNT_W = $clog2(QUEUE_SLOTS + 1);
   localparam int unsigned CREDIT_W = $clog2(QUEUE_SLOTS + 8);
 
-  // Cross-stage signals
+  // Between stages
   logic                      lookahead_valid;
   logic        [       31:1] lookahead_target;
   logic        [COUNT_W-1:0] queue_count;
@@ -326,8 +323,7 @@ module ams_fetch
     end
   end
 
-  // Vector word: the handler address, or the trap vector when the entry lies
-  // outside ITCM or has an uncorrectable error
+  // Handler address from the vector word, or the trap vector for a bad entry
   logic [31:1] if3_vector_word;
 
   assign if3_vector_word = if3_start_q[1] ? if3_corrected[0][63:33] : if3_corrected[0][31:1];
@@ -459,9 +455,8 @@ module ams_fetch
     end
   end
 
-  // A missed transfer's fill is released once the next instruction, its
-  // target, has issued. The issue count comes late in the cycle, so the BTIC
-  // sees the release a cycle later.
+  // Target of a missed transfer issued. The issue count comes late in the
+  // cycle, so we register it and the BTIC sees the release a cycle later.
   logic [1:0] btic_issue_miss;
   logic       btic_miss_issued_q;
   logic       btic_target_issued_q;

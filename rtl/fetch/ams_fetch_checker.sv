@@ -1,4 +1,4 @@
-// Assertions on the fetch queue, the in-flight budget and the ports
+// Fetch queue, budget and port assertions
 
 // The checker looks at a few fields of wide ports
 /* verilator lint_off UNUSEDSIGNAL */
@@ -56,7 +56,7 @@ module ams_fetch_checker
   queue_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(queue_count) <= 4'(QUEUE_SLOTS));
 
-  // In-flight budget: the queue plus one packet held in IF3
+  // In-flight budget
   in_flight_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight <= 4'(QUEUE_SLOTS + 1));
 
@@ -77,8 +77,7 @@ module ams_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (redirect_i.valid || freeze_i) |-> id_issue_cnt_i == 2'd0);
 
-  // BTIC lookup: one a cycle, only with an empty IF3, never beside an IF3
-  // push, and a miss with every fill in use waits in IF1
+  // BTIC lookup
   one_lookup_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(btic_hit_take && btic_miss_take));
 

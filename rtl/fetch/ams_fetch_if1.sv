@@ -1,7 +1,7 @@
-// IF1 of the fetch path: picks the next read address, runs the BTIC lookup
-// of a lookahead target and requests the ITCM. A back end redirect wins, then
-// the lookup's hit or miss, then the stored address. A read goes out only
-// when the queue, IF2 and IF3 have room for what it brings.
+// IF1 picks the next read address, looks a lookahead target up in the BTIC
+// and requests the ITCM. A back end redirect wins, then the lookup's hit or
+// miss, then the stored address. A read goes out only when the queue, IF2 and
+// IF3 have room for what it brings.
 module ams_fetch_if1
   import ams_pkg::*;
   import ams_fetch_pkg::*;

@@ -3,17 +3,17 @@ package ams_fetch_pkg;
 
   import ams_pkg::*;
 
-  // Packet address: byte address bits 31:3
+  // Packet address, byte address bits 31:3
   localparam int unsigned PACKET_AW = 32 - TCM_BYTE_OFFSET_W;
   localparam int unsigned HALFWORD_W = 16;
 
-  // IF3 window: the halfword carried from the previous packet, then two packets
+  // IF3 window, the carried halfword and two packets
   localparam int unsigned WINDOW_HW = 1 + 2 * PACKET_SLOTS;
 
   typedef logic [PACKET_AW-1:0] packet_addr_t;
   typedef logic [PACKET_SLOTS-1:0] hw_mask_t;
 
-  // BTIC line: the halfwords of the stream from a target on
+  // BTIC line
   localparam int unsigned BTIC_HW = 8;
   localparam int unsigned BTIC_COUNT_W = 4;
   localparam int unsigned BTIC_PACKETS = 3;
@@ -69,7 +69,7 @@ package ams_fetch_pkg;
   // Notices from the back end
   typedef struct packed {
     logic commit;   // a predicted-taken transfer that missed commits
-    logic discard;  // back end redirect: drop the fills that have not committed
+    logic discard;  // back end redirect
     logic flush;    // fence.i or a store into ITCM commits
   } btic_notice_t;
 
@@ -79,8 +79,7 @@ package ams_fetch_pkg;
     logic [31:0] offset;
   } fetch_prediction_t;
 
-  // jal, c.j, c.jal and backward conditional branches are taken. A 16-bit
-  // form only looks at instr[15:0].
+  // Static rule. A 16-bit form only looks at instr[15:0].
   function automatic fetch_prediction_t static_prediction(logic [31:0] instr);
     fetch_prediction_t prediction;
     prediction = '0;

@@ -1,8 +1,8 @@
 // IF3 lookahead decoder. It finds the instruction boundaries in up to two
-// packets, starting from the target halfword of a new stream or from the
-// halfword carried from the previous packet, and applies the static rule to
-// every instruction. The first predicted-taken transfer wins: the halfwords
-// after it are dropped and its target, from its own adder, becomes the redirect.
+// packets, from the target halfword of a new stream or the halfword carried
+// from the previous packet, and applies the static rule to each instruction.
+// The first predicted-taken transfer wins, and the halfwords after it are
+// dropped. Its target, from its own adder, becomes the redirect.
 module ams_fetch_predecode
   import ams_pkg::*;
   import ams_fetch_pkg::*;
