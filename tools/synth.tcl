@@ -1,6 +1,7 @@
 # Synthesis of the whole design at the ASAP7 slow corner with gatesyn.
-# Usage (make synth): gatesyn tools/synth.tcl OUT_DIR FILES.f TOP SDC THREADS
-lassign $argv out_dir file_list top sdc threads
+# Usage: gatesyn tools/synth.tcl OUT_DIR FILES.f TOP SDC THREADS [STAGES_DIR]
+# STAGES_DIR keeps the steps of synthesis for the equivalence check.
+lassign $argv out_dir file_list top sdc threads stages_dir
 file mkdir $out_dir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -26,7 +27,12 @@ close $fh
 set_design_rules -same_polarity
 read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions {*}$sources
 read_sdc $sdc
-synthesize -effort medium -goal speed
+if {$stages_dir ne ""} {
+  file mkdir $stages_dir
+  synthesize -effort medium -goal speed -stages $stages_dir
+} else {
+  synthesize -effort medium -goal speed
+}
 
 report_design_area
 report_worst_slack -max
