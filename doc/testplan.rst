@@ -34,8 +34,10 @@ target                 what it runs
                        the slow corner
 ``ipc``                the FOC step, reporting instructions per cycle against 1.25
 ``model-*``            the programs of one group on the reference model alone
-``qemu-check``         the ISA and BTIC programs on the reference model and on QEMU,
-                       commit by commit
+``qemu-check``         the ISA, BTIC and PMP programs on the reference model and on
+                       QEMU, commit by commit
+``random-cover``       counts of what the random programs with traffic reached,
+                       against floors
 ``formal``             the proofs at small sizes and the simulator forms of their
                        extra checkers
 ``coverage``           line and branch coverage of the RTL under Verilator over the
@@ -315,9 +317,10 @@ runs every program below on fixed seeds, starting from a random state.
        ``irq_dma_strict.S`` in ``dv/tests/cases/irq/``
      - covered
    * - PMP checks on fetch (IF2 and BTIC hits), loads and stores, locks and
-       MPRV
-     - ``pmp_data.S``, ``pmp_exec.S``, ``pmp_lock.S``, ``pmp_mprv.S`` in
-       ``dv/tests/cases/pmp/``
+       MPRV, misaligned accesses to refused words
+     - ``pmp_data.S``, ``pmp_exec.S``, ``pmp_lock.S``, ``pmp_misaligned.S``,
+       ``pmp_mprv.S`` in ``dv/tests/cases/pmp/``, all but
+       ``pmp_misaligned.S`` also against QEMU
      - covered
    * - debug halt, resume, step, ``ebreak``, breakpoints, register access,
        have-reset, halts held back by an entry or an ``mret``, halts against
@@ -341,6 +344,14 @@ runs every program below on fixed seeds, starting from a random state.
        ``dv/tests/cases/periph/`` with the testbench's bus model, and random
        programs with peripheral accesses
      - covered
+   * - random code with interrupts (levels, edges, priorities, threshold
+       writes, nesting, tail chains, ``wfi``), DMA traffic in both TCMs in
+       both arbiter modes, peripheral latencies and errors, and debug halts,
+       steps and resumes, all at once
+     - ``random_traffic_1`` to ``random_traffic_24`` from
+       ``dv/scripts/gen_random.py --traffic``, with ``make random-cover``
+       counting what the set reached
+     - covered, except DMA writes into ITCM while the hart runs
 
 Top-level cover points:
 
@@ -383,7 +394,8 @@ Corner cases of the requirements
        ``dv/tests/cases/timing/ecc_fetched_not_executed.S``
      - covered
    * - a new interrupt arriving as ``mret`` tail-chains
-     - ``dv/tests/cases/irq/irq_chain.S``
+     - ``dv/tests/cases/irq/irq_chain.S``, and at random points in the
+       random programs with traffic
      - covered
 
 Formal properties

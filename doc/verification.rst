@@ -510,14 +510,13 @@ program                   what it shows
 PMP programs (``dv/tests/cases/pmp/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``pmp_data``, ``pmp_exec``, ``pmp_lock`` and ``pmp_mprv`` set PMP entries
-and run U-mode and M-mode code against them, checking their own traps and
-memory contents. *PMP check* describes what each covers. The model applies
-the same rules, so every refused access is also checked as a trap at its
-cycle. ``make model-pmp`` runs them on the model alone. They are not
-cross-checked with QEMU, which reports a misaligned access in a refused
-region as an access fault and refuses a 32-bit fetch at a halfword offset
-that the hart allows.
+``pmp_data``, ``pmp_exec``, ``pmp_lock``, ``pmp_misaligned`` and
+``pmp_mprv`` set PMP entries and run U-mode and M-mode code against them,
+checking their own traps and memory contents. *PMP check* describes what each
+covers. The model applies the same rules, so every refused access is also
+checked as a trap at its cycle. ``make model-pmp`` runs them on the model
+alone, and ``make qemu-check`` compares all but ``pmp_misaligned`` with QEMU
+(see *QEMU cross-check* below).
 
 Random programs
 ~~~~~~~~~~~~~~~
@@ -528,6 +527,83 @@ that transfers find the BTIC on later passes. The fault seeds add misaligned
 and out-of-map accesses and BTIC locks. ``test-top`` runs them in the
 testbench, ``make model-random`` on the model and ``make qemu-check-random``
 the fault-free ones on QEMU.
+
+The programs ``random_traffic_1`` to ``random_traffic_24``
+(``RANDOM_TRAFFIC_SEEDS`` in ``dv/sw/sw.mk``) run the same kind of code with
+everything around the hart busy at once. The generator's ``--traffic``
+option draws the following from the seed and writes it on the program's
+``tb-args`` line, so the testbench models run it and the model is told of it
+like for any directed program:
+
+==========================  ===========================================================
+part                        what each seed draws
+==========================  ===========================================================
+interrupt sources           four to seven sources at random numbers, each level or
+                            edge, with a priority from 1 to 15 (a quarter share one
+                            with another source, for ties) and a handler that is plain,
+                            nesting (saves ``mepc``, ``mstatus`` and ``mirqlevel`` and
+                            sets MIE again) or raises an ``ecall``
+line schedule               single pulses, groups that rise together, a second source
+                            while the first handler runs, and level lines held for up
+                            to 200 cycles, so that entries, nesting and tail chains
+                            (also a source that arrives as the ``mret`` chains) come
+                            at random points of the code
+heartbeat                   one more enabled source at priority 0, which never
+                            requests but ends a waiting ``wfi``. It pulses every 150
+                            to 450 cycles and stays high from the end of the schedule
+                            on, so no ``wfi`` can wait for ever
+thread                      ``wfi``, threshold writes (0 to 15) and short stretches
+                            with MIE or MEIE clear, mixed into the random code
+arbiter mode                odd seeds switch slot mode on at the start and toggle
+                            ``mtcmarb`` now and then, even seeds stay in strict mode;
+                            the slot counter's phase in cycle 0 is drawn
+DMA                         traffic in both TCMs with random delays and ready rates,
+                            DECERR bursts, single and double errors in its regions,
+                            overlapping reads, and in some seeds ITCM writes while the
+                            hart is held in reset (``+dma_hold``)
+peripheral bus              on even seeds only, loads and stores at a latency of 1 to
+                            8 cycles, with SLVERR, DECERR and misaligned accesses in
+                            the fault seeds (slot mode with peripheral accesses is not
+                            modelled yet)
+debug                       three seeds in four halt the hart at a random cycle and
+                            then again some cycles after each resume, read and write
+                            registers and CSRs through the port, and step one to four
+                            instructions
+==========================  ===========================================================
+
+Every program ends with a loop on ``mcycle`` until the drawn end cycle, which
+lies after the last line change and after the latest the debug script can
+end, so every part of the draw reaches the hart. Slave writes into ITCM
+while the hart runs are not drawn yet, since the model does not predict
+their refetch. The handlers keep their own frame below the thread's stack,
+and the debug module writes only registers that no handler or trap handler
+holds an address or a saved value in.
+
+The commit trace of these runs is on (``+trace``), and ``make random-cover``
+(part of ``make test``) counts from the logs what the whole set reached:
+interrupt entries, tail chains, nested entries, entries from U-mode and from
+a waiting ``wfi``, ``wfi`` that waited, threshold writes, debug halts and
+steps, DMA bursts, programs in slot mode and with ITCM DMA in reset,
+peripheral accesses and error responses. Each count has a floor in
+``dv/scripts/random_cover.py``, and a count below it fails the target.
+
+QEMU cross-check
+~~~~~~~~~~~~~~~~
+
+``make qemu-check`` runs the ISA, BTIC and PMP programs on the model and on
+QEMU and compares them commit by commit, and ``make qemu-check-random`` does
+the same for the random programs without faults. The programs left out are
+listed in ``QEMU_SKIP`` in ``dv/model/model.mk``, each with its reason.
+Among them is ``pmp_misaligned``, because QEMU takes the access fault ahead of
+the misaligned trap where the hart takes the misaligned trap first, a choice
+the privileged specification leaves open (*PMP check*).
+
+A fetch that faults is a commit of the model, with its cause and ``mtval``,
+while QEMU logs the trap between two instructions. ``qemu_check.py`` therefore
+pairs a fetch fault of the model with the trap that QEMU logged after the
+previous instruction, and compares its ``mepc`` and ``mtval``. Without this
+pairing every instruction access fault looked like a disagreement, which is
+why the PMP programs were once left out of the cross-check.
 
 Running
 -------
@@ -541,6 +617,8 @@ command                                    what it does
                                            ``N passed, M failed``
 ``make run-top PROGRAM=name``              one program
 ``make ipc``                               FOC run and its IPC against the 1.25 target
+``make random-cover``                      the counts of the random programs with traffic
+                                           against their floors
 ``make tb-verilator``                      the same testbench built by Verilator
 ``make coverage-build``                    the Verilator build with line and user coverage
 =========================================  ==================================================
@@ -559,9 +637,18 @@ and the interrupt controller wired in).
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           120 passed, 0 failed, with the peripheral and PMP
-                            programs, the peripheral random programs and
-                            ``tb_catches_bus_latency``
+``make test-top``           157 passed, 0 failed, and ``random_traffic_24`` failing
+                            as listed in ``dv/tb/known_failures.txt`` (the model
+                            takes an interrupt whose level line dropped while a
+                            peripheral store waited, see the list for the cycles)
+``make random-cover``       every floor met over the 24 programs with traffic:
+                            1299 interrupt entries, 632 tail chains (36 to a line
+                            that rose in the last four cycles), 51 nested entries,
+                            48 entries from U-mode, 63 from a waiting ``wfi``, 97
+                            ``wfi`` that waited, 241 threshold writes, 109 debug
+                            halts and 98 steps, 5664 DMA bursts, 12 programs in
+                            slot mode and 9 with ITCM DMA in reset, 729 peripheral
+                            accesses and 27 error responses
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
                             misses and 19 mispredicts or ``jalr``
@@ -573,7 +660,8 @@ target                      result
 ``model-random``
 ``make qemu-check``,        every program agrees with QEMU up to its end or to
 ``qemu-check-random``       the first transfer that depends on a value QEMU
-                            implements differently
+                            implements differently, the four PMP programs in it
+                            to their end
 ``make test-csr``           passes on three seeds and from a random initial state
 ``make tb-verilator``       builds, and ``alu_pairs``, ``csr_rules``,
                             ``btic_tag_read``, ``irq_ecall_level``,

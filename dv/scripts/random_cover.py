@@ -24,6 +24,7 @@ CSRW_MASK = 0xFFF0707F
 FLOORS = {
     "interrupt entries": 300,
     "tail chains": 20,
+    "chains to a line that rose just before": 5,
     "nested entries": 10,
     "entries from U-mode": 5,
     "entries that end a wfi": 5,
@@ -63,6 +64,12 @@ def count(log, elf, source, nm, totals):
         totals["programs in slot mode"] += 1
     if "+dma_hold=" in text:
         totals["programs with ITCM DMA in reset"] += 1
+    rises = {}
+    schedule = re.search(r"\+irq=(\S+)", text)
+    for item in schedule.group(1).split(",") if schedule else []:
+        cycle, number, level = (int(field) for field in item.split(":"))
+        if level:
+            rises.setdefault(table.get(f"random_irq_{number}"), []).append(cycle)
 
     depth = 0
     previous = None
@@ -100,6 +107,10 @@ def count(log, elf, source, nm, totals):
                 totals["interrupt entries"] += 1
                 if in_handler and previous[1] == MRET:
                     totals["tail chains"] += 1
+                    # The line changed after the edge of C and shows from C + 2
+                    shown = [c + 2 for c in rises.get(pc, []) if c + 2 <= previous[2]]
+                    if shown and previous[2] - max(shown) <= 4:
+                        totals["chains to a line that rose just before"] += 1
                 else:
                     if depth > 0:
                         totals["nested entries"] += 1
@@ -148,7 +159,7 @@ def main():
     for name, floor in FLOORS.items():
         verdict = "ok" if totals[name] >= floor else "MISSED"
         missed += totals[name] < floor
-        print(f"  {name:28s} {totals[name]:7d}  (at least {floor}) {verdict}")
+        print(f"  {name:40s} {totals[name]:7d}  (at least {floor}) {verdict}")
     return 1 if missed else 0
 
 
