@@ -528,9 +528,11 @@ and out-of-map accesses and BTIC locks. ``test-top`` runs them in the
 testbench, ``make model-random`` on the model and ``make qemu-check-random``
 the fault-free ones on QEMU.
 
-The programs ``random_traffic_1`` to ``random_traffic_24``
-(``RANDOM_TRAFFIC_SEEDS`` in ``dv/sw/sw.mk``) run the same kind of code with
-everything around the hart busy at once. The generator's ``--traffic``
+The programs ``random_traffic_1`` to ``random_traffic_24``, ``_38`` and
+``_40`` (``RANDOM_TRAFFIC_SEEDS`` in ``dv/sw/sw.mk``) run the same kind of
+code with everything around the hart busy at once. Seeds 38 and 40 are the
+two that failed in a wider run over seeds 25 to 48, and they stay in the
+set. The generator's ``--traffic``
 option draws the following from the seed and writes it on the program's
 ``tb-args`` line, so the testbench models run it and the model is told of it
 like for any directed program:
@@ -637,18 +639,21 @@ and the interrupt controller wired in).
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           157 passed, 0 failed, and ``random_traffic_24`` failing
-                            as listed in ``dv/tb/known_failures.txt`` (the model
+``make test-top``           157 passed, 0 failed, and ``random_traffic_24``, ``_38``
+                            and ``_40`` failing as listed in
+                            ``dv/tb/known_failures.txt``. In the first two the model
                             takes an interrupt whose level line dropped while a
-                            peripheral store waited, see the list for the cycles)
-``make random-cover``       every floor met over the 24 programs with traffic:
-                            1299 interrupt entries, 632 tail chains (36 to a line
+                            peripheral access waited, and in the third it chains an
+                            ``mret`` that the debug module steps
+``make random-cover``       every floor met over the 26 programs with traffic:
+                            1326 interrupt entries, 645 tail chains (37 to a line
                             that rose in the last four cycles), 51 nested entries,
-                            48 entries from U-mode, 63 from a waiting ``wfi``, 97
-                            ``wfi`` that waited, 241 threshold writes, 109 debug
-                            halts and 98 steps, 5664 DMA bursts, 12 programs in
+                            48 entries from U-mode, 64 from a waiting ``wfi``, 99
+                            ``wfi`` that waited, 246 threshold writes, 114 debug
+                            halts and 107 steps, 5664 DMA bursts, 12 programs in
                             slot mode and 9 with ITCM DMA in reset, 729 peripheral
-                            accesses and 27 error responses
+                            accesses and 29 error responses. The failing runs count
+                            up to their stop
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
                             misses and 19 mispredicts or ``jalr``
