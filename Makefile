@@ -27,6 +27,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include formal/formal.mk
+include pnr/pnr.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab synth clean
 

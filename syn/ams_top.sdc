@@ -1,18 +1,76 @@
 # Amidships-MCU timing constraints: one core clock at 400 MHz
 set clock_period 2500
-set io_fraction_max 0.6
-set io_fraction_min 0.05
 
-create_clock -name core_clk -period $clock_period [get_ports clk_i]
+# A unit without clk_i (the PMP check) is timed against the clock as a virtual one
+create_clock -name core_clk -period $clock_period [get_ports -quiet clk_i]
 set_clock_uncertainty 50 [get_clocks core_clk]
 
-# Both AXI ports, interrupts, debug and configuration are synchronous to clk_i.
-# Separate minimum and maximum delays on every data port.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni core_rst_ni}]]
-set_input_delay -max [expr {$clock_period * $io_fraction_max}] -clock core_clk $data_inputs
-set_input_delay -min [expr {$clock_period * $io_fraction_min}] -clock core_clk $data_inputs
-set_output_delay -max [expr {$clock_period * $io_fraction_max}] -clock core_clk [all_outputs]
-set_output_delay -min [expr {$clock_period * $io_fraction_min}] -clock core_clk [all_outputs]
+# Port budgets as shares of the period
+# The AXI interconnect, the interrupt fabric and the debug module run on clk_i
+# and take 60 % of the cycle outside the chip, which leaves us 40 % on each
+# chip port. The 5 % minimum stands for their fastest flop and wire. A unit
+# laid out alone sees 30 % outside it on its ports to other units, a budget
+# rather than the real neighbour, so a path through two units is timed in full
+# only by the whole chip's synthesis.
+set chip_share_max 0.6
+set chip_share_min 0.05
+set unit_share_max 0.3
+set unit_share_min 0.05
 
-# The resets go through reset synchronizers inside; their assertion is asynchronous
-set_false_path -from [get_ports {rst_ni core_rst_ni}]
+set chip_port_names {s_axi_* m_axi_* irq_i* dbg_* boot_addr_i* hart_id_i* sleep_o* ecc_uncorrectable_o*}
+set top_resets [get_ports -quiet core_rst_ni]
+set whole_chip [expr {[llength $top_resets] > 0}]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk_i rst_ni core_rst_ni}]]
+set data_outputs [all_outputs]
+if {$whole_chip} {
+  set chip_inputs $data_inputs
+  set chip_outputs $data_outputs
+  set unit_inputs {}
+  set unit_outputs {}
+} else {
+  set chip_ports [get_ports -quiet $chip_port_names]
+  set chip_inputs {}
+  set unit_inputs {}
+  foreach port $data_inputs {
+    if {[lsearch -exact $chip_ports $port] >= 0} {
+      lappend chip_inputs $port
+    } else {
+      lappend unit_inputs $port
+    }
+  }
+  set chip_outputs {}
+  set unit_outputs {}
+  foreach port $data_outputs {
+    if {[lsearch -exact $chip_ports $port] >= 0} {
+      lappend chip_outputs $port
+    } else {
+      lappend unit_outputs $port
+    }
+  }
+}
+
+# Separate minimum and maximum delays on every data port
+foreach {ports share_max share_min kind} [list \
+    $chip_inputs $chip_share_max $chip_share_min input \
+    $unit_inputs $unit_share_max $unit_share_min input \
+    $chip_outputs $chip_share_max $chip_share_min output \
+    $unit_outputs $unit_share_max $unit_share_min output] {
+  if {[llength $ports] == 0} {
+    continue
+  }
+  set_${kind}_delay -max [expr {$clock_period * $share_max}] -clock core_clk $ports
+  set_${kind}_delay -min [expr {$clock_period * $share_min}] -clock core_clk $ports
+}
+
+# Resets
+# At the chip pins rst_ni and core_rst_ni are asynchronous and go through the
+# reset synchronizers, so no path from them is timed. Inside the chip a unit's
+# rst_ni comes from a synchronizer flop, and its release is timed like data.
+if {$whole_chip} {
+  set_false_path -from [get_ports {rst_ni core_rst_ni}]
+} elseif {[llength [get_ports -quiet rst_ni]] > 0} {
+  set unit_reset [get_ports rst_ni]
+  set_input_delay -max [expr {$clock_period * $unit_share_max}] -clock core_clk $unit_reset
+  set_input_delay -min [expr {$clock_period * $unit_share_min}] -clock core_clk $unit_reset
+}
