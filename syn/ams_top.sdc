@@ -17,7 +17,9 @@ set chip_share_min 0.05
 set unit_share_max 0.3
 set unit_share_min 0.05
 
-set chip_port_names {s_axi_* m_axi_* irq_i* dbg_* boot_addr_i* hart_id_i* sleep_o* ecc_uncorrectable_o*}
+# Unit ports that are chip pins without a register between. The back end's
+# ecc_uncorrectable_o is registered in ams_top, so it is a unit port.
+set chip_port_names {s_axi_* m_axi_* irq_i* dbg_* boot_addr_i* hart_id_i* sleep_o*}
 set top_resets [get_ports -quiet core_rst_ni]
 set whole_chip [expr {[llength $top_resets] > 0}]
 
