@@ -142,9 +142,10 @@ A misaligned load or store traps as misaligned (``mcause`` 4 or 6, ``mtval``
 the address) wherever it points, also when the PMP would refuse its word.
 The misalignment check comes first in the exception order, so the access
 reads nothing, writes nothing and never reaches the bus, and the PMP check in
-MEM only ever sees naturally aligned accesses. This order is legal: *The
-RISC-V Instruction Set Manual, Volume II: Privileged Architecture* (version
-20211203), section 3.1.15, *Machine Cause Register*, notes under its table of
+MEM only ever sees naturally aligned accesses. The specification allows this
+order. *The RISC-V Instruction Set Manual, Volume II: Privileged
+Architecture* (version 20211203), section 3.1.15, *Machine Cause Register*,
+notes under its table of
 synchronous exception priorities that a load or store address-misaligned
 exception may have either higher or lower priority than a load or store
 access fault. QEMU gives the access fault first, which is why
