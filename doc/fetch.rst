@@ -308,9 +308,10 @@ the fill.
 A fill goes through three steps before it writes its entry. It is committed
 when its transfer commits, released when the transfer's target has issued,
 and closed when it holds its bytes or a redirect ends the stream. Fetch sees
-the release itself: when the last instruction of an issue group is a
+the release itself. When the last instruction of an issue group is a
 predicted-taken transfer that missed, the next issue is its target, and the
-BTIC is told a cycle later, because the issue count comes late in the cycle.
+BTIC hears of it a cycle later because the issue count comes late in the
+cycle.
 The oldest fill writes its entry once it is released and closed. It does not
 when an ``mbtictag`` write to its victim came in between, because that write
 is younger. A miss that finds all four fills in use waits in IF1 until the
@@ -323,11 +324,11 @@ packet, when the target's offset needs one, in the next such cycle. Every
 cycle that loses the ITCM freezes the cycle after it, so that packet is in
 IF3 by the first cycle in which the release rule lets the target issue
 (after two unfrozen cycles), and a released fill holds 16 bytes or its
-transfer. A fill that a redirect or a flush catches before its
-release is dropped, whether or not its bytes happened to arrive early, so
-the model can tell from the program alone (see the BTIC section of
-*Timing*). The common case is an interrupt taken in the transfer's WB cycle,
-which the target can never beat.
+transfer. A fill that a redirect or a flush catches before its release is
+dropped, whether or not its bytes happened to arrive early, so the model can
+tell from the program alone (see the BTIC section of *Timing*). The common
+case is an interrupt taken in the transfer's WB cycle, which the target can
+never beat.
 
 The back end sends three notices (``btic_notice_t``):
 
@@ -357,9 +358,9 @@ Flushes
 into ITCM (``slave_flush_i``), in its own cycle even when that cycle is
 frozen. A flush clears every valid bit and every fill, and locked entries keep
 their tag and lock. A released fill still writes its tag, and one that is not
-released is dropped as at a redirect. Every flush comes with a refetch by the back end, so every
-later lookup in program order sees the cleared BTIC, and a hit never supplies
-bytes fetched before the flush.
+released is dropped as at a redirect. Every flush comes with a refetch by the
+back end, so every later lookup in program order sees the cleared BTIC, and a
+hit never supplies bytes fetched before the flush.
 
 CSRs
 ~~~~
