@@ -106,10 +106,6 @@ and debug tests again at 23cb6bf), and `make formal` and `make mutants` at
 
 - Place and route has not been run, so the timing figure is a pre-layout
   estimate with 37 ps of margin.
-- A BTIC fill cut short by a redirect that does not flush its transfer leaves
-  an entry with fewer than 16 bytes. Later hits on it can offer the target up
-  to 2 cycles after the model's prediction. The fetch unit test counts and
-  excuses these hits, and the top-level suite has not produced one.
 - Fetch ordering is proved only to a bounded depth (7 to 9 cycles from reset,
   10 in one run outside `make formal`), because the proof does not close by
   induction.
