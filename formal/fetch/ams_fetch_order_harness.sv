@@ -12,7 +12,8 @@ module ams_fetch_order_harness
     parameter bit          SMALL_DATA        = 1'b1,
     parameter bit          COVER_HIT         = 1'b0,
     parameter bit          CALM              = 1'b0,
-    parameter bit          CHECK_FRESH       = 1'b0
+    parameter bit          CHECK_FRESH       = 1'b0,
+    parameter bit          COVER_SEQUENCE    = 1'b0
 ) (
     input logic                                         clk_i,
     input logic                                         rst_ni,
@@ -349,6 +350,46 @@ module ams_fetch_order_harness
       if (started && rst_ni) begin
         cover_btic_hit :
         cover (id_instr[0].valid && id_instr[0].btic_hit && id_issue_cnt_i != 2'd0);
+      end
+    end
+  end
+
+  // A miss, its fill written into an entry, a hit on that entry, ID taking
+  // the hit's target and a back end redirect after that
+  if (COVER_SEQUENCE) begin : gen_cover_sequence
+    logic        entry_filled_q;
+    logic        entry_hit_q;
+    logic [31:1] entry_hit_target_q;
+    logic        hit_stream_taken_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_filled_q     <= 1'b0;
+        entry_hit_q        <= 1'b0;
+        entry_hit_target_q <= '0;
+        hit_stream_taken_q <= 1'b0;
+      end else begin
+        if (u_fetch.u_btic.retire_write && !u_fetch.u_btic.flush_any) begin
+          entry_filled_q <= 1'b1;
+        end
+        if (entry_filled_q && u_fetch.btic_supply_now && !redirect.valid
+            && |u_fetch.u_btic.entry_hit) begin
+          entry_hit_q        <= 1'b1;
+          entry_hit_target_q <= u_fetch.btic_lookup_target;
+        end
+        if (entry_hit_q && !freeze_i && !redirect.valid && id_issue_cnt_i != 2'd0
+            && id_instr[0].pc[31:1] == entry_hit_target_q) begin
+          hit_stream_taken_q <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (started && rst_ni) begin
+        cover_entry_filled : cover (entry_filled_q);
+        cover_entry_hit : cover (entry_hit_q);
+        cover_hit_target_taken : cover (hit_stream_taken_q);
+        cover_redirect_after_hit : cover (hit_stream_taken_q && redirect.valid);
       end
     end
   end

@@ -24,7 +24,7 @@ calm_cover: depth 10
 calm_btic_bmc: mode bmc
 calm_btic_bmc: depth 9
 calm_btic_cover: mode cover
-calm_btic_cover: depth 10
+calm_btic_cover: depth 13
 
 [engines]
 miss_bmc: abc bmc3
@@ -40,7 +40,7 @@ calm_btic_cover: smtbmc yices
 miss: read_slang -f formal/fetch/fetch_miss.f --top ams_fetch_order_harness
 btic: read_slang -f formal/fetch/fetch_btic.f --top ams_fetch_order_harness -G COVER_HIT=1 -G CHECK_FRESH=1
 calm: read_slang -f formal/fetch/fetch_miss.f --top ams_fetch_order_harness -G CALM=1
-calm_btic: read_slang -f formal/fetch/fetch_btic.f --top ams_fetch_order_harness -G CALM=1 -G COVER_HIT=1 -G CHECK_FRESH=1
+calm_btic: read_slang -f formal/fetch/fetch_btic.f --top ams_fetch_order_harness -G CALM=1 -G COVER_HIT=1 -G CHECK_FRESH=1 -G COVER_SEQUENCE=1
 prep -top ams_fetch_order_harness
 
 [files]
