@@ -455,5 +455,6 @@ waived, each with its reason in the test column. The table is committed before
 any run, and later draws only add rows. The table holds its first 30 rows.
 When formatting or a split of a module moves a drawn line, its row keeps the
 same fault and is pointed at the same text in its new place (M018 was
-re-indented by the Verible format, and M004 moved when IF1 left ``ams_fetch``
-for a module of its own).
+re-indented by the Verible format, M004 moved when IF1 left ``ams_fetch`` for
+a module of its own, and M005 moved within ``ams_backend`` when its stages
+were split into modules of their own).

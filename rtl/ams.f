@@ -40,6 +40,11 @@ rtl/core/ams_ex_bypass.sv
 rtl/core/ams_wb_commit.sv
 rtl/debug/ams_debug_breakpoint.sv
 rtl/debug/ams_debug.sv
+rtl/core/ams_id_stage.sv
+rtl/core/ams_ex_stage.sv
+rtl/core/ams_mem_wb.sv
+rtl/core/ams_irq_entry.sv
+rtl/core/ams_wb_ctrl.sv
 rtl/core/ams_backend.sv
 rtl/irq/ams_irq_pkg.sv
 rtl/irq/ams_irq_tree.sv

@@ -14,8 +14,8 @@ bind ams_backend ams_backend_checker u_backend_checker (
     .div_busy_unit  (div_busy_unit),
     .div_done       (div_done),
     .div_entry_valid(div_entry_q.valid),
-    .ex_q           (ex_q),
-    .wb_q           (wb_q),
+    .ex_q           (ex_entry),
+    .wb_q           (wb_entry),
     .regfile_we     (regfile_we),
     .regfile_waddr  (regfile_waddr),
     .commit_trace_o (commit_trace_o)

@@ -3,6 +3,8 @@ package ams_backend_pkg;
 
   import ams_pkg::*;
 
+  localparam int unsigned NUM_PIPES = 2;
+
   // mcause code of the external interrupt (with the interrupt bit set)
   localparam logic [4:0] IRQ_CAUSE_EXTERNAL = 5'd11;
 
@@ -85,6 +87,12 @@ package ams_backend_pkg;
   function automatic logic issues_alone(instr_class_e cls);
     return (cls == CLASS_CSR) || (cls == CLASS_FENCE) || (cls == CLASS_FENCE_I) ||
         (cls == CLASS_SYSTEM) || (cls == CLASS_ILLEGAL);
+  endfunction
+
+  // Only M and U exist. The select keeps the privilege that the PMP sees to
+  // those two even before the privilege flops are first reset.
+  function automatic priv_e pmp_priv(priv_e priv);
+    return (priv == PRIV_M) ? PRIV_M : PRIV_U;
   endfunction
 
 endpackage
