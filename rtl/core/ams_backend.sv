@@ -13,7 +13,7 @@ module ams_backend
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
-    // Slot cycle or peripheral wait: every state holds
+    // Every state holds in a slot cycle or peripheral wait
     input  logic                                      freeze_i,
     input  logic                                      start_i,
     input  logic             [            31:0]       boot_addr_i,
@@ -68,8 +68,8 @@ module ams_backend
     output logic                                      irq_chain_take_o,
     output logic                                      irq_exception_o,
     output logic                                      slot_hold_o,
-    // Vector read: the redirect names a vector table entry, and fetch reports
-    // the handler address it read (mtvec when the entry is bad)
+    // Vector read. The redirect names a vector table entry, and fetch returns
+    // the handler address it read, or mtvec when the entry is bad.
     output logic                                      fetch_vector_o,
     output logic             [            31:0]       fetch_trap_vector_o,
     input  logic                                      vector_done_i = 1'b0,
@@ -490,8 +490,6 @@ module ams_backend
   assign pmp_cfg_o  = csr_pmp_cfg;
   assign pmp_addr_o = csr_pmp_addr;
   assign sleep_o    = wfi_wait;
-
-  // Divide and wfi bookkeeping for issue
 
   // Divide waiting for its result after WB
   always_ff @(posedge clk_i or negedge rst_ni) begin

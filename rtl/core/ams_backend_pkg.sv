@@ -50,7 +50,7 @@ package ams_backend_pkg;
     logic        pred_taken;
     logic        ex_redirect;  // mispredict or jalr
     decoded_t    dec;
-    logic [31:0] result;       // ALU result or link; load data from WB on
+    logic [31:0] result;       // ALU result or link, load data from WB on
     logic [31:0] operand;      // CSR operand
     logic [31:0] mem_addr;
     logic [31:0] store_data;

@@ -80,9 +80,7 @@ module ams_lsu
     logic [31:0]            store_data;
   } mem_op_t;
 
-  // ---------------------------------------------------------------------------
   // EX: decode, alignment and read request
-  // ---------------------------------------------------------------------------
 
   logic                   ex_aligned;
   logic                   ex_hit_itcm;
@@ -119,9 +117,7 @@ module ams_lsu
     end
   end
 
-  // ---------------------------------------------------------------------------
   // EX to MEM register
-  // ---------------------------------------------------------------------------
 
   mem_op_t mem_op_d;
   mem_op_t mem_op_q;
@@ -149,9 +145,7 @@ module ams_lsu
     end
   end
 
-  // ---------------------------------------------------------------------------
   // MEM: word select and held copy
-  // ---------------------------------------------------------------------------
 
   // The read data bus shows the word only in the cycle after the read. When
   // that cycle is frozen we keep the word, and every write granted to it by
@@ -195,9 +189,7 @@ module ams_lsu
     end
   end
 
-  // ---------------------------------------------------------------------------
   // MEM: correction
-  // ---------------------------------------------------------------------------
 
   logic [ TCM_DATA_W-1:0] mem_data;
   logic [TCM_CHECK_W-1:0] mem_syndrome;
@@ -214,9 +206,7 @@ module ams_lsu
 
   assign mem_ecc_fault_o = mem_op_q.valid && mem_uncorrectable;
 
-  // ---------------------------------------------------------------------------
   // MEM: PMP check
-  // ---------------------------------------------------------------------------
 
   // The grain is 4 bytes and the access is aligned, so the word that holds it
   // gets the same answer. Checking the word keeps the request legal even for
@@ -233,9 +223,7 @@ module ams_lsu
 
   assign mem_pmp_fault_o   = (mem_op_q.valid || mem_op_q.periph) && !mem_pmp_allow;
 
-  // ---------------------------------------------------------------------------
   // MEM: load align and extend
-  // ---------------------------------------------------------------------------
 
   logic [31:0] mem_load_word;
   logic [15:0] mem_load_half;
@@ -259,9 +247,7 @@ module ams_lsu
     endcase
   end
 
-  // ---------------------------------------------------------------------------
   // MEM: store merge and encode
-  // ---------------------------------------------------------------------------
 
   logic [ WordBytes-1:0] mem_byte_en;
   logic [TCM_DATA_W-1:0] mem_store_lanes;
@@ -300,9 +286,7 @@ module ams_lsu
   assign mem_write = en_i && mem_op_q.valid && mem_op_q.store && !mem_kill_i && !mem_uncorrectable
                    && mem_pmp_allow;
 
-  // ---------------------------------------------------------------------------
   // TCM requests: EX read, or MEM write of a store
-  // ---------------------------------------------------------------------------
 
   logic ex_read;
 
@@ -333,9 +317,7 @@ module ams_lsu
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Error reports
-  // ---------------------------------------------------------------------------
 
   // A store reports the word it writes rather than the corrected old word, so
   // a scrub queued by the report can never put back the bytes it replaced.

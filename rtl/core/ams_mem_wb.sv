@@ -122,8 +122,8 @@ module ams_mem_wb
     end
   end
 
-  // WB as commit and the EX bypass see it: a peripheral load carries the bus
-  // data in its response cycle, and an error response is an access fault
+  // WB as commit and the EX bypass see it. A peripheral load carries the bus
+  // data in its response cycle, and an error response is an access fault.
   assign periph_load_data = load_extend(
       wb_q[1].dec.mem_size, wb_q[1].dec.mem_unsigned, wb_q[1].mem_addr[1:0], periph_rsp_i.rdata
   );

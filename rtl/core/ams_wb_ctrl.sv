@@ -272,7 +272,7 @@ module ams_wb_ctrl
   assign commit_pc_o       = commit_pc;
   assign debug_enter_o     = debug_enter;
 
-  // pc after the last commit; the boot address before the first
+  // pc after the last commit, or the boot address before the first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_pc_q <= '0;

@@ -49,9 +49,7 @@ package ams_pkg;
   localparam int unsigned PACKET_SLOTS = 4;
   localparam int unsigned ISSUE_WIDTH = 2;
 
-  // ---------------------------------------------------------------------------
   // TCM requester interfaces
-  // ---------------------------------------------------------------------------
 
   // One-word request (core data side, initializer, scrubber, slave port).
   // For ITCM, addr[0] is the bank (byte address bit 3).
@@ -90,9 +88,7 @@ package ams_pkg;
     logic [TCM_CHECK_W-1:0] syndrome;
   } tcm_ecc_capture_t;
 
-  // ---------------------------------------------------------------------------
   // Front end to back end
-  // ---------------------------------------------------------------------------
 
   // One aligned instruction offered to ID, slot 0 the older
   typedef struct packed {
@@ -113,9 +109,7 @@ package ams_pkg;
     logic [31:0] target;
   } fetch_redirect_t;
 
-  // ---------------------------------------------------------------------------
   // Decoded instruction
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [3:0] {
     CLASS_ALU     = 4'd0,
@@ -216,9 +210,7 @@ package ams_pkg;
     logic              compressed;
   } decoded_t;
 
-  // ---------------------------------------------------------------------------
   // Privilege, traps and CSRs
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
     PRIV_U = 2'b00,
@@ -329,9 +321,7 @@ package ams_pkg;
     logic       slot_used;      // slave slot taken
   } perf_events_t;
 
-  // ---------------------------------------------------------------------------
   // Commit trace for the testbench, one lane per retiring instruction
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic        valid;       // retired, or trapped (trap set)
@@ -355,9 +345,7 @@ package ams_pkg;
     commit_lane_t lane0;  // older
   } commit_trace_t;
 
-  // ---------------------------------------------------------------------------
   // Helpers
-  // ---------------------------------------------------------------------------
 
   function automatic logic in_itcm(logic [31:0] addr);
     return addr[31:16] == ITCM_BASE[31:16];

@@ -22,7 +22,7 @@ module ams_axi_slave
     input  logic [     7:0] s_axi_awlen_i,
     input  logic [     2:0] s_axi_awsize_i,
     input  logic [     1:0] s_axi_awburst_i,
-    // Exclusive accesses are served as normal ones, cache and protection are ignored
+    // Exclusive accesses are served as normal ones, and cache and protection are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic            s_axi_awlock_i,
     input  logic [     3:0] s_axi_awcache_i,

@@ -91,9 +91,9 @@ module ams_axi_slave_checker
       {s_axi_bid_o, s_axi_bresp_o}
   ));
 
-  // Nothing accepted or offered in reset, nothing accepted before the TCMs are ready.
-  // Checked from the second edge in reset: a flop whose reset input starts low
-  // in simulation sees no falling edge, so it only resets at the first clock.
+  // Quiet in reset and before the TCMs are ready
+  // We check from the second edge in reset, because a flop whose reset input
+  // starts low in simulation sees no falling edge and resets at the first clock.
   quiet_in_reset :
   assert property (@(posedge clk_i)
     !rst_ni ##1 !rst_ni |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o

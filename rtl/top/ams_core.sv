@@ -1,10 +1,10 @@
-// The hart: fetch unit, back end and interrupt controller.
+// The hart, made of the fetch unit, the back end and the interrupt controller.
 // Fetch runs ahead of issue into its queue, and the back end applies the
 // release rule, so the timing seen at commit follows the program alone.
-// Interrupts are taken at WB and enter through the vector table, which fetch
-// reads in the cycles the release rule waits anyway. Debug halts and resumes
-// are taken at WB as well. A peripheral access in WB freezes fetch and the
-// back end alike until its response.
+// Interrupts and debug halts are taken at WB, and an interrupt enters through
+// the vector table, which fetch reads in the cycles the release rule waits
+// anyway. A peripheral access in WB freezes fetch and the back end alike
+// until its response.
 module ams_core #(
     parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
     parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,

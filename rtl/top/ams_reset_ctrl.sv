@@ -1,9 +1,9 @@
 // Reset control for the two reset domains.
 // rst_ni resets everything and is released through a reset synchronizer.
-// core_rst_ni is synchronized on both edges: we first block the hart's
-// requests to the TCM arbiters and the master port, then assert the hart's
-// reset from a flop one cycle later, so a hart reset can never disturb a TCM
-// write or a bus transfer in the middle of a cycle.
+// core_rst_ni is synchronized on both edges. We first block the hart's
+// requests to the TCM arbiters and the master port and assert the hart's
+// reset from a flop one cycle later, so that a hart reset cannot disturb a
+// TCM write or a bus transfer in the middle of a cycle.
 module ams_reset_ctrl (
     input  logic clk_i,
     input  logic rst_ni,
