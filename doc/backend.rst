@@ -10,16 +10,26 @@ stage register, the scoreboard and the release counter hold while
 peripheral access in WB waits for its response.
 
 ===================  ============================================================
-file                 contents
+module               contents
 ===================  ============================================================
-``ams_backend``      stage registers, decoders, register file, EX data path,
-                     load-store unit and its PMP check, multiplier, divider,
-                     CSR file, boot redirect and cycle count
+``ams_backend``      boot redirect and cycle count, fetch redirects, slave write
+                     refetch, issue, register file, divide and ``wfi`` hold of
+                     issue, and the stage modules below
+``ams_id_stage``     decoders, exceptions found in ID, register read addresses
 ``ams_issue``        pairing, scoreboard, store rule, frozen cycles, release rule
+``ams_ex_stage``     EX registers, bypass, ALUs, branch and ``jalr`` resolve,
+                     load-store unit and its PMP check, multiplier, divider,
+                     MEM registers
 ``ams_ex_bypass``    operand select for one source register in EX
+``ams_mem_wb``       load data and access faults in MEM, WB registers,
+                     peripheral access and its wait
+``ams_wb_ctrl``      commit, CSR file, debug and interrupt entry, and the debug
+                     register port's use of the CSR port and write port 0
 ``ams_wb_commit``    commit order, exceptions, interrupt take and tail chain,
                      ``wfi``, trap and WB redirect, register write, counters,
                      BTIC notices and commit trace
+``ams_irq_entry``    bad vector table entry as a trap, slot hold from the take
+                     to the handler's issue
 ``ams_backend_pkg``  stage register types
 ``ams_debug``        halt, resume and step state, debug CSRs, register access
                      port and breakpoint comparators (``rtl/debug``, see

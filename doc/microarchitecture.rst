@@ -35,25 +35,30 @@ Hierarchy
           ams_btic             16 entries, four pending fills
           ams_fetch_queue
           ams_fetch_aligner
-        ams_backend            ID, EX, MEM and WB
-          ams_decoder (x2)     RV32IMC decode with RVC expansion
+        ams_backend            ID, EX, MEM and WB, redirects
+          ams_id_stage         decode and exceptions in ID
+            ams_decoder (x2)   RV32IMC decode with RVC expansion
           ams_issue            pairing, scoreboard, frozen cycles, release rule
           ams_regfile          4 read, 2 write ports
-          ams_ex_bypass (x4)   operand select, two per pipe
-          ams_alu (x2)
-          ams_branch_cmp
-          ams_lsu              load-store unit
-          ams_pmp              data check in MEM
-          ams_mul              two-stage multiplier
-          ams_div              radix-4 divider, 18 cycles
-          ams_wb_commit        commit, traps, interrupt take and chain, wfi,
+          ams_ex_stage         EX and its stage registers
+            ams_ex_bypass (x4) operand select, two per pipe
+            ams_alu (x2)
+            ams_branch_cmp
+            ams_lsu            load-store unit
+            ams_pmp            data check in MEM
+            ams_mul            two-stage multiplier
+            ams_div            radix-4 divider, 18 cycles
+          ams_mem_wb           MEM, WB registers, peripheral wait
+          ams_wb_ctrl          WB control
+            ams_wb_commit      commit, traps, interrupt take and chain, wfi,
                                debug entry and resume
-          ams_csr              CSR file, privilege, traps
-            ams_csr_counters   mcycle, minstret, mhpmcounter3 to 6
-            ams_csr_pmp_regs   pmpcfg and pmpaddr with their locks
-          ams_debug            halt and step state, dcsr, dpc, dscratch0,
+            ams_irq_entry      vector fault and slot hold of an entry
+            ams_csr            CSR file, privilege, traps
+              ams_csr_counters mcycle, minstret, mhpmcounter3 to 6
+              ams_csr_pmp_regs pmpcfg and pmpaddr with their locks
+            ams_debug          halt and step state, dcsr, dpc, dscratch0,
                                have-reset, register access port
-            ams_debug_breakpoint  four comparators, mbpaddr and mbpctrl
+              ams_debug_breakpoint  four comparators, mbpaddr and mbpctrl
 
 Every pipeline register of the hart holds while its freeze is high. The slot
 counter's ``slot_o`` drives ``freeze_i`` of ``ams_core``, and ``ams_core``
