@@ -36,4 +36,17 @@ module ams_debug_cover
   havereset_acknowledged : cover property (havereset_q && ackhavereset_i);
 endmodule
 
+// A divide abandoned by a debug entry. Commit has no clock, so this is an
+// immediate cover and counts evaluations.
+module ams_wb_commit_cover (
+    input logic hold_i,
+    input logic debug_enter_o,
+    input logic div_flush_o
+);
+  always_comb begin
+    divide_abandoned_by_debug_entry : cover (!hold_i && debug_enter_o && div_flush_o);
+  end
+endmodule
+
 bind ams_debug ams_debug_cover u_debug_cover (.*);
+bind ams_wb_commit ams_wb_commit_cover u_wb_commit_cover (.*);

@@ -17,6 +17,7 @@ module ams_fetch_cover
     input logic            [                1:0] id_issue_cnt_i,
     input logic            [   BTIC_PACKETS-1:0] btic_check_valid_o,
     input logic            [   BTIC_PACKETS-1:0] btic_check_fault_i,
+    input logic            [   BTIC_PACKETS-1:0][1:0] btic_check_word_fault_i,
     input logic                                  lookahead_valid,
     input logic                                  if1_active,
     input logic                                  if1_first,
@@ -110,10 +111,13 @@ module ams_fetch_cover
   freeze_queue : cover property (freeze_i && queue_count != '0);
   freeze_id : cover property (freeze_i && id_instr_o[0].valid);
 
-  // Execute check of every packet a hit supplies
-  hit_packet_0_refused : cover property (btic_check_valid_o[0] && btic_check_fault_i[0]);
-  hit_packet_1_refused : cover property (btic_check_valid_o[1] && btic_check_fault_i[1]);
-  hit_packet_2_refused : cover property (btic_check_valid_o[2] && btic_check_fault_i[2]);
+  // Execute check of every packet a hit supplies, whole or by word
+  hit_packet_0_refused : cover property (btic_check_valid_o[0]
+      && (btic_check_fault_i[0] || btic_check_word_fault_i[0] != '0));
+  hit_packet_1_refused : cover property (btic_check_valid_o[1]
+      && (btic_check_fault_i[1] || btic_check_word_fault_i[1] != '0));
+  hit_packet_2_refused : cover property (btic_check_valid_o[2]
+      && (btic_check_fault_i[2] || btic_check_word_fault_i[2] != '0));
 endmodule
 
 module ams_btic_cover

@@ -109,23 +109,6 @@ module ams_axi_slave_read_cover
   cover property (@(posedge clk_i) disable iff (1'b0) !rst_ni && $past(rst_ni) && $past(open_q));
 endmodule
 
-// ITCM writes waiting for a slot, by arbiter mode
-module ams_slot_counter_cover (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic slot_mode_i,
-    input logic itcm_write_pending_i,
-    input logic slot_o
-);
-  default clocking @(posedge clk_i);
-  endclocking
-  default disable iff (!rst_ni);
-
-  itcm_write_waits_in_slot_mode : cover property (itcm_write_pending_i && !slot_o && slot_mode_i);
-  itcm_write_waits_in_strict_mode : cover property (itcm_write_pending_i && !slot_o && !slot_mode_i);
-endmodule
-
 bind ams_axi_slave ams_axi_slave_cover u_axi_slave_cover (.*);
 bind ams_axi_slave_write ams_axi_slave_write_cover u_axi_slave_write_cover (.*);
 bind ams_axi_slave_read ams_axi_slave_read_cover u_axi_slave_read_cover (.*);
-bind ams_slot_counter ams_slot_counter_cover u_slot_counter_cover (.*);

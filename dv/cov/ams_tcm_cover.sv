@@ -217,9 +217,26 @@ module ams_tcm_capture_cover
   overflow_set : cover property (!capture_q.overflow && capture_d.overflow && (clear_i || any_report));
 endmodule
 
+// ITCM writes waiting for a slot, by arbiter mode
+module ams_slot_counter_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic slot_mode_i,
+    input logic itcm_write_pending_i,
+    input logic slot_o
+);
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  itcm_write_waits_in_slot_mode : cover property (itcm_write_pending_i && !slot_o && slot_mode_i);
+  itcm_write_waits_in_strict_mode : cover property (itcm_write_pending_i && !slot_o && !slot_mode_i);
+endmodule
+
 bind ams_itcm ams_itcm_cover u_itcm_cover (.*);
 bind ams_dtcm ams_dtcm_cover u_dtcm_cover (.*);
 bind ams_itcm ams_tcm_ecc_cover #(.NUM_REPORTS(4)) u_tcm_ecc_cover (.*);
 bind ams_dtcm ams_tcm_ecc_cover #(.NUM_REPORTS(2)) u_tcm_ecc_cover (.*);
 bind ams_tcm_scrub ams_tcm_scrub_cover #(.WORD_AW(WORD_AW)) u_tcm_scrub_cover (.*);
 bind ams_tcm_capture ams_tcm_capture_cover u_tcm_capture_cover (.*);
+bind ams_slot_counter ams_slot_counter_cover u_slot_counter_cover (.*);
