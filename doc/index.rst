@@ -23,6 +23,7 @@ pages describe the units to their designers and verifiers.
    debug
    master
    slave
+   layout
    verification
    formal
    testplan
