@@ -134,6 +134,10 @@
 #define BUS_RESP_DECERR 3
 #define BUS_DEFAULT_LATENCY 2
 
+/* Slave-port writes into ITCM, one 8-byte beat each */
+#define SLAVE_WRITE_MAX 1024
+#define HELD_SLOT_RING 16
+
 typedef enum {
   CLASS_ALU,
   CLASS_BRANCH,
@@ -178,6 +182,18 @@ typedef struct {
   int64_t hart, real;
   int slot;
 } segment_t;
+
+/* A full-strobe slave beat into ITCM. It is pending from `due` on and is
+   written in the first slot at or after it; `slot` is that cycle once it is
+   known, and `frozen` says that the segments already skip it. */
+typedef struct {
+  int64_t due;
+  uint32_t addr;
+  uint64_t data;
+  int after_previous;
+  int64_t slot;
+  int frozen;
+} slave_write_t;
 
 /* Change of a synchronized interrupt line, from cycle0 on */
 typedef struct {
@@ -279,6 +295,12 @@ typedef struct {
   int btic_pointer;
   uint32_t mbticsel;
 
+  /* The last miss's fill, kept until its target has issued */
+  int fill_pending;
+  int fill_entry;
+  btic_entry_t fill_old;
+  int fill_old_pointer;
+
   /* Slot mode. The issue timing runs in hart cycles, which stand still in
      slot cycles; segments map them onto real cycles. */
   int slot_phase_known;
@@ -319,7 +341,12 @@ typedef struct {
   int bus_head, bus_count;
   int stall_valid;
   int64_t stall_hart, stall_start;
-  int bus_slot_warned;
+
+  /* Slave writes into ITCM, in the order the port performs them */
+  slave_write_t slave_write[SLAVE_WRITE_MAX];
+  int slave_writes, slave_next;
+  int64_t held_slot[HELD_SLOT_RING];
+  int held_slots;
 
   /* Run control */
   int inited;
@@ -864,6 +891,31 @@ static int64_t hart_at(int64_t real) {
 
 static int is_slot(int64_t real) { return real_cycle(hart_at(real)) != real; }
 
+static int held_slot(int64_t real) {
+  for (int i = 0; i < HELD_SLOT_RING && i < m->held_slots; i++)
+    if (m->held_slot[i] == real) return 1;
+  return 0;
+}
+
+/* Cycle of the next slave write into ITCM, -1 for none. In strict mode the
+   port opens the slot at the first count of 15 at or after the write is
+   due, in slot mode it takes the first slot, held ones included. A take
+   that holds the slot places the write at the end of its window. */
+static int64_t slave_slot(void) {
+  if (!m->slot_phase_known || m->slave_next >= m->slave_writes) return -1;
+  slave_write_t *write = &m->slave_write[m->slave_next];
+  if (write->slot >= 0) return write->slot;
+  int64_t due = write->due;
+  if (write->after_previous) {
+    if (m->slave_next == 0) return -1;
+    due = m->slave_write[m->slave_next - 1].slot + 1;
+  }
+  for (int64_t c = due;; c++) {
+    if (!m->mtcmarb && slot_count(c) == SLOT_CYCLE) return c;
+    if (m->mtcmarb && ((slot_count(c) == SLOT_CYCLE && is_slot(c)) || held_slot(c))) return c;
+  }
+}
+
 /* A take or chain in real cycle n holds off the slots of n to n + 7: those
    eight cycles are all hart cycles, and a slot among them happens in n + 8.
    Segments that later commits left behind n's hart cycle are dropped first. */
@@ -875,21 +927,46 @@ static void slot_hold(int64_t n) {
   int held = 0;
   for (int64_t r = n; r < n + IRQ_SLOT_HOLD; r++) held |= slot_count(r) == SLOT_CYCLE;
   held &= m->mtcmarb != 0;
+
+  /* In strict mode only a waiting ITCM write makes a slot */
+  int64_t write_slot = m->mtcmarb ? -1 : slave_slot();
+  int write_held = write_slot >= n && write_slot < n + IRQ_SLOT_HOLD;
+  if (write_held) {
+    held = 1;
+    m->slave_write[m->slave_next].slot = n + IRQ_SLOT_HOLD;
+    m->slave_write[m->slave_next].frozen = 1;
+  }
+  if (held) m->held_slot[m->held_slots++ % HELD_SLOT_RING] = n + IRQ_SLOT_HOLD;
   segment_start(hart, n, 0);
   segment_start(hart + IRQ_SLOT_HOLD, n + IRQ_SLOT_HOLD + held, (int)m->mtcmarb);
 }
 
 /* The hart stands still from real cycle `start`, in which hart cycle `hart`
    would have begun, until start + latency */
+static int irq_take_window(int64_t first, int64_t last, int *source);
+static int64_t slave_slot(void);
+
 static void bus_stall(int64_t hart, int64_t start) {
   int slot = m->slot_phase_known && m->mtcmarb;
-  if (slot && !m->bus_slot_warned) {
-    m->bus_slot_warned = 1;
-    fprintf(stderr, "ams_model: warning: slot mode and peripheral accesses together are not "
-                    "modelled\n");
+
+  /* The response is registered, so the access commits a cycle after it. A
+     slot in that cycle, or a strict-mode slot for a slave write, moves the
+     commit on, unless a take that was due in the wait or is due then holds
+     it off. */
+  int64_t resume = start + m->bus_latency + 1;
+  int write_slot = !slot && slave_slot() == resume;
+  int source;
+  if ((write_slot || (slot && slot_count(resume) == SLOT_CYCLE)) && !m->stepping &&
+      irq_take_window(start, resume, &source)) {
+    slot = 0;
+    write_slot = 0;
   }
-  /* The response is registered, so the access commits a cycle after it */
-  segment_start(hart, start + m->bus_latency + 1, slot);
+  if (write_slot) {
+    segment_start(hart, resume + 1, 0);
+    m->slave_write[m->slave_next].frozen = 1;
+  } else {
+    segment_start(hart, resume, slot);
+  }
   m->stall_valid = 1;
   m->stall_hart = hart;
   m->stall_start = start;
@@ -907,6 +984,8 @@ static void btic_flush(void) {
    miss; returns 1 for a hit */
 static int btic_access(uint32_t target) {
   uint32_t tag = target & ~1u;
+  m->fill_pending = 0;
+  m->fill_old_pointer = m->btic_pointer;
   for (int i = 0; i < BTIC_ENTRIES; i++)
     if (m->btic[i].valid && m->btic[i].tag == tag) return 1;
 
@@ -921,10 +1000,89 @@ static int btic_access(uint32_t target) {
     }
   }
   if (chosen >= 0) {
+    m->fill_pending = 1;
+    m->fill_entry = chosen;
+    m->fill_old = m->btic[chosen];
     m->btic[chosen].valid = 1;
     m->btic[chosen].tag = tag;
   }
   return 0;
+}
+
+/* A redirect that does not flush the transfer, or a slave flush, in real
+   cycle `redirect` ends the stream of the last miss. Its fill counts only if
+   the target issued (in hart cycle `issue`) before that cycle. */
+static void btic_fill_end(int64_t redirect, int64_t issue) {
+  if (!m->fill_pending) return;
+  m->fill_pending = 0;
+  if (redirect > real_cycle(issue)) return;
+  m->btic[m->fill_entry] = m->fill_old;
+  m->btic_pointer = m->fill_old_pointer;
+}
+
+/* ------------------------------------------------------------------------ */
+/* Slave writes into ITCM                                                   */
+/* ------------------------------------------------------------------------ */
+
+/* The write of real cycle `slot`: the word changes and the BTIC is flushed.
+   In strict mode the slot is a frozen cycle that the segments do not know
+   of yet, unless a take placed it. */
+static void slave_write_apply(int64_t slot, int freeze_slot) {
+  slave_write_t *write = &m->slave_write[m->slave_next];
+  if (freeze_slot && !write->frozen && !m->mtcmarb) {
+    segment_start(hart_at(slot), slot + 1, 0);
+    write->frozen = 1;
+  }
+  write->slot = slot;
+  for (int i = 0; i < 8; i++) m->itcm[write->addr - ITCM_BASE + i] = (uint8_t)(write->data >> (8 * i));
+  m->itcm_bad[(write->addr - ITCM_BASE) / TCM_WORD_BYTES] = 0;
+  m->itcm_taint[(write->addr - ITCM_BASE) / 4] = 0;
+  m->itcm_taint[(write->addr - ITCM_BASE) / 4 + 1] = 0;
+  btic_flush();
+  m->slave_next++;
+}
+
+/* New stream after a slave write: a WB redirect to the next instruction
+   anchored at hart cycle `anchor`. Every freeze due after it is cancelled. */
+static void slave_restart(int64_t anchor) {
+  for (int i = 0; i < FREEZE_RING; i++)
+    if (m->freeze_cycle[i] > anchor) m->freeze_cycle[i] = -1;
+  m->prev_valid = 1;
+  if (m->prev_issue < anchor) m->prev_issue = anchor;
+  m->prev_pairable = 0;
+  m->slot_b = 0;
+  if (m->new_stream && m->stream_anchor > anchor && m->stream_k >= K_WB_REDIRECT) return;
+  m->new_stream = 1;
+  m->stream_anchor = anchor;
+  m->stream_k = K_WB_REDIRECT;
+}
+
+/* The first unfrozen cycle after a slave write's slot, in which the hart
+   drops what it had and a halt is held back */
+static int slave_refetch_cycle(int64_t n) {
+  int64_t pending = slave_slot();
+  for (int i = m->slave_next - 2; i <= m->slave_next; i++) {
+    int64_t slot = i == m->slave_next ? pending : i >= 0 ? m->slave_write[i].slot : -1;
+    if (slot < 0 || slot >= n) continue;
+    int64_t after = slot + 1;
+    while (m->slot_phase_known && after < n && is_slot(after)) after++;
+    if (after == n) return 1;
+  }
+  return 0;
+}
+
+/* Writes that land while the hart is halted, before real cycle `n` */
+static void slave_writes_before(int64_t n) {
+  for (int64_t slot = slave_slot(); slot >= 0 && slot < n; slot = slave_slot())
+    slave_write_apply(slot, 1);
+}
+
+/* The write in `slot` flushes everything that had not committed. The slot
+   is anchored like a WB cycle, so the first cycle after it counts. */
+static void slave_refetch(int64_t slot) {
+  m->fill_pending = 0;
+  slave_write_apply(slot, 1);
+  slave_restart(hart_at(slot) - 1);
 }
 
 /* ------------------------------------------------------------------------ */
@@ -1034,7 +1192,8 @@ static int64_t irq_scan(int64_t last, int *source) {
 
 /* A take in the WB cycle `last` of an instruction. When a peripheral access
    holds that WB cycle from `first` on, a take that would fall in first to
-   last - 1 happens in last instead, with the source requested then. */
+   last - 1 waits for last, and happens there only if the request is still
+   there, with the source requested then (a level line may have dropped). */
 static int irq_take_window(int64_t first, int64_t last, int *source) {
   if (!m->irq_present) return 0;
   if (m->irq_forced == last) {
@@ -1043,15 +1202,8 @@ static int irq_take_window(int64_t first, int64_t last, int *source) {
   }
   if (first == last) return irq_take_at(last, source);
 
-  int found = 0;
-  for (int64_t n = first > m->irq_checked ? first : m->irq_checked + 1; n < last; n++)
-    if (!found && irq_take_at(n, source)) found = 1;
   if (m->irq_checked < last - 1) m->irq_checked = last - 1;
-  int at_end;
-  if (irq_take_at(last, &at_end)) {
-    *source = at_end;
-    found = 1;
-  }
+  int found = irq_take_at(last, source);
   if (found) {
     m->irq_forced = last;
     m->irq_forced_source = *source;
@@ -1141,6 +1293,7 @@ static void irq_csr_write(uint32_t csr, uint32_t value, int64_t cycle) {
 static void irq_enter(int64_t n, int source, int chained) {
   int64_t hart = hart_at(n);
   slot_hold(n);
+  m->fill_pending = 0;
 
   if (!chained) m->irq_next.saved = m->irq_now.level;
   m->irq_next.level = m->irq_now.priority[source];
@@ -1498,6 +1651,41 @@ static int pairs_with_previous(const insn_t *in) {
   return !conflict && sources_ready(in, cycle) && store_rule_ok(in, cycle);
 }
 
+/* The next instruction in program order joins this one, which has just been
+   scheduled as slot A, and is a peripheral access that goes out */
+static int bus_access_of(const insn_t *in, uint32_t *addr);
+
+static int partner_goes_out(const insn_t *in, int64_t issue) {
+  if (m->slot_b || issues_alone(in) || ends_group(in) || !m->bus_present) return 0;
+  int prev_valid = m->prev_valid, prev_pairable = m->prev_pairable, prev_rd = m->prev_rd;
+  int prev_mem = m->prev_mem, prev_muldiv = m->prev_muldiv, prev_branch = m->prev_branch;
+  int new_stream = m->new_stream;
+  int64_t prev_issue = m->prev_issue;
+
+  m->prev_valid = 1;
+  m->prev_issue = issue;
+  m->prev_pairable = 1;
+  m->prev_rd = in->writes_rd ? in->rd : 0;
+  m->prev_mem = is_mem(in);
+  m->prev_muldiv = is_muldiv(in);
+  m->prev_branch = is_transfer(in);
+  m->new_stream = 0;
+  insn_t next;
+  uint32_t addr;
+  fetch_decode(m->pc + in->length, &next);
+  int result = pairs_with_previous(&next) && bus_access_of(&next, &addr);
+
+  m->prev_valid = prev_valid;
+  m->prev_pairable = prev_pairable;
+  m->prev_rd = prev_rd;
+  m->prev_mem = prev_mem;
+  m->prev_muldiv = prev_muldiv;
+  m->prev_branch = prev_branch;
+  m->new_stream = new_stream;
+  m->prev_issue = prev_issue;
+  return result;
+}
+
 /* Issue cycle of the next instruction in program order */
 static int64_t schedule(const insn_t *in) {
   if (pairs_with_previous(in)) {
@@ -1605,7 +1793,8 @@ static int bus_access_of(const insn_t *in, uint32_t *addr) {
   else return 0;
   int size = 1 << (bits(w, 14, 12) & 3);
   *addr = m->x[in->rs1] + (uint32_t)offset;
-  return !(*addr & (size - 1)) && in_periph(*addr);
+  return !(*addr & (size - 1)) && in_periph(*addr) &&
+         pmp_allow(*addr, data_priv(), in->cls == CLASS_LOAD ? PMP_R : PMP_W);
 }
 
 /* Privilege of data accesses, as AxPROT[0] shows it */
@@ -1914,17 +2103,22 @@ static int64_t unfrozen_from(int64_t n) {
 /* Cycle in which the pending halt request is taken, -1 for none. It is
    registered, and an interrupt entry holds it back until the handler has
    issued. An mret in WB moves it on when it meets one. */
+static int slave_refetch_cycle(int64_t n);
+
 static int64_t halt_take_cycle(void) {
   if (m->halt_request < 0) return -1;
   int64_t n = m->halt_request + 1;
   if (n <= m->debug_hold_until) n = m->debug_hold_until + 1;
-  return unfrozen_from(n);
+  n = unfrozen_from(n);
+  while (slave_refetch_cycle(n)) n = unfrozen_from(n + 1);
+  return n;
 }
 
 /* Debug-mode entry in real cycle n. m->pc is the next instruction in program
    order that did not commit. */
 static void debug_enter(int64_t n, uint32_t cause) {
   int64_t hart = hart_at(n);
+  m->fill_pending = 0;
   m->halted = 1;
   m->dpc = m->pc & ~1u;
   m->dcsr = (m->dcsr & ~(DCSR_CAUSE | DCSR_PRV)) | cause << DCSR_CAUSE_SHIFT | m->priv;
@@ -2105,6 +2299,31 @@ void ams_model_set_slot_phase(unsigned count_at_cycle0, int slot_mode_from_reset
   segment_start(0, 0, (int)m->mtcmarb);
 }
 
+void ams_model_slave_write(unsigned due, unsigned addr, unsigned low, unsigned high,
+                           int after_previous) {
+  if (!m || !m->inited || m->steps) {
+    model_error("slave_write must come after init and before the first step");
+    return;
+  }
+  if (!in_itcm(addr) || (addr & (TCM_WORD_BYTES - 1)) || m->slave_writes >= SLAVE_WRITE_MAX ||
+      (after_previous && m->slave_writes == 0)) {
+    model_error("slave_write: %08x is no ITCM word, or too many writes", addr);
+    return;
+  }
+  slave_write_t *write = &m->slave_write[m->slave_writes++];
+  write->due = due;
+  write->addr = addr;
+  write->data = (uint64_t)high << 32 | low;
+  write->after_previous = after_previous != 0;
+  write->slot = -1;
+  write->frozen = 0;
+}
+
+int ams_model_slave_write_slot(int index) {
+  if (!m || index < 0 || index >= m->slave_next) return -1;
+  return (int)m->slave_write[index].slot;
+}
+
 int ams_model_image_word(unsigned addr, unsigned *word) {
   *word = 0;
   if (!m || (addr & 3)) return 0;
@@ -2162,6 +2381,7 @@ int ams_model_debug_resume(unsigned cycle) {
   }
 
   /* The restart at dpc is a WB redirect anchored in the resume cycle */
+  slave_writes_before((int64_t)cycle + 2);
   int64_t r = unfrozen_from((int64_t)cycle + 1);
   int64_t hart = hart_at(r);
   m->halted = 0;
@@ -2183,7 +2403,9 @@ int ams_model_debug_resume(unsigned cycle) {
 }
 
 int ams_model_slot_cycle(unsigned cycle) {
-  return m && m->slot_phase_known && is_slot((int64_t)cycle);
+  if (!m || !m->slot_phase_known) return 0;
+  if (m->halted) slave_writes_before((int64_t)cycle + 1);
+  return is_slot((int64_t)cycle);
 }
 
 int ams_model_debug_access(unsigned cycle, int write, unsigned regno, unsigned wdata,
@@ -2236,10 +2458,14 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     model_error("step called while the hart is halted");
     return -4;
   }
+  if (m->slave_writes && !m->slot_phase_known) {
+    model_error("slave writes into ITCM need the slot counter's phase");
+    return -5;
+  }
 
   insn_t in;
   int64_t issue, wb, wb_first, wb_real;
-  int stalled, counter_inhibit;
+  int stalled, counter_inhibit, slave_deferred = 0;
   outcome_t out;
   for (;;) {
     /* A single step halts in the cycle after its instruction left WB, unless
@@ -2247,6 +2473,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     if (m->stepping && m->step_left) {
       int64_t n = unfrozen_from(m->step_wb + 1);
       int64_t request = halt_take_cycle();
+      /* A stepped transfer's target never issues before the halt */
+      btic_fill_end(n, hart_at(n));
       debug_enter(n, request == n ? DEBUG_CAUSE_HALT : DEBUG_CAUSE_STEP);
       return report_halt(cycle, pc, instr, rd_we, rd, rd_wdata, mem_we, mem_addr, mem_strb,
                          mem_wdata, trap, cause, tval);
@@ -2271,11 +2499,29 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     int64_t irq_last = wb_first - 1;
     if (halt_at >= 0 && halt_at - 1 < irq_last) irq_last = halt_at - 1;
 
-    /* An interrupt taken before this instruction reaches WB flushes it */
+    /* A slave write into ITCM in a slot before this instruction reaches WB
+       flushes it, unless an interrupt taken up to that slot comes first */
     int source;
-    int64_t taken = m->stepping ? -1 : irq_scan(irq_last, &source);
+    int64_t taken;
+    int64_t slave_at = slave_slot();
+    if (slave_at >= 0 && halt_at >= 0 && halt_at <= slave_at) slave_at = -1;
+    if (slave_at >= 0 && slave_at < wb_first) {
+      taken = m->stepping ? -1 : irq_scan(slave_at, &source);
+      m->slot_b = slot_b_before;
+      btic_fill_end(taken >= 0 ? taken : slave_at, issue);
+      if (taken >= 0) {
+        irq_enter(taken, source, 0);
+      } else {
+        slave_refetch(slave_at);
+      }
+      continue;
+    }
+
+    /* An interrupt taken before this instruction reaches WB flushes it */
+    taken = m->stepping ? -1 : irq_scan(irq_last, &source);
     if (taken >= 0) {
       m->slot_b = slot_b_before;
+      btic_fill_end(taken, issue);
       irq_enter(taken, source, 0);
       continue;
     }
@@ -2283,6 +2529,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     /* A halt before it reaches WB flushes it as well */
     if (halt_at >= 0 && halt_at < wb_first) {
       m->slot_b = slot_b_before;
+      btic_fill_end(halt_at, issue);
       debug_enter(halt_at, DEBUG_CAUSE_HALT);
       return report_halt(cycle, pc, instr, rd_we, rd, rd_wdata, mem_we, mem_addr, mem_strb,
                          mem_wdata, trap, cause, tval);
@@ -2292,7 +2539,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
        meanwhile happens in the response cycle */
     uint32_t bus_addr;
     if (!stalled && bus_access_of(&in, &bus_addr)) {
-      bus_stall(wb, wb_real);
+      bus_stall(wb, wb_first);
       stalled = 1;
       wb_first = m->stall_start;
       wb_real = real_cycle(wb);
@@ -2301,12 +2548,23 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     /* Otherwise a take or chain while it waits in WB holds off the slot, so
        it commits in that cycle. No interrupt is taken during a single step. */
     int take_now = 0;
+    slave_deferred = 0;
     if (stalled) {
       take_now = m->stepping ? 0 : irq_take_window(wb_first, wb_real, &source);
       if (m->irq_present) irq_advance(wb_real);
+
+      /* A slave write while a peripheral access sits in WB does not flush
+         it: the access commits and the refetch leaves from its WB cycle. A
+         strict-mode slot in the commit cycle itself moves the commit on,
+         unless a take there holds it. */
+      if (slave_at >= 0 && slave_at < wb_real) {
+        slave_deferred = 1;
+        slave_write_apply(slave_at, 0);
+      }
     } else if (m->irq_present && !m->stepping) {
       int64_t from = wb_first > m->irq_checked + 1 ? wb_first : m->irq_checked + 1;
       int64_t take_last = wb_real;
+      if (slave_at >= 0 && slave_at < take_last) take_last = slave_at;
       if (halt_at >= 0 && halt_at - 1 < take_last) take_last = halt_at - 1;
       if (is_wfi(&in) && m->priv == PRIV_M) {
         wb_real = irq_wfi_commit(wb_first);
@@ -2324,9 +2582,12 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
         for (int64_t n = wb_first; enabled && n < wb_real && n <= take_last; n++) {
           if (irq_offered(n, 1, &source)) {
             wb_real = n;
+            take_now = n == slave_at;
             break;
           }
         }
+        /* A chain in the commit cycle holds a slot there too */
+        if (wb_real == slave_at && enabled && irq_offered(wb_real, 1, &source)) take_now = 1;
       } else if (!blocks_take(&in)) {
         for (int64_t n = from; n <= take_last; n++) {
           if (irq_take_at(n, &source)) {
@@ -2337,6 +2598,19 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
         }
       }
       irq_advance(wb_real);
+    }
+
+    /* A slave write in a slot while the instruction waits in WB, or a
+       strict-mode slot in its commit cycle, flushes it unless a take in
+       that cycle holds the slot or a younger partner goes out on the bus */
+    if (!stalled && slave_at >= wb_first && partner_goes_out(&in, issue)) slave_at = -1;
+    if (!stalled && slave_at >= 0 &&
+        (slave_at < wb_real ||
+         (slave_at == wb_real && !take_now && !m->slave_write[m->slave_next].frozen &&
+          !m->mtcmarb))) {
+      m->slot_b = slot_b_before;
+      slave_refetch(slave_at);
+      continue;
     }
 
     /* ebreak into debug mode and a comparator with the debug action enter
@@ -2384,7 +2658,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     if (take_now && out.trap) {
       /* The access that lost to the interrupt was on the bus all the same */
       memcpy(m, m_backup, sizeof(*m));
-      if (out.bus) bus_record(&out.bus_access, wb_first, wb_real - 1);
+      if (out.bus) bus_record(&out.bus_access, wb_first, wb_first + m->bus_latency);
       m->slot_b = slot_b_before;
       irq_enter(wb_real, source, 0);
       continue;
@@ -2392,13 +2666,14 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     break;
   }
   m->decided = wb_real;
+  m->fill_pending = 0;
   if (m->stepping) {
     m->step_left = 1;
     m->step_wb = wb_real;
   }
   m->steps++;
   m->wb_hart = wb;
-  if (out.bus) bus_record(&out.bus_access, wb_first, wb_real - 1);
+  if (out.bus) bus_record(&out.bus_access, wb_first, wb_first + m->bus_latency);
   if (out.trap) {
     out.rd_we = 0;
     out.mem_we = 0;
@@ -2482,6 +2757,16 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     m->stream_k = K_WB_REDIRECT;
   }
 
+  /* The refetch that waited for a peripheral access */
+  if (slave_deferred && out.redirect == REDIRECT_NONE) {
+    m->new_stream = 1;
+    m->stream_anchor = wb;
+    m->stream_k = K_WB_REDIRECT;
+    m->prev_pairable = 0;
+    for (int i = 0; i < FREEZE_RING; i++)
+      if (m->freeze_cycle[i] > wb) m->freeze_cycle[i] = -1;
+  }
+
   int end = !out.trap && out.mem_we && out.mem_addr == TOHOST_ADDR && out.mem_strb == 0xF;
   m->pc = out.next_pc;
   if (end) m->finished = 1;
@@ -2493,7 +2778,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     uint32_t next_addr;
     fetch_decode(m->pc, &next);
     if (pairs_with_previous(&next) && bus_access_of(&next, &next_addr)) {
-      bus_stall(wb, wb_real);
+      bus_stall(wb, wb_first);
       *cycle = (unsigned)real_cycle(wb);
     }
   }
@@ -2502,7 +2787,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   if (m->irq_present && out.mret) {
     int source;
     m->irq_block = wb_real;
-    if (out.mret_enabled && (m->mie & MIE_MEIE) && irq_offered(wb_real, 1, &source)) {
+    if (!m->stepping && out.mret_enabled && (m->mie & MIE_MEIE) &&
+        irq_offered(wb_real, 1, &source)) {
       irq_enter(wb_real, source, 1);
     } else {
       m->irq_next.level = m->irq_now.saved;

@@ -44,6 +44,18 @@ void ams_model_set_bus(int latency, unsigned mem_base, unsigned mem_last, unsign
    the responder holds when the model starts again after a core reset */
 void ams_model_bus_write(unsigned addr, unsigned word);
 
+/* A full-strobe slave-port write of one ITCM word (addr 8-byte aligned),
+   pending from cycle `due` on, or from the cycle after the previous write's
+   slot when after_previous is set. Writes are performed in call order, each
+   in the first slot in which it is pending. Call after
+   ams_model_set_slot_phase and before the first step. */
+void ams_model_slave_write(unsigned due, unsigned addr, unsigned low, unsigned high,
+                           int after_previous);
+
+/* Cycle of the slot in which the model placed slave write `index` (call
+   order), or -1 while it has not reached it */
+int ams_model_slave_write_slot(int index);
+
 /* Oldest bus access the model predicts and the testbench has not taken yet,
    accesses that lost to an interrupt included. Returns 0 when there is none.
    size is AxSIZE, prot AxPROT, strb and wdata the lanes of the aligned word

@@ -11,7 +11,8 @@ static void usage(const char *name) {
           "[--uncorrectable ADDR]... [--slot-phase COUNT] [--slot-mode]\n"
           "       [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--bus-latency N]\n"
           "       [--bus-mem BASE:LAST] [--bus-slverr BASE:LAST] [--bus-decerr BASE:LAST]\n"
-          "       [--bus-off] [--bus-trace] [--bus-write ADDR:WORD]... [--quiet]\n",
+          "       [--bus-off] [--bus-trace] [--bus-write ADDR:WORD]...\n"
+          "       [--slave-write CYCLE:ADDR:SOURCE:WORDS]... [--quiet]\n",
           name);
 }
 
@@ -31,6 +32,8 @@ int main(int argc, char **argv) {
   unsigned bus_range[3][2] = {{1, 0}, {1, 0}, {1, 0}};
   unsigned bus_poke[64][2];
   int bus_pokes = 0;
+  unsigned slave[64][4];
+  int slaves = 0;
 
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--boot") && i + 1 < argc) {
@@ -71,6 +74,16 @@ int main(int argc, char **argv) {
         return 2;
       }
       bus_pokes++;
+    } else if (!strcmp(argv[i], "--slave-write") && i + 1 < argc && slaves < 64) {
+      /* As the testbench's +dma_itcm_write: WORDS 8-byte words copied from
+         the image at SOURCE by a burst offered in CYCLE, so the first one is
+         pending from CYCLE + 2 */
+      if (sscanf(argv[++i], "%u:%x:%x:%u", &slave[slaves][0], &slave[slaves][1],
+                 &slave[slaves][2], &slave[slaves][3]) != 4) {
+        usage(argv[0]);
+        return 2;
+      }
+      slaves++;
     } else if (!strcmp(argv[i], "--bus-off")) {
       bus_on = 0;
     } else if (!strcmp(argv[i], "--bus-trace")) {
@@ -95,6 +108,14 @@ int main(int argc, char **argv) {
     return 2;
   }
   if (slot_phase >= 0) ams_model_set_slot_phase((unsigned)slot_phase, slot_mode);
+  for (int i = 0; i < slaves; i++) {
+    for (unsigned word = 0; word < slave[i][3]; word++) {
+      unsigned low, high;
+      ams_model_image_word(slave[i][2] + 8 * word, &low);
+      ams_model_image_word(slave[i][2] + 8 * word + 4, &high);
+      ams_model_slave_write(slave[i][0] + 2, slave[i][1] + 8 * word, low, high, word > 0);
+    }
+  }
   if (irq_on) ams_model_irq_present(1);
   for (int i = 0; i < irq_count; i++)
     ams_model_irq_event(irq_cycle[i] + 2, irq_source[i], irq_level[i]);
