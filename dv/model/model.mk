@@ -25,9 +25,10 @@ model: $(MODEL_BIN)
 # QEMU has neither the BTIC nor slot mode, so the programs that set their
 # CSRs are left out as well. QEMU takes the PMP access fault ahead of the
 # misaligned trap, where the hart takes the misaligned trap first, so
-# pmp_misaligned is left out too.
+# pmp_misaligned is left out too, and QEMU has no interrupt controller for
+# btic_short_fill_irq.
 QEMU_SKIP = access_fault misaligned ecc_data mhartid_value btic_lock btic_tag_read slot_mode \
-            pmp_misaligned
+            pmp_misaligned btic_short_fill_flush btic_short_fill_irq
 QEMU_ISA = $(filter-out $(QEMU_SKIP),$(ISA_PROGRAMS) $(BTIC_PROGRAMS) $(PMP_PROGRAMS))
 
 # Every ISA program must pass its own checks on the model

@@ -222,8 +222,10 @@ module ams_tb;
   ams_tb_dma #(
       .ID_W(S_AXI_ID_W)
   ) u_dma (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cycle_known_i(ams_tb.offset_known && ams_tb.running),
+      .cycle_i      (ams_tb.run_cycle - ams_tb.cycle_offset),
       .awvalid_o(s_awvalid),
       .awready_i(s_awready),
       .awid_o   (s_awid),
@@ -582,6 +584,7 @@ module ams_tb;
       $fatal(1, "ams_tb: the model could not load %s", hex_path);
     end
     u_irq.tell_model();
+    u_dma.tell_model();
     u_debug.tell_model();
     if (!periph_off) u_periph.tell_model();
     have_pending = 1'b0;
@@ -1091,7 +1094,8 @@ module ams_tb;
     void'($value$plusargs("dma_single=%d", dma_single));
     dma_readback = "";
     void'($value$plusargs("dma_readback=%s", dma_readback));
-    dma_used = dma_boot || dma_traffic || dma_early || dma_hold > 0 || dma_readback != "";
+    dma_used = dma_boot || dma_traffic || dma_early || dma_hold > 0 || dma_readback != "" ||
+        $test$plusargs("dma_itcm_write");
     check_memory = !$test$plusargs("no_check_memory");
     periph_off = $test$plusargs("periph_off");
     begin

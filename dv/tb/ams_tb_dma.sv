@@ -5,6 +5,10 @@ module ams_tb_dma #(
     input logic clk_i,
     input logic rst_ni,
 
+    // Cycle numbering of the commit check, for scheduled ITCM writes
+    input logic cycle_known_i,
+    input int   cycle_i,
+
     output logic            awvalid_o,
     input  logic            awready_i,
     output logic [ID_W-1:0] awid_o,
@@ -1100,6 +1104,185 @@ module ams_tb_dma #(
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Scheduled ITCM writes while the hart runs: +dma_itcm_write=CYCLE:DST:SRC:WORDS
+  // copies WORDS words of the image at SRC to DST in one burst offered in
+  // CYCLE. The idle port takes AW at the end of CYCLE and the first beat a
+  // cycle later, so the model gets CYCLE + 2 as the cycle the write waits
+  // from. The write channel must be free then.
+  // ---------------------------------------------------------------------------
+
+  import "DPI-C" function int ams_model_image_word(
+    input  int unsigned addr,
+    output int unsigned word
+  );
+  import "DPI-C" function void ams_model_slave_write(
+    input int unsigned due,
+    input int unsigned addr,
+    input int unsigned low,
+    input int unsigned high,
+    input int          after_previous
+  );
+  import "DPI-C" function int ams_model_slave_write_slot(input int index);
+
+  localparam int unsigned ITCM_WRITE_PENDING = 2;
+  localparam int unsigned ITCM_WRITE_FIRST_CYCLE = 8;
+
+  typedef struct {
+    int unsigned        cycle;
+    logic        [31:0] dst;
+    logic        [31:0] src;
+    int unsigned        words;
+    int                 response;
+  } itcm_write_t;
+
+  itcm_write_t itcm_writes[$];
+  int unsigned itcm_write_next;
+
+  // Only to show that the commit check sees the slot: the model is told
+  // that each write is pending this many cycles later than it is
+  int unsigned itcm_write_model_delay;
+
+  initial begin
+    string text;
+    int    start;
+
+    itcm_write_next = 0;
+    itcm_write_model_delay = 0;
+    void'($value$plusargs("dma_itcm_model_delay=%d", itcm_write_model_delay));
+    text = "";
+    void'($value$plusargs("dma_itcm_write=%s", text));
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) begin
+          itcm_write_t item;
+          string       word;
+
+          word = text.substr(start, i - 1);
+          if ($sscanf(word, "%d:%h:%h:%d", item.cycle, item.dst, item.src, item.words) != 4 ||
+              item.words == 0 || item.words > 256 || item.dst[2:0] != 3'd0 ||
+              item.src[2:0] != 3'd0 || !ams_pkg::in_itcm(item.dst) ||
+              !ams_pkg::in_itcm(item.dst + 8 * item.words - 1) ||
+              item.dst / PAGE_BYTES != (item.dst + 8 * item.words - 1) / PAGE_BYTES) begin
+            $fatal(1, "ams_tb_dma: bad +dma_itcm_write item '%s'", word);
+          end
+          if (item.cycle < ITCM_WRITE_FIRST_CYCLE) begin
+            $fatal(1, "ams_tb_dma: +dma_itcm_write item '%s' lies before cycle %0d", word,
+                   ITCM_WRITE_FIRST_CYCLE);
+          end
+          item.response = -1;
+          itcm_writes.push_back(item);
+        end
+        start = i + 1;
+      end
+    end
+    itcm_writes.sort(item) with (item.cycle);
+    if (itcm_writes.size() > 0) begin
+      $display("ams_tb_dma: %0d ITCM writes scheduled while the hart runs", itcm_writes.size());
+    end
+  end
+
+  // Called right after every model init
+  function automatic void tell_model();
+    itcm_write_next = 0;
+    foreach (itcm_writes[i]) begin
+      for (int unsigned word = 0; word < itcm_writes[i].words; word++) begin
+        int unsigned low;
+        int unsigned high;
+
+        void'(ams_model_image_word(itcm_writes[i].src + 8 * word, low));
+        void'(ams_model_image_word(itcm_writes[i].src + 8 * word + 4, high));
+        ams_model_slave_write(itcm_writes[i].cycle + ITCM_WRITE_PENDING +
+                              itcm_write_model_delay, itcm_writes[i].dst + 8 * word, low, high,
+                              word > 0);
+      end
+    end
+  endfunction
+
+  task automatic itcm_write(int unsigned index);
+    burst_t             b;
+    logic        [63:0] data [$];
+    logic        [ 7:0] strb [$];
+    logic        [ 1:0] resp;
+    int unsigned        low;
+    int unsigned        high;
+
+    b.id = ID_W'(index);
+    b.lock = 1'b0;
+    b.addr = itcm_writes[index].dst;
+    b.len = 8'(itcm_writes[index].words - 1);
+    b.size = 3'd3;
+    b.burst = BURST_INCR;
+    for (int unsigned word = 0; word < itcm_writes[index].words; word++) begin
+      void'(ams_model_image_word(itcm_writes[index].src + 8 * word, low));
+      void'(ams_model_image_word(itcm_writes[index].src + 8 * word + 4, high));
+      data.push_back({high, low});
+      strb.push_back(8'hFF);
+    end
+    b_always_ready = 1'b1;
+    write_burst(b, data, strb, 0, !traffic_on, resp);
+    b_always_ready = 1'b0;
+    itcm_writes[index].response = cycle_i;
+    if (resp !== RESP_OKAY) begin
+      fail($sformatf("scheduled ITCM write at %08h answered %0d", b.addr, resp));
+    end
+  endtask
+
+  // cycle_i is the cycle checked at the last falling edge, so the edge now
+  // begins cycle_i + 1
+  always begin
+    @(posedge clk_i);
+    #1;
+    if (cycle_known_i && rst_ni) begin
+      while (itcm_write_next < itcm_writes.size() &&
+             itcm_writes[itcm_write_next].cycle <= cycle_i + 1) begin
+        if (itcm_writes[itcm_write_next].cycle != cycle_i + 1) begin
+          fail($sformatf("ITCM write for cycle %0d missed (now %0d)",
+                         itcm_writes[itcm_write_next].cycle, cycle_i + 1));
+        end else if (write_busy) begin
+          fail($sformatf("ITCM write for cycle %0d finds the write channel busy",
+                         itcm_writes[itcm_write_next].cycle));
+        end else begin
+          fork
+            automatic int unsigned index = itcm_write_next;
+            itcm_write(index);
+          join_none
+        end
+        itcm_write_next++;
+      end
+    end
+  end
+
+  // The response of each scheduled burst comes after the slot of its last
+  // write and before the next slot period ends
+  function automatic void check_itcm_writes();
+    int beat;
+    int slot;
+
+    beat = 0;
+    foreach (itcm_writes[i]) begin
+      beat += itcm_writes[i].words;
+      slot = ams_model_slave_write_slot(beat - 1);
+      if (itcm_writes[i].response < 0) begin
+        fail($sformatf("no response to the ITCM write of cycle %0d", itcm_writes[i].cycle));
+      end else if (slot < 0) begin
+        $display("ams_tb_dma: the ITCM write of cycle %0d lies beyond the model's last commit",
+                 itcm_writes[i].cycle);
+      end else if (itcm_writes[i].response <= slot || itcm_writes[i].response > slot + 16) begin
+        fail($sformatf(
+             "ITCM write of cycle %0d: response in cycle %0d, its last slot in %0d",
+             itcm_writes[i].cycle,
+             itcm_writes[i].response,
+             slot
+             ));
+      end else begin
+        $display("ams_tb_dma: ITCM write of cycle %0d, last slot %0d, response %0d",
+                 itcm_writes[i].cycle, slot, itcm_writes[i].response);
+      end
+    end
+  endfunction
+
   function automatic void count_kind(burst_t b);
     kind_count[b.burst][b.size]++;
     if (b.lock) locked_count++;
@@ -1108,6 +1291,7 @@ module ams_tb_dma #(
   function automatic void report();
     string text;
 
+    check_itcm_writes();
     text = "";
     foreach (kind_count[burst, size]) begin
       if (kind_count[burst][size] > 0) begin

@@ -174,6 +174,25 @@ $(TB_BUILD)/run/tb_catches_bus_latency.result: $(SW_BUILD)/periph_lat3.hex $(TB_
 
 TOP_RESULTS += $(TB_BUILD)/run/tb_catches_bus_latency.result
 
+# The slot check must be able to fail: a model told that a scheduled ITCM
+# write is pending one slot period late must see the refetch come early
+$(TB_BUILD)/run/tb_catches_itcm_write_slot.result: $(SW_BUILD)/dma_itcm_patch.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@elf=$(SW_BUILD)/dma_itcm_patch.elf; \
+	target=$$($(RISCV_PREFIX)nm $$elf | awk '$$3 == "patch_fn" { print $$1 }'); \
+	source=$$($(RISCV_PREFIX)nm $$elf | awk '$$3 == "patch_new" { print $$1 }'); \
+	log=$(@D)/tb_catches_itcm_write_slot.log; \
+	$(SIM) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$< +slot_phase=0 +dma_itcm_write=300:$$target:$$source:1 +dma_itcm_model_delay=16 \
+	  > $$log 2>&1 || true; \
+	if grep -q "^ERROR.*ams_tb: .*commit cycle expected" $$log && ! grep -q "^ams_tb: PASS" $$log; then \
+	  echo "PASS tb_catches_itcm_write_slot" > $@; \
+	else \
+	  echo "FAIL tb_catches_itcm_write_slot (no early refetch reported)" > $@; \
+	fi
+
+TOP_RESULTS += $(TB_BUILD)/run/tb_catches_itcm_write_slot.result
+
 # Boot by DMA for programs with initialized data in DTCM: the FOC step and
 # the load and store program
 $(TB_BUILD)/run/%_dma_boot.result: $(SW_BUILD)/%.hex $(TB_DEPS)
