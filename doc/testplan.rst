@@ -294,6 +294,15 @@ runs every program below on fixed seeds, starting from a random state.
        ``btic_flush.S``, ``btic_offsets.S``, ``btic_spans.S``,
        ``btic_tag_read.S`` in ``dv/tests/cases/btic/``
      - covered
+   * - BTIC short fills: a branch in the target's first 16 bytes taken on
+       one pass and not on the next, a ``jalr`` at every halfword of them,
+       an exception there, a flush by the target itself, and an interrupt
+       taken before and after the target issues (ITCM loads delaying it),
+       each followed by hits on the same target
+     - ``btic_short_fill.S``, ``btic_short_fill_flush.S``,
+       ``btic_short_fill_irq.S`` in ``dv/tests/cases/btic/``, and the slave
+       writes of ``dma_itcm_work.S``
+     - covered
    * - slave port traffic in both arbiter modes, DMA boot, DMA across core
        and system resets
      - ``dma_boot.S``, ``dma_strict.S``, ``dma_strict_busy.S``,
@@ -302,10 +311,17 @@ runs every program below on fixed seeds, starting from a random state.
        ``dma_core_reset_long.S``, ``dma_system_reset.S`` in
        ``dv/tests/cases/dma/``
      - covered
-   * - slave writes into ITCM while the hart runs (flush and refetch)
-     - ``dv/unit/fetch/tb_fetch.sv`` for the flush. At the top level only
-       ``tb_catches_dma_interference``, which checks that commits move.
-     - planned, waits for the model to predict the refetch
+   * - slave writes into ITCM while the hart runs, in strict and slot mode:
+       new code that the hart then runs, a locked entry's target, and slots
+       during interrupt entries and tail chains (every distance to the take),
+       beside ``fence.i``, beside pending fills, during divides, during
+       peripheral waits, and a burst of four words across commits
+     - ``dma_itcm_patch.S``, ``dma_itcm_btic_lock.S``, ``dma_itcm_irq.S``,
+       ``dma_itcm_irq_slot.S``, ``dma_itcm_work.S``, ``dma_itcm_work_slot.S``,
+       ``dma_itcm_periph.S`` in ``dv/tests/cases/dma/``, with the
+       ``+dma_itcm_write`` schedule told to the model, and
+       ``dv/unit/fetch/tb_fetch.sv`` for the flush
+     - covered
    * - interrupt entry, priority, nesting, tail chains, ``wfi``, vector
        errors, abandoned divides, ``mip.MEIP``, levels saved by exceptions,
        slots held off during entries, DMA traffic during entries
@@ -343,6 +359,13 @@ runs every program below on fixed seeds, starting from a random state.
        ``periph_core_reset_load.S``, ``periph_core_reset_store.S`` in
        ``dv/tests/cases/periph/`` with the testbench's bus model, and random
        programs with peripheral accesses
+     - covered
+   * - peripheral loads and stores in slot mode: slots before an access
+       reaches WB, in its first WB cycle, in the wait and in the cycle after
+       the response, with SLVERR faults, a load paired behind an ALU
+       instruction and interrupts falling due during the waits
+     - ``periph_slot_mode.S`` in ``dv/tests/cases/periph/`` and
+       ``dma_itcm_periph.S`` in ``dv/tests/cases/dma/``
      - covered
    * - random code with interrupts (levels, edges, priorities, threshold
        writes, nesting, tail chains, ``wfi``), DMA traffic in both TCMs in
@@ -383,9 +406,9 @@ Corner cases of the requirements
        ``dv/tests/cases/timing/target_offsets.S``
      - covered
    * - a locked BTIC entry after a DMA write to its target
-     - ``dv/unit/fetch/tb_fetch.sv`` (slave flushes with locked entries). A
-       top-level program waits for the model to predict the refetch.
-     - unit level only
+     - ``dv/tests/cases/dma/dma_itcm_btic_lock.S`` and
+       ``dv/unit/fetch/tb_fetch.sv`` (slave flushes with locked entries)
+     - covered
    * - an interrupt in the same cycle as a mispredict redirect
      - ``dv/tests/cases/irq/irq_mispredict.S``
      - covered

@@ -117,10 +117,16 @@ and FIXED bursts of 1 to 256 beats and sizes of 1 to 8 bytes, partial strobes
 included, and now and then a size above 8 bytes, a reserved burst type or a
 locked burst. Every read beat and every response is checked against the copy.
 Its traffic stays in DTCM from 0x8010_4000 (8 KiB) and in ITCM from
-0x8000_8000 (32 KiB), where the programs keep nothing, and it writes ITCM only
-while the hart is in reset, because the model does not know of the refetch a
-slave ITCM write causes. At the end it drains, reads the ``+dma_readback``
-ranges back and prints a count of bursts by type and size.
+0x8000_8000 (32 KiB), where the programs keep nothing, and its random bursts
+write ITCM only while the hart is in reset, because a partial-strobe write
+into ITCM lands in a slot that fetch traffic decides. Writes into ITCM while
+the hart runs come from the ``+dma_itcm_write`` schedule instead: each item
+copies words of the program image in one full-strobe INCR burst offered in a
+given cycle, and the whole schedule goes to the model at its start, which
+places every beat in its slot as *AXI4 slave port* gives it and predicts the
+refetch. The response of each such burst must come after the slot of its
+last beat and within one slot period. At the end it drains, reads the
+``+dma_readback`` ranges back and prints a count of bursts by type and size.
 
 Run options
 ~~~~~~~~~~~
@@ -187,6 +193,9 @@ plusarg                         effect
 ``+dma_dtcm_bytes=N``           its size, hexadecimal (2000)
 ``+dma_itcm_base=A``            start of the DMA region in ITCM (8000_8000)
 ``+dma_itcm_bytes=N``           its size (8000)
+``+dma_itcm_write=C:D:S:N``     a burst offered in cycle ``C`` that writes ``N`` words of
+                                the image at ``S`` to ITCM at ``D``, several items
+                                separated by commas; the model is told of them
 ``+dma_itcm_write_running``     ITCM writes while the hart runs. The model does not
                                 know of them, so commits must move; only the check
                                 ``tb_catches_dma_interference`` uses it
@@ -355,6 +364,11 @@ program                         what it shows
 ``periph_core_reset_store``     a core reset while a store waits, so the rerun finds the
                                 word written
 ``periph_core_reset_load``      a core reset while a load waits, whose response is dropped
+``periph_slot_mode``            slot mode with loads and stores whose slots fall before WB,
+                                in the first WB cycle, in the wait and after the
+                                response, a load paired behind an ALU instruction, a
+                                SLVERR fault a pass and interrupts due during waits, at
+                                four phases of the slot counter
 ==============================  ============================================================
 
 The random programs ``random_periph_3``, ``_6``, ``_9`` and ``_12`` mix
@@ -418,7 +432,13 @@ slot mode and the CSR rules. ``csr_rules`` also reads and writes the interrupt
 controller's registers, checks that the numbers between them are illegal, and
 runs a ``wfi`` with a source pending. The BTIC programs make the table hit,
 miss, refill, lock and flush, ``btic_tag_read`` reads its entries back through
-``mbtictag``, and the commit check holds every transfer to its cost. They run on the model alone (``make model-isa``, ``make model-btic``),
+``mbtictag``, and the commit check holds every transfer to its cost. The
+short-fill programs cut fills short with a branch, a ``jalr`` and an
+exception in the target's first 16 bytes (``btic_short_fill``), with a flush
+by the target itself (``btic_short_fill_flush``, which reads every entry back),
+and with an interrupt taken from one cycle before the transfer's WB cycle to
+two cycles after its target issues (``btic_short_fill_irq``), and then check
+that the next calls hit or miss as the rule of *Timing* says. They run on the model alone (``make model-isa``, ``make model-btic``),
 on QEMU (``make qemu-check``) and in the testbench.
 
 DMA programs (``dv/tests/cases/dma/``)
@@ -446,6 +466,19 @@ program                     what it shows
 ``dma_core_reset_long``     a long core reset, in which the open bursts finish
 ``dma_system_reset``        ``rst_ni`` in the middle of bursts, with bursts offered from the
                             release on
+``dma_itcm_patch``          a function rewritten while the hart keeps calling it, which then
+                            returns the new value, in strict mode
+``dma_itcm_btic_lock``      the loop head of a locked BTIC entry rewritten during the loop:
+                            the entry refills at the next miss and the rest of the loop runs
+                            the new code
+``dma_itcm_irq``,           writes whose slots fall at every distance from an interrupt
+``dma_itcm_irq_slot``       take, held to the end of the entry or before it, and during
+                            tail chains, in strict and in slot mode
+``dma_itcm_work``,          writes beside ``fence.i``, beside pending fills of a chain of
+``dma_itcm_work_slot``      jumps, during divides, and a four-word burst across commits
+                            whose words are loaded while they change
+``dma_itcm_periph``         writes during peripheral waits, in strict and slot mode, whose
+                            refetch leaves after the access commits
 ==========================  ================================================================
 
 Three runs check that the checks themselves can fail: ``tb_catches_hidden_error``
