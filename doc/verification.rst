@@ -125,7 +125,9 @@ copies words of the program image in one full-strobe INCR burst offered in a
 given cycle, and the whole schedule goes to the model at its start, which
 places every beat in its slot as *AXI4 slave port* gives it and predicts the
 refetch. The response of each such burst must come after the slot of its
-last beat and within one slot period. At the end it drains, reads the
+last beat and within one slot period. With a schedule the random bursts keep
+to the read channel, since the write channel must be free at the scheduled
+cycles. At the end it drains, reads the
 ``+dma_readback`` ranges back and prints a count of bursts by type and size.
 
 Run options
@@ -476,7 +478,8 @@ program                     what it shows
                             tail chains, in strict and in slot mode
 ``dma_itcm_work``,          writes beside ``fence.i``, beside pending fills of a chain of
 ``dma_itcm_work_slot``      jumps, during divides, and a four-word burst across commits
-                            whose words are loaded while they change
+                            whose words are loaded while they change, under random read
+                            bursts
 ``dma_itcm_periph``         writes during peripheral waits, in strict and slot mode, whose
                             refetch leaves after the access commits
 ==========================  ================================================================

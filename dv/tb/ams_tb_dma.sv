@@ -79,6 +79,7 @@ module ams_tb_dma #(
   int unsigned        max_delay;
   int unsigned        ready_percent;
   bit                 traffic_on;
+  bit                 itcm_schedule_on;
 
   // Merge word: single partial beats into a word that the hart stores to,
   // on lanes the hart leaves alone
@@ -848,8 +849,10 @@ module ams_tb_dma #(
       int unsigned        last;
       bit                 kick;
 
+      // A schedule of ITCM writes needs the write channel free at its cycles,
+      // so random traffic then keeps to the read channel
       @(posedge clk_i);
-      if (!rst_ni || !(traffic_on || write_quota > 0)) continue;
+      if (!rst_ni || !(traffic_on || write_quota > 0) || itcm_schedule_on) continue;
       if (merge_on && traffic_on && write_quota == 0 && $urandom_range(4) != 0) begin
         merge_write();
         continue;
@@ -1178,7 +1181,8 @@ module ams_tb_dma #(
       end
     end
     itcm_writes.sort(item) with (item.cycle);
-    if (itcm_writes.size() > 0) begin
+    itcm_schedule_on = itcm_writes.size() > 0;
+    if (itcm_schedule_on) begin
       $display("ams_tb_dma: %0d ITCM writes scheduled while the hart runs", itcm_writes.size());
     end
   end
