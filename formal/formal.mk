@@ -7,6 +7,7 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 
 # Longest first, so that make -j2 keeps both cores busy
 FORMAL_PROOFS := \
+  core:entry_prove \
   fetch_order:calm_btic_bmc \
   fetch_order:miss_bmc \
   fetch_order:btic_bmc \
@@ -24,6 +25,13 @@ FORMAL_PROOFS := \
 
 FORMAL_TARGETS := $(foreach p,$(FORMAL_PROOFS),formal-$(subst :,-,$(p)))
 
+# Equivalence of surviving mutants, run by make mutants through the table
+FORMAL_MUTANT_PROOFS := \
+  m005:invariant \
+  m005:shadow
+
+FORMAL_MUTANT_TARGETS := $(foreach p,$(FORMAL_MUTANT_PROOFS),formal-$(subst :,-,$(p)))
+
 # The same properties as concurrent assertions, in short unit simulations
 FORMAL_SVA_RUNS := \
   formal/sim/fetch_props_sim.f:tb_fetch:1 \
@@ -32,7 +40,7 @@ FORMAL_SVA_RUNS := \
   formal/sim/irq_props_sim.f:tb_irq_small:1
 FORMAL_SVA_CYCLES := 20000
 
-.PHONY: formal formal-tools formal-sva $(FORMAL_TARGETS)
+.PHONY: formal formal-tools formal-sva formal-mutant-m005 $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
 
 formal: $(FORMAL_TARGETS) formal-sva
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
@@ -57,7 +65,10 @@ formal-tools:
 
 # formal-<file>-<task> runs one task of formal/*/<file>.sby. Only PASS counts,
 # so a failed, undecided or unreached result fails the target.
-$(FORMAL_TARGETS): formal-%: formal-tools
+formal-mutant-m005: formal-m005-invariant formal-m005-shadow
+	@echo "M005: proved equivalent to the unmutated design"
+
+$(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%: formal-tools
 	@mkdir -p $(FORMAL_DIR)
 	@file=$(firstword $(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
 	sby_file=$$(ls formal/*/$$file.sby); \

@@ -9,7 +9,13 @@ module ams_irq_entry_props (
     input logic       chain_take_i,
     input logic       slot_hold_i,
     input logic       vector_done_i,
-    input logic [1:0] issue_cnt_i
+    input logic [1:0] issue_cnt_i,
+    // Induction helpers
+    input logic       redirect_vector_i,
+    input logic       redirect_valid_i,
+    input logic       if1_vector_i,
+    input logic       if2_vector_i,
+    input logic       if3_vector_i
 );
 
   localparam int unsigned ENTRY_CYCLES = 7;
@@ -48,6 +54,17 @@ module ams_irq_entry_props (
       vector_read_in_third_cycle : assert (vector_done_i == entry_age_q[VECTOR_CYCLES]);
       handler_issues_in_seventh_cycle :
       assert (!entry_age_q[ENTRY_CYCLES] || (slot_hold_i && !freeze_i && issue_cnt_i != 2'd0));
+    end
+  end
+
+  // Vector read through fetch
+  always_comb begin
+    if (started && rst_ni) begin
+      vector_redirect_after_entry : assert (redirect_vector_i == entry_age_q[1]);
+      vector_redirect_valid : assert (!redirect_vector_i || redirect_valid_i);
+      vector_read_granted : assert (!if1_vector_i);
+      vector_in_if2 : assert (if2_vector_i == entry_age_q[2]);
+      vector_in_if3 : assert (if3_vector_i == entry_age_q[3]);
     end
   end
 

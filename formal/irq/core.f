@@ -1,4 +1,8 @@
 -f rtl/ams.f
 formal/common/ams_formal_reset.sv
+formal/common/ams_divide_props.sv
+formal/common/ams_divide_props_bind.sv
+formal/irq/ams_irq_core_env.sv
+formal/irq/ams_irq_core_env_bind.sv
 formal/irq/ams_irq_entry_props.sv
 formal/irq/ams_irq_entry_props_bind.sv

@@ -1,16 +1,12 @@
 [tasks]
-entry_bmc
-entry_cover
+entry_prove
 
 [options]
-entry_bmc: mode bmc
-entry_bmc: depth 40
-entry_cover: mode cover
-entry_cover: depth 40
+mode prove
+depth 9
 
 [engines]
-entry_bmc: abc bmc3
-entry_cover: smtbmc yices
+smtbmc yices
 
 [script]
 ! bash formal/common/slang_compat.sh
