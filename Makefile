@@ -84,6 +84,7 @@ mutants:
 	@grep -v '^mutants:' $(BUILD_DIR)/mutants/summary.txt | sort -V
 	@killed=$$(grep -c ': killed' $(BUILD_DIR)/mutants/summary.txt); \
 	  waived=$$(grep -c ': waived' $(BUILD_DIR)/mutants/summary.txt); \
+	  equivalent=$$(grep -c ': equivalent' $(BUILD_DIR)/mutants/summary.txt); \
 	  rows=$$(tail -n +2 dv/mutants/mutants.tsv | wc -l); \
-	  echo "mutants: $$killed killed, $$waived waived, $$rows rows"; \
-	  [ $$((killed + waived)) -eq $$rows ]
+	  echo "mutants: $$killed killed, $$equivalent proved equivalent, $$waived waived, $$rows rows"; \
+	  [ $$((killed + equivalent + waived)) -eq $$rows ]

@@ -83,6 +83,19 @@ for id in "${ids[@]}"; do
       echo "$id: $test"
       continue
       ;;
+    # A proof target that applies the row to its own copy and proves the
+    # mutated design equal to this one, so it runs on the unmutated tree
+    equivalent:*)
+      target="${test#equivalent: }"
+      mkdir -p "$work/$id"
+      if make "$target" BUILD_DIR="$build_dir" >"$work/$id/equivalence.log" 2>&1; then
+        echo "$id: equivalent ($target)"
+      else
+        echo "$id: not proved equivalent ($target, see $work/$id/equivalence.log)"
+        failed=$((failed + 1))
+      fi
+      continue
+      ;;
   esac
 
   # Each test must pass on the unmutated copy first, unless the caller has just
