@@ -4,15 +4,16 @@ Formal proofs
 We prove a few properties of the design with SymbiYosys at small sizes, where
 simulation finds bugs least easily: exclusive ownership of the TCMs, program
 order through the fetch unit, freshness of the BTIC after a flush and the
-latency of an interrupt request. Every property exists twice. The prover reads
+latency of an interrupt request, in the controller and in the whole hart.
+Every property exists twice. The prover reads
 immediate assertions in a property module bound into the unit, and the
 simulator reads the same rule as a concurrent assertion, either in the unit's
 own bound checker or in a checker under ``formal/sim``.
 
 ``make formal`` runs every proof and the simulations of the extra checkers, and
 fails on any failed, undecided or unreached result and on a missing tool.
-``make -j2 formal`` runs two tasks at a time and took 10 minutes here, on a
-machine shared with other jobs. ``formal/formal.mk`` can also be run on its
+``make -j2 formal`` runs two tasks at a time and took 15 minutes here
+(903 seconds), on a machine shared with other jobs. ``formal/formal.mk`` can also be run on its
 own with ``make -f formal/formal.mk formal``.
 
 Sizes
@@ -54,7 +55,8 @@ Properties and results
 ----------------------
 
 Results of one run of ``make -j2 formal``.
-"Unbounded" means the property holds in every reachable state (abc ``pdr``).
+"Unbounded" means the property holds in every reachable state (abc ``pdr`` or
+k-induction).
 A bounded result holds for every trace of the stated number of cycles,
 counted from the reset cycle.
 
@@ -124,25 +126,36 @@ counted from the reset cycle.
      - same names in ``ams_irq_latency_checker``
      - unbounded
      - pass
+   * - handler issues exactly seven cycles after every take and tail chain,
+       with no issue and no frozen cycle between, vector read done in the
+       third cycle
+     - ``entry_not_frozen``, ``vector_read_in_third_cycle``,
+       ``nothing_issues_during_entry``, ``handler_issues_in_seventh_cycle``
+       in ``ams_irq_entry_props``
+     - ``ams_irq_entry_checker``
+     - unbounded (k-induction, whole hart)
+     - pass
 
 Times of one ``make -j2 formal`` run, in seconds of wall clock:
 
 =============================  ====  ===============================  ====
 task                           time  task                             time
 =============================  ====  ===============================  ====
-``fetch_order miss_bmc``       330   ``fetch_order miss_cover``       19
-``fetch_order btic_bmc``       186   ``fetch_order btic_cover``       59
-``fetch_order calm_bmc``       186   ``fetch_order calm_cover``       18
-``fetch_order calm_btic_bmc``  334   ``fetch_order calm_btic_cover``  52
-``tcm itcm``                   1     ``tcm dtcm``                     1
-``btic prove``                 10    ``btic cover``                   9
-``irq prove``                  2     ``irq cover``                    1
+``fetch_order miss_bmc``       286   ``fetch_order miss_cover``       33
+``fetch_order btic_bmc``       208   ``fetch_order btic_cover``       192
+``fetch_order calm_bmc``       406   ``fetch_order calm_cover``       38
+``fetch_order calm_btic_bmc``  207   ``fetch_order calm_btic_cover``  200
+``tcm itcm``                   3     ``tcm dtcm``                     3
+``btic prove``                 39    ``btic cover``                   24
+``irq prove``                  7     ``irq cover``                    4
+``core entry_prove``           122
 =============================  ====  ===============================  ====
 
-The fetch, BTIC and interrupt proofs each have a cover task next to them,
-and the target fails if a cover is not reached, so a proof cannot pass by
-assuming its traces away. The TCM proofs have none, because every grant comes
-after the 4096 cycles of the initializer. To see that the properties can fail,
+The fetch, BTIC and interrupt controller proofs each have a cover task next
+to them, and the target fails if a cover is not reached, so a proof cannot
+pass by assuming its traces away. The TCM proofs have none, because every
+grant comes after the 4096 cycles of the initializer, and neither has the
+hart's interrupt proof (see *Interrupt entry*). To see that the properties can fail,
 we ran the TCM, BTIC and interrupt proofs once each on a scratch copy of the
 RTL with a one-line fault (an initializer that ends a cycle early, a slave
 flush that leaves the BTIC entries valid, a level compare off by one), and
@@ -188,8 +201,15 @@ packet must equal them.
 
 The proof does not converge by induction, and plain bounded checking grows
 three to four times more costly with every cycle once instructions are
-offered. We therefore narrow the free data, and the bounds are what fits the
-time limit:
+offered. We tried twice to close it. abc ``pdr`` on the ``miss``
+configuration was still undecided after 25 minutes. k-induction at depth 4
+fails on ``upper_half_from_itcm``, from a start state whose queue holds a
+packet of the symbolic address with other data. Closing it needs invariants
+that tie every halfword in IF2, IF3, the IF2 hold register, the carry, the
+collection register, the queue and every BTIC fill and entry to the ITCM, and
+every address among them to the reference pc. We have not written them, so
+the fetch order proof stays bounded. We narrow the free data, and the bounds
+are what fits the time limit:
 
 * every halfword read from ITCM is one of eight values (``c.nop``, ``c.j -4``,
   ``c.beqz +6``, ``c.bnez -2``, the lower halves of ``addi``, ``jal`` and
@@ -225,6 +245,16 @@ taken by ID in cycle 7, and the first BTIC hit offered in cycle 8. The
 offered, and only the ``calm_btic`` task reaches a hit. A hit on an entry
 written after a flush needs more cycles than any bound, and the simulator form
 checks it over long random runs instead.
+
+The bounds fall short of a BTIC round trip. The ``calm_btic`` cover task runs
+to 13 cycles and reaches, in one trace, a miss whose fill is written into an
+entry (cycle 10), a hit on that entry (cycle 11), ID taking the hit's target
+and a back end redirect after it (cycle 12). A bounded proof would need a
+bound of 13 cycles to hold over that sequence. ``calm_btic`` at 10 cycles
+took 12 minutes. A narrower run (clean words, no PMP refusal, no BTIC CSR
+write or flush) solved 8 cycles in 2 minutes, each cycle about four times
+dearer than the one before, which puts 13 cycles at many hours. Ordering across a completed fill, its hit and a
+redirect from the hit's stream is therefore checked by simulation only.
 
 Outside ``make formal`` we ran the two ``calm`` configurations once at a bound
 of 10 cycles, and both passed, in 8 and 12 minutes on a shared machine.
@@ -265,14 +295,117 @@ controller CSR write empties the tree in cycle 0 or 1.
 
 The rest of the 10-cycle entry lies in the hart: the take in WB in cycle 2,
 the vector read in cycles 3 to 5 and the handler's issue in cycle 9, seven
-cycles after the take. ``formal/irq/ams_irq_entry_props.sv`` holds it in the
-prover's form, bound into ``ams_core`` on the same signals as
-``ams_irq_entry_checker``, which holds it as concurrent assertions. The tasks
-of ``formal/irq/core.sby`` read and elaborate the whole hart at the small
-sizes, but they are not run and not part of ``make formal``. A bounded check
-from reset would have to boot the hart, enable the interrupt and reach WB
-with it, far past the 9 cycles that the fetch unit alone allows, and the
-checker has no induction helpers yet.
+cycles after the take, so the handler is in EX in cycle 10.
+``formal/irq/core.sby`` proves this on the whole hart (``ams_core``) at the
+small sizes, by k-induction at depth 9, so it holds from every reachable
+state. That covers every take and every tail chain, whatever fetch has in
+flight from ITCM and whatever the divider is doing, because the proof does
+not choose the program. ``formal/irq/ams_irq_entry_props.sv`` holds the
+properties, bound on the same signals as ``ams_irq_entry_checker``, which
+holds them as concurrent assertions:
+
+* the entry cycle is not frozen and holds the slots off
+  (``entry_not_frozen``);
+* the vector read ends exactly three cycles after the entry
+  (``vector_read_in_third_cycle``);
+* nothing issues and no cycle is frozen in the six cycles after the entry,
+  and the handler issues in the seventh (``nothing_issues_during_entry``,
+  ``handler_issues_in_seventh_cycle``).
+
+The hart keeps its take decision in WB, the release rule, the freeze and the
+whole multiplier and divider. Nothing inside ``ams_core`` is cut out. What we
+narrow is its surroundings, in ``formal/irq/ams_irq_core_env.sv``, to what
+``ams_top`` gives once the TCM initializer is done:
+
+* ``tcm_ready_i`` is high;
+* no slot freezes a cycle in which ``slot_hold_o`` is high, and a slave write
+  into ITCM and a used slot come only in frozen cycles;
+* outside a frozen cycle each TCM grants the hart's data request, and ITCM
+  grants a fetch request when no data request is present;
+* the debugger sends no halt, resume or register request.
+
+Every other input is free in every cycle, the ITCM and DTCM read data
+included, so the code and data in the TCMs are arbitrary and may change
+between reads. Each of these assumptions can be met in every state (hold
+``freeze_i`` low and answer every request), so none of them can cut a trace
+short or hide an entry.
+
+Induction needs helpers, which are asserted and so proved as well:
+
+* in ``ams_irq_entry_props``, the vector redirect leaves the back end one
+  cycle after the entry, its read is granted at once, and the vector flag is in
+  IF2 two cycles and in IF3 three cycles after the entry;
+* in ``formal/common/ams_divide_props.sv``, bound into ``ams_backend``, the
+  pipeline invariants around the divider and ``wfi`` listed under *Mutant
+  M005*.
+
+The proof counts from the take, so it does not show that WB takes a request
+in the cycle it arrives. WB takes it from ``req_o`` in that same cycle
+(``take_ready`` in ``ams_wb_commit``) unless an ``mret`` or a controller CSR
+write is in WB, a debug halt is due or a peripheral access waits for its
+response.
+
+There is no cover task. A trace from reset to an entry must boot the hart,
+enable the source in the controller, set ``mstatus.MIE`` and reach WB, which
+takes over 20 cycles of the whole hart, and a cover run of the hart checked
+12 cycles in 3 minutes without reaching one. Entries are reached in
+simulation instead, where ``ams_irq_entry_checker`` checks them in every
+interrupt program. The helpers have no simulator form yet. To see that the
+proof can fail, we ended the slot hold of ``ams_irq_entry`` a cycle early on
+a scratch copy of the RTL, and the task failed on
+``handler_issues_in_seventh_cycle``.
+
+Mutant M005
+-----------
+
+Mutant M005 widens the divider abort from a WB redirect with the divide in
+MEM to every WB redirect. No test kills it, and ``formal/mutant/m005.sby``
+proves it equivalent to the unmutated back end. ``make formal-mutant-m005``
+runs its two tasks, and ``make mutants`` calls that target through the
+table.
+
+The mutated line drives only the abort input of the divider, so the mutated
+back end behaves exactly as the unmutated one if a divider aborted by the
+mutated rule would always agree with the real one. The ``shadow`` task
+binds such a second divider into the unmutated ``ams_backend``. It gets the
+same enable, start, operation and operands as the real divider, and its
+abort is the right-hand side of the row's new line, which
+``formal/mutant/check_row.sh`` finds in the bind before the proof starts (it
+also fails the task when the row no longer names its line). The task asserts
+that both dividers agree in every cycle on busy, done and the result, on
+their state and step count, and on their data registers while they are not
+idle. It holds by k-induction at depth 4, from every reachable state of the
+back end with every input free, in 17 seconds. To see that it can fail, we
+dropped the MEM term from the shadow's abort on a scratch copy, and the task
+failed.
+
+The two aborts differ only on a WB redirect, and a WB redirect never starts
+a divide in the same cycle, so the extra abort matters only while the divider
+iterates. One invariant of the unmutated design rules that out:
+
+* ``no_redirect_while_iterating``: a WB redirect in an enabled cycle with the
+  divider iterating always aborts it already.
+
+The ``invariant`` task proves it on its own, and the ``shadow`` task proves it
+again with the shadow. It needs these helpers, all in
+``formal/common/ams_divide_props.sv`` and proved by k-induction at depth 4 on
+the back end alone:
+
+* while the divider iterates, a divide is in MEM, in WB or waiting after WB;
+  a divide in MEM is in its first step and one in WB in its second;
+* a divide has nothing younger behind it in any stage, is the younger of its
+  pair, never carries an exception or a peripheral flag, and there is at
+  most one in each stage;
+* the classes that issue alone are in pipe 0 with nothing beside them, and a
+  pair holds exactly one younger instruction;
+* a ``wfi`` in MEM or WB has nothing behind it, a waiting ``wfi`` is in WB
+  and has no divide with it, and a halted hart has an empty pipeline and an
+  idle divider.
+
+We first tried a miter of two whole copies of ``ams_backend`` with every
+output and flop compared. Its induction step was still open after 10 minutes
+at depths 2 and 3, and abc ``pdr`` on a miter of the outputs alone was
+undecided after 30 minutes, so the shadow divider takes its place.
 
 Abstractions
 ------------
@@ -296,7 +429,12 @@ fetch, ``miss``, ``calm``  ``ams_btic`` replaced by ``formal/common/
 fetch, ``calm*``           every read granted, no freeze, ID takes every
                            offered instruction
 BTIC                       the unit alone, every input free
-interrupt                  the controller alone at 8 sources
+interrupt, controller      the controller alone at 8 sources
+interrupt, hart            ``ams_core`` whole at the small sizes, its
+                           surroundings narrowed as under *Interrupt entry*,
+                           TCM read data free
+M005                       ``ams_backend`` whole with a second divider bound
+                           in, every input free
 =========================  ===================================================
 
 Files
@@ -307,11 +445,14 @@ file                              contents
 ================================  ==============================================
 ``formal/formal.mk``              ``make formal`` and one target per proof task
 ``formal/common/``                reset start, free RAM, SECDED and BTIC stand-ins,
-                                  reader workaround
+                                  reader workaround, divider invariants of the
+                                  back end
 ``formal/tcm/``                   TCM property modules, binds, file list, tasks
 ``formal/fetch/``                 fetch harness, file lists, tasks
 ``formal/btic/``                  BTIC property module, bind, file list, tasks
-``formal/irq/``                   interrupt property module, bind, file list,
-                                  tasks
+``formal/irq/``                   interrupt property modules, hart
+                                  surroundings, binds, file lists, tasks
+``formal/mutant/``                shadow divider of mutant M005, its bind, row
+                                  check, file lists and tasks
 ``formal/sim/``                   simulator checkers, binds and file lists
 ================================  ==============================================

@@ -442,7 +442,9 @@ their results.
        offered to ID follow program order from the target under the static
        rule, none lost or duplicated, across split instructions, BTIC hits
        and later redirects.
-     - bounded, 7 to 9 cycles from reset depending on the task
+     - bounded, 7 to 9 cycles from reset depending on the task. A miss,
+       the write of its fill, a hit on it and a redirect after the hit need
+       13 cycles, reached by a cover but beyond the bounds.
    * - BTIC freshness
      - A packet supplied by the BTIC equals the ITCM contents at its address
        as of the last ITCM write or ``fence.i`` before the lookup in program
@@ -455,9 +457,11 @@ their results.
        current level, the handler's first instruction is in EX exactly
        10 cycles later, whatever is in flight in the TCM pipeline, a divide
        included.
-     - unbounded for the controller's part (the request in cycle 2). The
-       hart's part is written (``formal/irq/core.sby``) but not run, and
-       ``ams_irq_entry_checker`` checks it in every simulation.
+     - unbounded, the request in cycle 2 for the controller alone and the
+       seven cycles from the take or tail chain to the handler's issue for
+       the whole hart (``formal/irq/core.sby``), whose surroundings are
+       narrowed to those of ``ams_top``. ``ams_irq_entry_checker`` checks
+       the hart's part in every simulation.
    * - single TCM ownership
      - Each TCM grants at most one requester in every cycle, no hart request
        is granted while the hart is blocked, and nothing but the initializer
@@ -474,7 +478,11 @@ row names the line, its old and new text, and the test that must catch it.
 test. It reports the row as killed, survived, or not judged when the mutant
 does not build, its line has changed or the test fails without the mutant. A
 survivor gets a new test or is shown equivalent, and at most two rows are
-waived, each with its reason in the test column. The table is committed before
+waived, each with its reason in the test column. A row whose test column
+reads ``equivalent:`` names a proof target that applies the row to its own
+copy of the design, and ``run.sh`` counts the row as equivalent when that
+target passes. M005, the divider abort widened to every WB redirect, is such
+a row (``make formal-mutant-m005``, see *Formal proofs*). The table is committed before
 any run, and later draws only add rows. The table holds its first 30 rows.
 When formatting or a split of a module moves a drawn line, its row keeps the
 same fault and is pointed at the same text in its new place (M018 was
