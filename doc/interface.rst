@@ -867,7 +867,9 @@ outcomes that matter at the ports are:
        requester, so no merge is written over a newer write. Which of two
        same-cycle requests goes first follows the priority above.
    * - slave write into ITCM and the running hart
-     - The write waits for a slot, opened for it in strict mode. In the slot
+     - The write waits for a slot, opened for it in strict mode. A partial
+       beat reads its word in one such slot, which freezes the hart and
+       flushes nothing, and writes it in the next. In the slot
        that writes, the BTIC is flushed, and the hart refetches from the pc
        after its last commit as a WB redirect anchored at the slot. Its next
        instruction issues in the fourth cycle after the slot when no other

@@ -121,14 +121,15 @@ hart's upper four bytes with its own lower four.
 ITCM writes
 -----------
 
-A write to ITCM, direct or the second half of a read-modify-write, is
-requested only in a cycle with ``slot_i`` high, in slot mode and in strict
-mode alike. While such a write waits, ``itcm_write_pending_o`` is high, which
-lets the slot counter open a slot for it in strict mode. The output is
-computed from flops only. ``itcm_write_done_o`` is high in the cycle the
-write is granted, so the hart can flush the BTIC and refetch. ITCM reads and
-all DTCM accesses are requested whenever there is work, and the arbiters
-grant them the cycles the hart leaves free or the slot.
+Every ITCM access of the write channel, a direct write or either half of a
+read-modify-write, is requested only in a cycle with ``slot_i`` high, in slot
+mode and in strict mode alike. While such an access waits,
+``itcm_write_pending_o`` is high, which lets the slot counter open a slot for
+it in strict mode. The output is computed from flops only.
+``itcm_write_done_o`` is high in the cycle a write is granted, so the hart can
+flush the BTIC and refetch. ITCM reads of the read channel and all DTCM
+accesses are requested whenever there is work, and the arbiters grant them
+the cycles the hart leaves free or the slot.
 
 The cycle of a full-strobe write follows from the handshakes alone. AW is
 accepted only while no write burst is open, and W beats of a burst from the
@@ -141,19 +142,22 @@ an interrupt entry, see *Timing*), and is granted there. For example, a
 single-beat full-strobe write offered in cycle 100 with the counter reading 0
 in cycle 96 is at the head in 102 and written in the slot of cycle 111.
 
-A partial-strobe beat into ITCM first reads its word, in a cycle the hart
-leaves ITCM free or in a slot, and writes it in the next slot after the read.
-When that read is granted depends on fetch traffic, so the slot of the write
-can move by one slot period. Software that needs a fixed refetch cost writes
-ITCM with full-strobe beats while the hart runs.
+A partial-strobe beat into ITCM reads its word in the first slot after it
+reaches the head and writes it in the next slot, so its write always comes one
+slot period after its read, whatever fetch does. The read slot freezes the
+hart like any other slot but neither flushes the BTIC nor refetches. In strict
+mode the counter opens a slot for the read as it does for a write, so the read
+costs the hart one more frozen cycle. Taking the single-beat example above
+with strobes 0x0F instead, the word is read in the slot of cycle 111 and
+written in the slot of cycle 127.
 
 Beat scheduler
 --------------
 
 Requests of the two channels go out together when they target different
 TCMs. When both want the same TCM, they take turns: the channel that lost
-the last granted contest goes first. The one exception is an ITCM write in a
-slot cycle, which always goes first because it can use no other cycle. A
+the last granted contest goes first. The one exception is an ITCM access of
+the write channel, which always goes first because it can use only a slot. A
 request that loses, to the other channel or in the arbiter, is repeated in
 the next cycle. An ITCM write that misses its slot waits for the next one.
 

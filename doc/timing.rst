@@ -90,7 +90,8 @@ A slave slot freezes the whole hart instead: in a slot cycle no pipeline
 register moves, no instruction issues or commits, and only ``mcycle`` and the
 event counters count. A slot cycle is a frozen cycle for the release rule.
 Slots are the cycles in which the slot counter reads 15, in slot mode, and in
-strict mode while the slave port holds an ITCM write.
+strict mode while the slave port holds an ITCM write or the read of a partial
+ITCM beat.
 
 Release rule and redirect costs
 -------------------------------
@@ -199,7 +200,9 @@ Slave writes into ITCM
 
 The slave port writes ITCM only in a slot cycle ``s``, in both arbiter modes.
 In strict mode the slot counter opens the slot for a waiting write at its
-next count of 15. The BTIC is flushed in ``s`` and the hart refetches from
+next count of 15. A beat with only some strobes set reads its word in one slot
+and writes it in the next, 16 cycles later. Its read slot is opened in strict
+mode too and freezes the hart like any other slot, but flushes nothing. The BTIC is flushed in ``s`` and the hart refetches from
 the pc after its last commit. The instructions in EX, MEM and WB in ``s`` are
 dropped in the first unfrozen cycle after ``s`` without committing, and a
 divide in flight is abandoned and issued again later. The refetch is a WB

@@ -1,8 +1,8 @@
 // AXI4 slave port into both TCMs, for DMA and boot loading.
 // A read channel and a write channel each keep one burst open and ask for one
 // TCM word at a time. A small scheduler passes both requests on when they
-// target different TCMs, and otherwise lets them take turns, except that an
-// ITCM write goes first in a slot cycle because it can use no other cycle.
+// target different TCMs, and otherwise lets them take turns, except that the
+// write channel's ITCM access goes first because it can use only a slot.
 // Error reports of both channels are registered once per TCM.
 module ams_axi_slave
   import ams_pkg::*;
@@ -162,7 +162,7 @@ module ams_axi_slave
 
   assign contest     = read_sched_req.req && write_sched_req.req
                        && (read_sched_req.dtcm == write_sched_req.dtcm);
-  assign write_first = write_turn_q || (write_sched_req.we && !write_sched_req.dtcm);
+  assign write_first = write_turn_q || !write_sched_req.dtcm;
   assign read_pick = read_sched_req.req && !(contest && write_first);
   assign write_pick = write_sched_req.req && !(contest && !write_first);
 

@@ -3,7 +3,8 @@
 // wait in a two-entry queue and run one at a time. A full beat is one write, a
 // partial beat reads its word once, keeps the merge in a held copy that
 // follows every other requester's write to that word, and writes it. ITCM
-// writes are requested in slot cycles only.
+// accesses, the read of a partial beat included, are requested in slot cycles
+// only.
 module ams_axi_slave_write
   import ams_pkg::*;
   import ams_axi_slave_pkg::*;
@@ -172,7 +173,7 @@ module ams_axi_slave_write
             beat_done  = slot_ok && sched_write_gnt_i;
           end else begin
             want_read = 1'b1;
-            if (sched_write_gnt_i) begin
+            if (slot_ok && sched_write_gnt_i) begin
               state_d = BEAT_READ;
             end
           end
@@ -216,14 +217,16 @@ module ams_axi_slave_write
 
   always_comb begin
     write_sched_req_o       = '0;
-    write_sched_req_o.req   = want_read || (want_write && slot_ok);
+    write_sched_req_o.req   = (want_read || want_write) && slot_ok;
     write_sched_req_o.dtcm  = dtcm;
     write_sched_req_o.we    = want_write;
     write_sched_req_o.addr  = word;
     write_sched_req_o.wdata = write_word;
   end
 
-  assign itcm_write_pending_o = want_write && (target == TARGET_ITCM);
+  // The read of a partial ITCM beat takes a slot as well, so that its write
+  // lands one slot period later whatever fetch does in between
+  assign itcm_write_pending_o = (want_read || want_write) && (target == TARGET_ITCM);
   assign itcm_write_done_o = want_write && (target == TARGET_ITCM) && slot_i && sched_write_gnt_i;
 
   always_comb begin

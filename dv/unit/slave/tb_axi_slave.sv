@@ -565,9 +565,12 @@ module tb_axi_slave;
       if (itcm_req.req && itcm_req.we && !slot) begin
         fail("ITCM write requested outside a slot cycle");
       end
+      // A partial beat's read takes a slot too
+      if (itcm_req.req && !itcm_req.we && in_write_half(1'b0, int'(itcm_req.addr)) && !slot) begin
+        fail("ITCM read of a partial beat requested outside a slot cycle");
+      end
       if (itcm_write_pending) begin
-        if (write_ops.size() == 0 || write_ops[0].dtcm
-            || (write_ops[0].partial && !write_ops[0].read_done)) begin
+        if (write_ops.size() == 0 || write_ops[0].dtcm) begin
           fail("itcm_write_pending without an ITCM write waiting");
         end
       end
