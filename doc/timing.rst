@@ -93,6 +93,15 @@ Slots are the cycles in which the slot counter reads 15, in slot mode, and in
 strict mode while the slave port holds an ITCM write or the read of a partial
 ITCM beat.
 
+The stage offsets on this page count only the cycles in which the hart moves.
+A slot cycle, or a cycle in which a peripheral access holds the hart, leaves
+every instruction where it is, and a data-access freeze that would fall on it
+falls on the next cycle in which the hart moves instead. For example, when an
+ITCM load issues in ``c-1`` and ``c+1`` is a slot, the load's freeze falls in
+``c+2``, so a ``jal`` that issues in ``c`` and misses sees both ``c+1`` and
+``c+2`` frozen and its target issues in ``c+5``. When the load issues in ``c``
+instead, it is in EX in ``c+2`` and freezes ``c+3``.
+
 Release rule and redirect costs
 -------------------------------
 
