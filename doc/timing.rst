@@ -214,7 +214,9 @@ and writes it in the next, 16 cycles later. Its read slot is opened in strict
 mode too and freezes the hart like any other slot, but flushes nothing. The BTIC is flushed in ``s`` and the hart refetches from
 the pc after its last commit. The instructions in EX, MEM and WB in ``s`` are
 dropped in the first unfrozen cycle after ``s`` without committing, and a
-divide in flight is abandoned and issued again later. The refetch is a WB
+divide in flight is abandoned and issued again later. In that cycle a load or
+store in EX makes no TCM access and a store in MEM does not write, as at any
+WB redirect, and every freeze due after ``s`` is cancelled. The refetch is a WB
 redirect anchored at ``s`` with K = 3, so when no other cycle is frozen the
 next instruction issues in ``s+4``.
 
