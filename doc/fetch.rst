@@ -311,7 +311,10 @@ and closed when it holds its bytes or a redirect ends the stream. Fetch sees
 the release itself. When the last instruction of an issue group is a
 predicted-taken transfer that missed, the next issue is its target, and the
 BTIC hears of it a cycle later because the issue count comes late in the
-cycle.
+cycle. A discard or a flush in that later cycle still finds the fill
+released, also when the cycle is a frozen slot in which only the flush acts,
+so a target that issued before the cycle of a redirect or flush always counts,
+as *Timing* requires.
 The oldest fill writes its entry once it is released and closed. It does not
 when an ``mbtictag`` write to its victim came in between, because that write
 is younger. A miss that finds all four fills in use waits in IF1 until the
