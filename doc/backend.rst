@@ -333,9 +333,10 @@ output              meaning
 ==================  ===========================================================
 ``btic_commit_o``   a predicted-taken transfer that was offered with
                     ``btic_hit`` clear commits and was not mispredicted. Its
-                    pending fill writes its entry.
-``btic_discard_o``  an EX or WB redirect in this cycle. Every fill that has not
-                    committed is dropped.
+                    pending fill is marked committed, and it writes its entry
+                    once it is also released and closed (see *Fetch path*).
+``btic_discard_o``  an EX or WB redirect in this cycle. Every fill that is not
+                    released is dropped.
 ``btic_flush_o``    ``fence.i`` or a store into ITCM commits. The BTIC clears
                     every valid bit and every fill.
 ==================  ===========================================================

@@ -199,9 +199,9 @@ module ams_backend
   assign fetch_redirect_o = redirect_q;
   assign fetch_vector_o   = redirect_vector_q;
 
-  // Fills of transfers that have not committed are dropped by every redirect.
-  // A transfer that missed reaches WB before its target can issue, so none
-  // is older than an EX redirect and still in flight.
+  // Every redirect drops the fills that are not released. A transfer that
+  // missed reaches WB before its target can issue, so none is older than an
+  // EX redirect and still in flight.
   assign btic_discard_o   = stage_en && (wb_redirect || ex_redirect);
 
   // ID and issue
