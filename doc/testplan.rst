@@ -315,11 +315,13 @@ runs every program below on fixed seeds, starting from a random state.
        new code that the hart then runs, a locked entry's target, and slots
        during interrupt entries and tail chains (every distance to the take),
        beside ``fence.i``, beside pending fills, during divides, during
-       peripheral waits, and a burst of four words across commits
+       peripheral waits, a burst of four words across commits, and
+       partial-strobe beats (their read slot, and a word with a double error)
      - ``dma_itcm_patch.S``, ``dma_itcm_btic_lock.S``, ``dma_itcm_irq.S``,
        ``dma_itcm_irq_slot.S``, ``dma_itcm_work.S``, ``dma_itcm_work_slot.S``,
-       ``dma_itcm_periph.S`` in ``dv/tests/cases/dma/``, with the
-       ``+dma_itcm_write`` schedule told to the model, and
+       ``dma_itcm_periph.S``, ``dma_itcm_partial.S`` in
+       ``dv/tests/cases/dma/``, with the ``+dma_itcm_write`` schedule told to
+       the model, and
        ``dv/unit/fetch/tb_fetch.sv`` for the flush
      - covered
    * - interrupt entry, priority, nesting, tail chains, ``wfi``, vector

@@ -118,16 +118,16 @@ included, and now and then a size above 8 bytes, a reserved burst type or a
 locked burst. Every read beat and every response is checked against the copy.
 Its traffic stays in DTCM from 0x8010_4000 (8 KiB) and in ITCM from
 0x8000_8000 (32 KiB), where the programs keep nothing, and its random bursts
-write ITCM only while the hart is in reset, because a partial-strobe write
-into ITCM lands in a slot that fetch traffic decides. Writes into ITCM while
-the hart runs come from the ``+dma_itcm_write`` schedule instead: each item
-copies words of the program image in one full-strobe INCR burst offered in a
-given cycle, and the whole schedule goes to the model at its start, which
-places every beat in its slot as *AXI4 slave port* gives it and predicts the
-refetch. The response of each such burst must come after the slot of its
-last beat and within one slot period. With a schedule the random bursts keep
-to the read channel, since the write channel must be free at the scheduled
-cycles. At the end it drains, reads the
+write ITCM only while the hart is in reset, because the model must know every
+ITCM write ahead. Writes into ITCM while the hart runs come from the
+``+dma_itcm_write`` schedule instead: each item copies words of the program
+image in one INCR burst offered in a given cycle, with all strobes or the
+ones the item gives, and the whole schedule goes to the model at its start,
+which places every beat in its slot as *AXI4 slave port* gives it and
+predicts the refetch. The response of each such burst must come after the
+slot of its last beat and within one slot period. With a schedule the
+random bursts keep to the read channel, since the write channel must be
+free at the scheduled cycles. At the end it drains, reads the
 ``+dma_readback`` ranges back and prints a count of bursts by type and size.
 
 Run options
@@ -196,7 +196,8 @@ plusarg                         effect
 ``+dma_itcm_base=A``            start of the DMA region in ITCM (8000_8000)
 ``+dma_itcm_bytes=N``           its size (8000)
 ``+dma_itcm_write=C:D:S:N``     a burst offered in cycle ``C`` that writes ``N`` words of
-                                the image at ``S`` to ITCM at ``D``, several items
+                                the image at ``S`` to ITCM at ``D``, with a fifth field
+                                ``:STRB`` for the strobes of every beat, several items
                                 separated by commas; the model is told of them
 ``+dma_itcm_write_running``     ITCM writes while the hart runs. The model does not
                                 know of them, so commits must move; only the check
@@ -482,6 +483,9 @@ program                     what it shows
                             bursts
 ``dma_itcm_periph``         writes during peripheral waits, in strict and slot mode, whose
                             refetch leaves after the access commits
+``dma_itcm_partial``        partial-strobe writes, whose read slot freezes and flushes
+                            nothing, into a function the hart keeps calling and into a word
+                            with a double error, which is refused after its read
 ==========================  ================================================================
 
 Three runs check that the checks themselves can fail: ``tb_catches_hidden_error``

@@ -183,9 +183,10 @@ typedef struct {
   int slot;
 } segment_t;
 
-/* A full-strobe slave beat into ITCM. It is pending from `due` on and is
-   written in the first slot at or after it; `slot` is that cycle once it is
-   known, and `frozen` says that the segments already skip it. */
+/* One slot of a slave beat into ITCM: the write, or for a partial-strobe
+   beat first its read. It is pending from `due` on and happens in the first
+   slot at or after it; `slot` is that cycle once it is known, and `frozen`
+   says that the segments already skip it. */
 typedef struct {
   int64_t due;
   uint32_t addr;
@@ -193,6 +194,10 @@ typedef struct {
   int after_previous;
   int64_t slot;
   int frozen;
+  int read;      /* the read slot of a partial-strobe beat, which flushes nothing */
+  int cancelled; /* its word was uncorrectable, so the beat writes nothing */
+  uint8_t strb;
+  int beat;      /* call order of the beat */
 } slave_write_t;
 
 /* Change of a synchronized interrupt line, from cycle0 on */
@@ -902,6 +907,8 @@ static int held_slot(int64_t real) {
    due, in slot mode it takes the first slot, held ones included. A take
    that holds the slot places the write at the end of its window. */
 static int64_t slave_slot(void) {
+  while (m->slave_next < m->slave_writes && m->slave_write[m->slave_next].cancelled)
+    m->slave_next++;
   if (!m->slot_phase_known || m->slave_next >= m->slave_writes) return -1;
   slave_write_t *write = &m->slave_write[m->slave_next];
   if (write->slot >= 0) return write->slot;
@@ -909,6 +916,7 @@ static int64_t slave_slot(void) {
   if (write->after_previous) {
     if (m->slave_next == 0) return -1;
     due = m->slave_write[m->slave_next - 1].slot + 1;
+    if (m->slave_write[m->slave_next - 1].cancelled) due++;
   }
   for (int64_t c = due;; c++) {
     if (!m->mtcmarb && slot_count(c) == SLOT_CYCLE) return c;
@@ -1034,12 +1042,27 @@ static void slave_write_apply(int64_t slot, int freeze_slot) {
     write->frozen = 1;
   }
   write->slot = slot;
-  for (int i = 0; i < 8; i++) m->itcm[write->addr - ITCM_BASE + i] = (uint8_t)(write->data >> (8 * i));
-  m->itcm_bad[(write->addr - ITCM_BASE) / TCM_WORD_BYTES] = 0;
-  m->itcm_taint[(write->addr - ITCM_BASE) / 4] = 0;
-  m->itcm_taint[(write->addr - ITCM_BASE) / 4 + 1] = 0;
-  btic_flush();
   m->slave_next++;
+
+  /* A read slot only freezes. A double error in the word ends the beat. */
+  if (write->read) {
+    if (word_bad(write->addr)) m->slave_write[m->slave_next].cancelled = 1;
+    return;
+  }
+
+  /* The port merges every write of the word since its read, so the word is
+     the current one with the beat's bytes on top */
+  for (int i = 0; i < 8; i++)
+    if ((write->strb >> i) & 1)
+      m->itcm[write->addr - ITCM_BASE + i] = (uint8_t)(write->data >> (8 * i));
+  m->itcm_bad[(write->addr - ITCM_BASE) / TCM_WORD_BYTES] = 0;
+  if (write->strb & 0x0F) m->itcm_taint[(write->addr - ITCM_BASE) / 4] = 0;
+  if (write->strb & 0xF0) m->itcm_taint[(write->addr - ITCM_BASE) / 4 + 1] = 0;
+  btic_flush();
+}
+
+static int slave_next_is_read(void) {
+  return slave_slot() >= 0 && m->slave_write[m->slave_next].read;
 }
 
 /* New stream after a slave write: a WB redirect to the next instruction
@@ -1063,7 +1086,8 @@ static int slave_refetch_cycle(int64_t n) {
   int64_t pending = slave_slot();
   for (int i = m->slave_next - 2; i <= m->slave_next; i++) {
     int64_t slot = i == m->slave_next ? pending : i >= 0 ? m->slave_write[i].slot : -1;
-    if (slot < 0 || slot >= n) continue;
+    if (slot < 0 || slot >= n || (i >= 0 && i < m->slave_writes && m->slave_write[i].read))
+      continue;
     int64_t after = slot + 1;
     while (m->slot_phase_known && after < n && is_slot(after)) after++;
     if (after == n) return 1;
@@ -2299,8 +2323,8 @@ void ams_model_set_slot_phase(unsigned count_at_cycle0, int slot_mode_from_reset
   segment_start(0, 0, (int)m->mtcmarb);
 }
 
-void ams_model_slave_write(unsigned due, unsigned addr, unsigned low, unsigned high,
-                           int after_previous) {
+void ams_model_slave_write_partial(unsigned due, unsigned addr, unsigned low, unsigned high,
+                                   int strb, int after_previous) {
   if (!m || !m->inited || m->steps) {
     model_error("slave_write must come after init and before the first step");
     return;
@@ -2310,18 +2334,37 @@ void ams_model_slave_write(unsigned due, unsigned addr, unsigned low, unsigned h
     model_error("slave_write: %08x is no ITCM word, or too many writes", addr);
     return;
   }
-  slave_write_t *write = &m->slave_write[m->slave_writes++];
-  write->due = due;
-  write->addr = addr;
-  write->data = (uint64_t)high << 32 | low;
-  write->after_previous = after_previous != 0;
-  write->slot = -1;
-  write->frozen = 0;
+  int beat = m->slave_writes ? m->slave_write[m->slave_writes - 1].beat + 1 : 0;
+  int partial = (strb & 0xFF) != 0xFF;
+  if (partial && m->slave_writes + 1 >= SLAVE_WRITE_MAX) {
+    model_error("slave_write: too many writes");
+    return;
+  }
+  for (int step = partial ? 0 : 1; step < 2; step++) {
+    slave_write_t *write = &m->slave_write[m->slave_writes++];
+    memset(write, 0, sizeof(*write));
+    write->due = due;
+    write->addr = addr;
+    write->data = (uint64_t)high << 32 | low;
+    write->after_previous = step == 1 && partial ? 1 : after_previous != 0;
+    write->slot = -1;
+    write->read = step == 0;
+    write->strb = (uint8_t)strb;
+    write->beat = beat;
+  }
+}
+
+void ams_model_slave_write(unsigned due, unsigned addr, unsigned low, unsigned high,
+                           int after_previous) {
+  ams_model_slave_write_partial(due, addr, low, high, 0xFF, after_previous);
 }
 
 int ams_model_slave_write_slot(int index) {
-  if (!m || index < 0 || index >= m->slave_next) return -1;
-  return (int)m->slave_write[index].slot;
+  if (!m) return -1;
+  for (int i = 0; i < m->slave_next; i++)
+    if (m->slave_write[i].beat == index && !m->slave_write[i].read && !m->slave_write[i].cancelled)
+      return (int)m->slave_write[i].slot;
+  return -1;
 }
 
 int ams_model_image_word(unsigned addr, unsigned *word) {
@@ -2508,10 +2551,13 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     if (slave_at >= 0 && slave_at < wb_first) {
       taken = m->stepping ? -1 : irq_scan(slave_at, &source);
       m->slot_b = slot_b_before;
-      btic_fill_end(taken >= 0 ? taken : slave_at, issue);
       if (taken >= 0) {
+        btic_fill_end(taken, issue);
         irq_enter(taken, source, 0);
+      } else if (slave_next_is_read()) {
+        slave_write_apply(slave_at, 1);
       } else {
+        btic_fill_end(slave_at, issue);
         slave_refetch(slave_at);
       }
       continue;
@@ -2557,9 +2603,10 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
          it: the access commits and the refetch leaves from its WB cycle. A
          strict-mode slot in the commit cycle itself moves the commit on,
          unless a take there holds it. */
-      if (slave_at >= 0 && slave_at < wb_real) {
-        slave_deferred = 1;
+      while (slave_at >= 0 && slave_at < wb_real) {
+        if (!m->slave_write[m->slave_next].read) slave_deferred = 1;
         slave_write_apply(slave_at, 0);
+        slave_at = slave_slot();
       }
     } else if (m->irq_present && !m->stepping) {
       int64_t from = wb_first > m->irq_checked + 1 ? wb_first : m->irq_checked + 1;
@@ -2609,7 +2656,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
          (slave_at == wb_real && !take_now && !m->slave_write[m->slave_next].frozen &&
           !m->mtcmarb))) {
       m->slot_b = slot_b_before;
-      slave_refetch(slave_at);
+      if (slave_next_is_read()) slave_write_apply(slave_at, 1);
+      else slave_refetch(slave_at);
       continue;
     }
 

@@ -52,8 +52,14 @@ void ams_model_bus_write(unsigned addr, unsigned word);
 void ams_model_slave_write(unsigned due, unsigned addr, unsigned low, unsigned high,
                            int after_previous);
 
-/* Cycle of the slot in which the model placed slave write `index` (call
-   order), or -1 while it has not reached it */
+/* The same for a beat with strobes `strb`. A partial beat reads its word in
+   the first slot in which it is pending, which freezes the hart and flushes
+   nothing, and writes its bytes in the next slot. */
+void ams_model_slave_write_partial(unsigned due, unsigned addr, unsigned low, unsigned high,
+                                   int strb, int after_previous);
+
+/* Cycle of the slot in which the model placed the write of slave beat
+   `index` (call order), or -1 while it has not reached it */
 int ams_model_slave_write_slot(int index);
 
 /* Oldest bus access the model predicts and the testbench has not taken yet,

@@ -12,7 +12,7 @@ static void usage(const char *name) {
           "       [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--bus-latency N]\n"
           "       [--bus-mem BASE:LAST] [--bus-slverr BASE:LAST] [--bus-decerr BASE:LAST]\n"
           "       [--bus-off] [--bus-trace] [--bus-write ADDR:WORD]...\n"
-          "       [--slave-write CYCLE:ADDR:SOURCE:WORDS]... [--quiet]\n",
+          "       [--slave-write CYCLE:ADDR:SOURCE:WORDS[:STRB]]... [--quiet]\n",
           name);
 }
 
@@ -32,7 +32,7 @@ int main(int argc, char **argv) {
   unsigned bus_range[3][2] = {{1, 0}, {1, 0}, {1, 0}};
   unsigned bus_poke[64][2];
   int bus_pokes = 0;
-  unsigned slave[64][4];
+  unsigned slave[64][5];
   int slaves = 0;
 
   for (int i = 1; i < argc; i++) {
@@ -77,9 +77,11 @@ int main(int argc, char **argv) {
     } else if (!strcmp(argv[i], "--slave-write") && i + 1 < argc && slaves < 64) {
       /* As the testbench's +dma_itcm_write: WORDS 8-byte words copied from
          the image at SOURCE by a burst offered in CYCLE, so the first one is
-         pending from CYCLE + 2 */
-      if (sscanf(argv[++i], "%u:%x:%x:%u", &slave[slaves][0], &slave[slaves][1],
-                 &slave[slaves][2], &slave[slaves][3]) != 4) {
+         pending from CYCLE + 2, with strobes STRB (FF when left out) */
+      slave[slaves][4] = 0xFF;
+      if (sscanf(argv[++i], "%u:%x:%x:%u:%x", &slave[slaves][0], &slave[slaves][1],
+                 &slave[slaves][2], &slave[slaves][3], &slave[slaves][4]) < 4 ||
+          !(slave[slaves][4] & 0xFF)) {
         usage(argv[0]);
         return 2;
       }
@@ -113,7 +115,8 @@ int main(int argc, char **argv) {
       unsigned low, high;
       ams_model_image_word(slave[i][2] + 8 * word, &low);
       ams_model_image_word(slave[i][2] + 8 * word + 4, &high);
-      ams_model_slave_write(slave[i][0] + 2, slave[i][1] + 8 * word, low, high, word > 0);
+      ams_model_slave_write_partial(slave[i][0] + 2, slave[i][1] + 8 * word, low, high,
+                                    (int)(slave[i][4] & 0xFF), word > 0);
     }
   }
   if (irq_on) ams_model_irq_present(1);

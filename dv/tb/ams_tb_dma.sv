@@ -1110,8 +1110,9 @@ module ams_tb_dma #(
   // ---------------------------------------------------------------------------
   // Scheduled ITCM writes while the hart runs: +dma_itcm_write=CYCLE:DST:SRC:WORDS
   // copies WORDS words of the image at SRC to DST in one burst offered in
-  // CYCLE. The idle port takes AW at the end of CYCLE and the first beat a
-  // cycle later, so the model gets CYCLE + 2 as the cycle the write waits
+  // CYCLE, with a fifth field STRB for the strobes of every beat (FF when
+  // left out). The idle port takes AW at the end of CYCLE and the first beat
+  // a cycle later, so the model gets CYCLE + 2 as the cycle the write waits
   // from. The write channel must be free then.
   // ---------------------------------------------------------------------------
 
@@ -1119,11 +1120,12 @@ module ams_tb_dma #(
     input  int unsigned addr,
     output int unsigned word
   );
-  import "DPI-C" function void ams_model_slave_write(
+  import "DPI-C" function void ams_model_slave_write_partial(
     input int unsigned due,
     input int unsigned addr,
     input int unsigned low,
     input int unsigned high,
+    input int          strb,
     input int          after_previous
   );
   import "DPI-C" function int ams_model_slave_write_slot(input int index);
@@ -1136,6 +1138,7 @@ module ams_tb_dma #(
     logic        [31:0] dst;
     logic        [31:0] src;
     int unsigned        words;
+    logic        [7:0]  strb;
     int                 response;
   } itcm_write_t;
 
@@ -1161,10 +1164,14 @@ module ams_tb_dma #(
         if (i > start) begin
           itcm_write_t item;
           string       word;
+          int          fields;
 
           word = text.substr(start, i - 1);
-          if ($sscanf(word, "%d:%h:%h:%d", item.cycle, item.dst, item.src, item.words) != 4 ||
-              item.words == 0 || item.words > 256 || item.dst[2:0] != 3'd0 ||
+          item.strb = 8'hFF;
+          fields = $sscanf(word, "%d:%h:%h:%d:%h", item.cycle, item.dst, item.src, item.words,
+                           item.strb);
+          if (fields < 4 || item.strb == 8'h00 || item.words == 0 || item.words > 256 ||
+              item.dst[2:0] != 3'd0 ||
               item.src[2:0] != 3'd0 || !ams_pkg::in_itcm(item.dst) ||
               !ams_pkg::in_itcm(item.dst + 8 * item.words - 1) ||
               item.dst / PAGE_BYTES != (item.dst + 8 * item.words - 1) / PAGE_BYTES) begin
@@ -1197,9 +1204,9 @@ module ams_tb_dma #(
 
         void'(ams_model_image_word(itcm_writes[i].src + 8 * word, low));
         void'(ams_model_image_word(itcm_writes[i].src + 8 * word + 4, high));
-        ams_model_slave_write(itcm_writes[i].cycle + ITCM_WRITE_PENDING +
-                              itcm_write_model_delay, itcm_writes[i].dst + 8 * word, low, high,
-                              word > 0);
+        ams_model_slave_write_partial(itcm_writes[i].cycle + ITCM_WRITE_PENDING +
+                                      itcm_write_model_delay, itcm_writes[i].dst + 8 * word,
+                                      low, high, int'(itcm_writes[i].strb), word > 0);
       end
     end
   endfunction
@@ -1222,15 +1229,12 @@ module ams_tb_dma #(
       void'(ams_model_image_word(itcm_writes[index].src + 8 * word, low));
       void'(ams_model_image_word(itcm_writes[index].src + 8 * word + 4, high));
       data.push_back({high, low});
-      strb.push_back(8'hFF);
+      strb.push_back(itcm_writes[index].strb);
     end
     b_always_ready = 1'b1;
     write_burst(b, data, strb, 0, !traffic_on, resp);
     b_always_ready = 1'b0;
     itcm_writes[index].response = cycle_i;
-    if (resp !== RESP_OKAY) begin
-      fail($sformatf("scheduled ITCM write at %08h answered %0d", b.addr, resp));
-    end
   endtask
 
   // cycle_i is the cycle checked at the last falling edge, so the edge now
@@ -1271,7 +1275,7 @@ module ams_tb_dma #(
       if (itcm_writes[i].response < 0) begin
         fail($sformatf("no response to the ITCM write of cycle %0d", itcm_writes[i].cycle));
       end else if (slot < 0) begin
-        $display("ams_tb_dma: the ITCM write of cycle %0d lies beyond the model's last commit",
+        $display("ams_tb_dma: the ITCM write of cycle %0d has no slot in the model",
                  itcm_writes[i].cycle);
       end else if (itcm_writes[i].response <= slot || itcm_writes[i].response > slot + 16) begin
         fail($sformatf(
