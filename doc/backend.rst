@@ -181,7 +181,10 @@ that cycle, as the boot redirect is. In the first unfrozen cycle after it the
 back end commits nothing, flushes WB, MEM and EX and drops a waiting divide.
 That cycle already counts for the release rule, so the count starts at 2, and
 the first instruction of the new stream issues in the fourth cycle after the
-write when no other cycle is frozen.
+write when no other cycle is frozen. An interrupt taken in that cycle wins
+over the refetch. WB then commits as at any take (``hold`` of
+``ams_wb_commit`` stays low), MEM and EX are flushed, and the count is the
+entry's 6.
 
 A peripheral access in WB may already be on the bus, so a slave write that
 finds one there does not redirect at once. The access commits in its response

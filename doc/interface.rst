@@ -916,7 +916,8 @@ outcomes that matter at the ports are:
      - A slot that falls inside an interrupt entry or a tail chain is taken in
        the first cycle after the handler issues, so entry stays at 10 cycles.
        A slot in cycle 0 or 1 of a request freezes the hart as usual, and
-       the take still comes in cycle 2. The timing model counts the slot where
+       the take still comes in cycle 2. When the slot in cycle 1 writes ITCM,
+       the take wins over its refetch and WB commits as at any take. The timing model counts the slot where
        it is taken.
    * - ``wfi`` woken in a slot cycle
      - The hart is frozen in the slot, so the ``wfi`` commits, or the

@@ -211,14 +211,22 @@ The slave port writes ITCM only in a slot cycle ``s``, in both arbiter modes.
 In strict mode the slot counter opens the slot for a waiting write at its
 next count of 15. A beat with only some strobes set reads its word in one slot
 and writes it in the next, 16 cycles later. Its read slot is opened in strict
-mode too and freezes the hart like any other slot, but flushes nothing. The BTIC is flushed in ``s`` and the hart refetches from
-the pc after its last commit. The instructions in EX, MEM and WB in ``s`` are
+mode too and freezes the hart like any other slot, but flushes nothing. The
+BTIC is flushed in ``s`` and the hart refetches from the pc after its last
+commit. The instructions in EX, MEM and WB in ``s`` are
 dropped in the first unfrozen cycle after ``s`` without committing, and a
 divide in flight is abandoned and issued again later. In that cycle a load or
 store in EX makes no TCM access and a store in MEM does not write, as at any
 WB redirect, and every freeze due after ``s`` is cancelled. The refetch is a WB
 redirect anchored at ``s`` with K = 3, so when no other cycle is frozen the
 next instruction issues in ``s+4``.
+
+An interrupt taken in the first unfrozen cycle after ``s`` wins over the
+refetch, as when the slot is cycle 1 of an entry and the take comes in cycle
+2. The instructions in WB then commit as at any take, a waiting ``wfi``
+included, those in EX and MEM are dropped, ``mepc`` is the pc after the
+commits, and the handler issues seven cycles after the take. The write and
+the flush stay as made.
 
 A peripheral access in WB is the one exception, because it may already be on
 the bus. When the instruction in WB in cycle ``s`` is a peripheral access that

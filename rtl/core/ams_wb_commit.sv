@@ -132,8 +132,10 @@ module ams_wb_commit
   logic                      chain;
   logic                      wfi_commit;
 
-  // A slave write makes WB refetch everything that has not committed
-  assign hold = hold_i || slave_refetch_i;
+  // A slave write makes WB refetch everything that has not committed. An
+  // interrupt taken in that cycle wins, and WB commits as at any take, so a
+  // waiting wfi still commits and mepc points past it.
+  assign hold = hold_i || (slave_refetch_i && !take);
 
   // CSR access, pipe 0 only because CSR instructions issue alone
   assign csr_valid_o = !hold && wb_i[0].valid && (wb_i[0].dec.cls == CLASS_CSR) &&
