@@ -187,9 +187,11 @@ over the refetch. WB then commits as at any take (``hold`` of
 entry's 6.
 
 A peripheral access in WB may already be on the bus, so a slave write that
-finds one there does not redirect at once. The access commits in its response
-cycle, and the refetch leaves in that cycle as an ordinary WB redirect to the
-pc after it (``refetch_after_i`` of ``ams_wb_commit``), with a count of 3. The pc after each instruction in program
+finds one there, from its first WB cycle until it commits, does not redirect
+at once. The access commits in its response cycle, and the refetch leaves in
+that cycle as an ordinary WB redirect to the pc after that cycle's last commit
+(``refetch_after_i`` of ``ams_wb_commit``), with a count of 3. A trap, a take
+or a debug entry in that cycle redirects instead. The pc after each instruction in program
 flow, branch and ``jalr`` targets included, runs down pipe 0 beside the stage
 registers for this.
 

@@ -931,16 +931,21 @@ outcomes that matter at the ports are:
        the handler's issue and ``dpc`` is the handler's address.
    * - debug halt request and a slot, a slave ITCM write refetch or an
        ``mret`` in WB
-     - The halt is taken in the first cycle after them.
+     - The halt is taken in the first cycle after them. A slave write's
+       refetch comes in the first unfrozen cycle after its slot, or, behind a
+       peripheral access, in the cycle in which the access commits, where a
+       halt due is taken and replaces the refetch.
    * - interrupt or debug halt and a peripheral access
      - A take or a halt that would fall while the access waits for its
        response comes in the cycle in which the access commits, after it. An
        interrupt taken in the cycle of an access that faulted wins over the
        fault, and the access goes out again after the handler returns.
    * - slave write into ITCM and a peripheral access
-     - The refetch waits for the cycle in which the access commits, because
-       the access may already be on the bus, and leaves from there to the pc
-       after the access.
+     - The access is kept from its first WB cycle until it commits, because
+       it may already be on the bus. The refetch waits for the cycle in which
+       the access commits and leaves from there to the pc after that cycle's
+       last commit. A trap, an interrupt take or a debug halt in that cycle
+       replaces it.
    * - core reset and a master transfer
      - The transfer completes on the bus and its response is dropped. The
        restarted hart's first access waits until it has finished.

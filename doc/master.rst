@@ -71,9 +71,12 @@ An interrupt whose take falls in the wait is taken in the cycle in which the
 access commits, after it, and so is a debug halt request. The back end keeps
 the interrupt's slot hold low during the wait and raises it in that cycle, so
 a slot due then moves behind the entry as usual. A slave write into ITCM
-during the wait cannot flush WB, because the access may already be on the
-bus. Its refetch waits for the commit cycle instead, and it leaves from there
-as a WB redirect to the pc after the access.
+from the access's first WB cycle until it commits cannot flush WB, because the
+access may already be on the bus. Its refetch waits for the commit cycle
+instead and leaves from there as a WB redirect to the pc after that cycle's
+last commit, so a younger partner that commits with the access does not run
+twice. A trap, such as the access fault of an error response, an interrupt
+take or a debug halt in the commit cycle replaces the refetch.
 
 The response reaches the hart from the port's register, so ``rvalid`` and
 ``bvalid`` drive no stage enable and no fetch request in their own cycle.

@@ -196,8 +196,9 @@ the master port (``arvalid``, or ``awvalid`` with ``wvalid``), unless an older
 instruction of its pair traps. The response is taken in cycle ``r``
 (``rvalid`` with ``rready``, or ``bvalid`` with ``bready``) and registered, so
 the access commits in ``r+1``. The hart is frozen from ``w`` to ``r``, these
-cycles are frozen cycles for the release rule, and an older instruction in WB
-beside the access commits in ``r+1`` with it. With a bus that accepts the
+cycles are frozen cycles for the release rule, and the other instruction of
+its pair in WB commits in ``r+1`` with it (a younger one only when the access
+does not fault). With a bus that accepts the
 address at once and answers ``N`` cycles later, a peripheral access therefore
 costs ``N+1`` cycles more than a TCM access. An interrupt whose take would
 fall in ``w`` to ``r`` is taken in ``r+1``, after the access commits, so its
@@ -213,30 +214,35 @@ next count of 15. A beat with only some strobes set reads its word in one slot
 and writes it in the next, 16 cycles later. Its read slot is opened in strict
 mode too and freezes the hart like any other slot, but flushes nothing. The
 BTIC is flushed in ``s`` and the hart refetches from the pc after its last
-commit. The instructions in EX, MEM and WB in ``s`` are
-dropped in the first unfrozen cycle after ``s`` without committing, and a
-divide in flight is abandoned and issued again later. In that cycle a load or
-store in EX makes no TCM access and a store in MEM does not write, as at any
-WB redirect, and every freeze due after ``s`` is cancelled. The refetch is a WB
-redirect anchored at ``s`` with K = 3, so when no other cycle is frozen the
-next instruction issues in ``s+4``.
+commit. The instructions in EX, MEM and WB in ``s`` are dropped in the first
+unfrozen cycle after ``s`` without committing, and a divide in flight is
+abandoned and issued again later. In that cycle a load or store in EX makes no
+TCM access and a store in MEM does not write, as at any WB redirect, and every
+freeze due after ``s`` is cancelled. The refetch is a WB redirect anchored at
+``s`` with K = 3, so when no other cycle is frozen the next instruction issues
+in ``s+4``.
 
 An interrupt taken in the first unfrozen cycle after ``s`` wins over the
 refetch, as when the slot is cycle 1 of an entry and the take comes in cycle
 2. The instructions in WB then commit as at any take, a waiting ``wfi``
 included, those in EX and MEM are dropped, ``mepc`` is the pc after the
 commits, and the handler issues seven cycles after the take. The write and
-the flush stay as made.
+the flush stay as made. A debug halt due in that cycle is taken in the cycle
+after it.
 
 A peripheral access in WB is the one exception, because it may already be on
 the bus. When the instruction in WB in cycle ``s`` is a peripheral access that
-goes out (neither it nor the older instruction of its pair traps), in its
-first WB cycle or while it waits for its response, it is not dropped. It
-commits in ``r+1`` together with its partner, as above, and the refetch then
-leaves as a WB redirect anchored at ``r+1`` to the pc after the access, again
-with K = 3. An interrupt that is taken in ``r+1`` wins over this refetch. Its
-entry keeps the timing of *Interrupts* and ``mepc`` is the pc after the
-access, while the write and the flush stay as made.
+goes out (neither it nor the older instruction of its pair traps), anywhere
+from its first WB cycle until it commits, it is not dropped. It commits in the
+first unfrozen cycle after its response, ``r+1`` as above or later when slots
+fall there, together with its partner. The refetch then leaves from that cycle
+as a WB redirect with K = 3 to the pc after the last commit of the cycle,
+which is the instruction after the pair when both commit. A trap in that
+cycle, such as the access fault of an error response, or an interrupt taken
+in it replaces the refetch. An interrupt entry keeps the timing of
+*Interrupts* and ``mepc`` is the pc after the commits, while the write and the
+flush stay as made. A debug halt due in that cycle is taken there too and
+replaces the refetch, with ``dpc`` the pc after the commits.
 
 When a slave write lands relative to its AXI handshakes is given in
 *AXI4 slave port*, section *ITCM writes*.
