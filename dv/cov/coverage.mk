@@ -1,15 +1,16 @@
-# Line and branch coverage of the RTL, measured with Verilator over the
-# top-level programs and the unit testbenches
+# Line and branch coverage of the RTL and the cover points of dv/cov/,
+# measured with Verilator over the top-level programs and the unit testbenches
 
 COV_BUILD = $(BUILD_DIR)/cov
 COV_DATA = $(COV_BUILD)/data
 COV_MIN_PERCENT = 90
 COV_EXCLUSIONS = dv/cov/exclusions.txt
+COV_COVER_FILES = dv/cov/cover.f
 # Also the number of C++ files Verilator writes, so a large testbench such as
 # tb_tcm compiles on all cores
 COV_BUILD_JOBS ?= 8
 
-COV_VERILATOR_FLAGS = --cc --exe --build --timing --assert --coverage-line -Wno-fatal \
+COV_VERILATOR_FLAGS = --cc --exe --build --timing --assert --coverage-line --coverage-user -Wno-fatal \
                       -j $(COV_BUILD_JOBS)
 
 # Verilator runs its own dependency check and skips work when nothing changed,
@@ -130,7 +131,8 @@ coverage:
 	  $(COV_BUILD)/merged.dat > $(COV_BUILD)/annotate.log
 	python3 dv/cov/coverage_report.py --data $(COV_BUILD)/merged.dat \
 	  --exclusions $(COV_EXCLUSIONS) --minimum $(COV_MIN_PERCENT) --report $(COV_BUILD)/report.txt \
-	  --known-failures $(TB_KNOWN_FAILURES) --results $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
+	  --known-failures $(TB_KNOWN_FAILURES) --cover-files $(COV_COVER_FILES) \
+	  --results $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
 
 # A failed run still writes its result line, and the report decides
 coverage-runs: $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)

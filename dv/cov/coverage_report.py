@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged Verilator coverage file."""
+"""Line and branch coverage of the RTL and the cover points, from a merged
+Verilator coverage file."""
 
 import argparse
+import fnmatch
 import glob
 import re
 import sys
@@ -9,6 +11,9 @@ from collections import defaultdict
 
 # Arms of if, else-if and case statements that Verilator counts as line points
 BRANCH_ARMS = {"if", "else", "elsif", "case"}
+
+# Cover modules live here, and their points are reported by name
+COVER_FOLDER = "dv/cov/"
 
 
 def rtl_file(path):
@@ -50,6 +55,78 @@ def read_points(path):
     return points
 
 
+def module_at_line(sources, name, line):
+    """Module of a cover file that holds the line. Verilator renames a module
+    built with other parameter values, so the page name cannot be used."""
+    module = None
+    for index, text in enumerate(sources.setdefault(name, read_lines(name)), 1):
+        match = re.match(r"\s*module\s+(\w+)", text)
+        if match:
+            module = match.group(1)
+        if index == line:
+            return module
+    return None
+
+
+def read_lines(name):
+    try:
+        with open(name, encoding="utf-8") as source:
+            return source.read().splitlines()
+    except OSError:
+        return []
+
+
+def read_cover_points(path):
+    """Cover points of the bound cover modules, summed over instances and runs.
+
+    A cover statement is named MODULE.LABEL and a covergroup bin
+    COVERGROUP.COVERPOINT.BIN (or the cross name in place of the coverpoint).
+    """
+    points = defaultdict(int)
+    sources = {}
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for text in data:
+            if not text.startswith("C '"):
+                continue
+            key, count = text[3:].rsplit("'", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if not fields.get("f", "").startswith(COVER_FOLDER):
+                continue
+            if fields.get("t") == "user":
+                module = module_at_line(sources, fields["f"], int(fields["l"]))
+                # A point outside every module of its file cannot be named,
+                # which the report turns into an error
+                name = f"{module or '?'}.{fields['o']}"
+            elif fields.get("t") == "covergroup":
+                name = fields["h"]
+            else:
+                continue
+            points[name] += int(count)
+    return points
+
+
+def expected_cover_names(listing):
+    """Cover statement and covergroup names declared in the cover files."""
+    statements, groups = set(), set()
+    with open(listing, encoding="utf-8") as files:
+        names = [line.strip() for line in files if line.strip() and not line.startswith("#")]
+    for name in names:
+        module = None
+        with open(name, encoding="utf-8") as source:
+            for text in source:
+                text = text.split("//", 1)[0]
+                match = re.match(r"\s*module\s+(\w+)", text)
+                if match:
+                    module = match.group(1)
+                match = re.match(r"\s*(\w+)\s*:\s*cover\b", text)
+                if match and module:
+                    statements.add(f"{module}.{match.group(1)}")
+                match = re.match(r"\s*covergroup\s+(\w+)", text)
+                if match:
+                    groups.add(match.group(1))
+    return statements, groups
+
+
 def read_exclusions(path, sources):
     """Entries "FILE LINES REASON", LINES being N, N-M or /text on the line/."""
     entries = []
@@ -57,7 +134,7 @@ def read_exclusions(path, sources):
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
             text = text.strip()
-            if not text or text.startswith("#"):
+            if not text or text.startswith("#") or text.startswith("cover "):
                 continue
             match = re.match(r"(\S+)\s+(/[^/]+/|\d+(?:-\d+)?)\s+(.*)$", text)
             if not match or not match.group(3).strip():
@@ -77,6 +154,65 @@ def read_exclusions(path, sources):
                 errors.append(f"{path}:{number}: no line of {name} holds {where}")
             entries.append((name, lines, reason, number))
     return entries, errors
+
+
+def read_cover_exclusions(path):
+    """Entries "cover NAME REASON", NAME a point name or a pattern of them."""
+    entries = []
+    errors = []
+    with open(path, encoding="utf-8") as listing:
+        for number, text in enumerate(listing, 1):
+            text = text.strip()
+            if not text.startswith("cover "):
+                continue
+            match = re.match(r"cover\s+(\S+)\s+(\S.*)$", text)
+            if not match:
+                errors.append(f"{path}:{number}: needs a cover point and a reason")
+                continue
+            entries.append((match.group(1), match.group(2), number))
+    return entries, errors
+
+
+def cover_report(points, listing, exclusion_path):
+    """Lines of the cover point section and the errors that fail the run."""
+    errors = []
+    statements, groups = expected_cover_names(listing)
+    for name in sorted(statements - set(points)):
+        errors.append(f"cover point {name} is declared but missing from the data")
+    seen_groups = {name.split(".", 1)[0] for name in points if name.split(".", 1)[0] in groups}
+    for name in sorted(groups - seen_groups):
+        errors.append(f"covergroup {name} is declared but missing from the data")
+
+    exclusions, exclusion_errors = read_cover_exclusions(exclusion_path)
+    errors += exclusion_errors
+    reasons = {}
+    for pattern, reason, number in exclusions:
+        matched = [name for name in points if fnmatch.fnmatchcase(name, pattern)]
+        if not matched:
+            errors.append(f"{exclusion_path}:{number}: no cover point matches {pattern}")
+        for name in matched:
+            if points[name] > 0:
+                errors.append(f"{exclusion_path}:{number}: {name} is excluded but was hit")
+            reasons[name] = reason
+
+    hit = sum(1 for count in points.values() if count > 0)
+    excluded = sum(1 for name, count in points.items() if count == 0 and name in reasons)
+    missed = [name for name, count in points.items() if count == 0 and name not in reasons]
+    lines = ["", f"Cover points: {len(points)}, {hit} hit, {excluded} excluded, {len(missed)} missed"]
+    width = max((len(name) for name in points), default=0)
+    for name in sorted(points):
+        note = ""
+        if points[name] == 0:
+            note = f"  excluded: {reasons[name]}" if name in reasons else "  MISSED"
+        lines.append(f"  {name:<{width}} {points[name]:>10}{note}")
+    for name in sorted(missed):
+        errors.append(f"cover point {name} was not hit")
+    for name in sorted(points):
+        if name.startswith("?."):
+            errors.append(f"cover point {name} lies outside every module of its file")
+    if not points:
+        errors.append("no cover points in the data")
+    return lines, errors
 
 
 def ranges(numbers):
@@ -131,6 +267,7 @@ def main():
     parser.add_argument("--report", required=True)
     parser.add_argument("--known-failures")
     parser.add_argument("--results", nargs="*", default=[])
+    parser.add_argument("--cover-files", required=True)
     args = parser.parse_args()
 
     points = read_points(args.data)
@@ -240,6 +377,9 @@ def main():
                 f"{len(tolerated)} known failures"]
     runs += [f"  {text}" for text in failed + tolerated]
 
+    cover_lines, cover_errors = cover_report(read_cover_points(args.data), args.cover_files,
+                                             args.exclusions)
+
     verdict = []
     if line_percent < args.minimum:
         verdict.append(f"line coverage {line_percent:.1f}% is below {args.minimum:g}%")
@@ -248,12 +388,14 @@ def main():
     if failed:
         verdict.append(f"{len(failed)} runs failed")
     verdict += errors
+    verdict += cover_errors
 
     with open(args.report, "w", encoding="utf-8") as report:
-        report.write("\n".join(out + runs + detail) + "\n")
+        report.write("\n".join(out + runs + cover_lines + detail) + "\n")
         for text in verdict:
             report.write(f"coverage: {text}\n")
-    print("\n".join(out + runs))
+    print("\n".join(out + runs + [line for line in cover_lines
+                                    if not line.startswith("  ") or not line.rstrip()[-1].isdigit()]))
     print(f"Uncovered lines and arms: {args.report}")
     for text in verdict:
         print(f"coverage: {text}")
