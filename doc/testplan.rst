@@ -11,7 +11,9 @@ The model and the tests are written from *Interface specification* and
 results on the ISA programs, standing in for Spike.
 
 This page lists the features, the test or program that covers each, and the
-cover points we expect to hit. A feature marked *covered* has its tests in the
+cover points we expect to hit. The cover points are written as cover
+statements and covergroups in ``dv/cov/`` (one file per unit), and ``make
+coverage`` reports each with its count (*Verification*, Coverage). A feature marked *covered* has its tests in the
 repository and in ``make test`` or ``make formal``, and one marked *planned*
 has none yet. Results are not recorded here. The README gives the measured
 figures and the make target that produced each, and *Verification* the
@@ -70,6 +72,13 @@ Cover points:
 * a held read-modify-write copy updated by another requester's write;
 * a slot cycle in slot mode with and without a slave request.
 
+The points are in ``dv/cov/ams_tcm_cover.sv``. The pairs and the slot cycles
+are counted on each TCM, the error positions and the scrubber over both. The
+held read-modify-write copies live in the slave port and the load-store unit,
+so that point is ``held_word_written_in_return_cycle`` and
+``held_word_written_while_waiting`` of the slave port and
+``store_held_word_snooped`` of the load-store unit.
+
 Fetch path (``test-fetch``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -97,6 +106,13 @@ Cover points:
   hart and by the slave port, and ``mbtictag`` reads and writes;
 * every packet that a hit supplies refused by the execute check.
 
+The points are in ``dv/cov/ams_fetch_cover.sv``, bound to the ports of
+``ams_fetch`` and ``ams_btic`` and to a few nets between the stages (the IF2
+and IF3 lanes, the IF3 error reports, the queue count). An error in a packet
+that is never used is one reported for a lane that is read but no longer
+belongs to the stream. The execute check of hit packets counts a refusal of
+the whole packet or of either word.
+
 The per-word execute check in IF2 and on hits, and the interrupt vector read,
 are not driven by this testbench. The PMP and interrupt programs of the
 top-level suite cover them.
@@ -110,7 +126,8 @@ Cover points: zero, -1, the most negative and most positive values and powers
 of two as either operand, divide by zero, signed overflow, every operation,
 ``en_i`` low in every cycle of an operation, an abort in every cycle of a
 divide followed by a new divide, and ``done_o`` exactly 17 cycles after
-``start_i``.
+``start_i``. They are in ``dv/cov/ams_muldiv_cover.sv``, with one bin per
+iteration for the frozen and the aborted cycles of a divide.
 
 Decoder (``test-decoder``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -123,7 +140,8 @@ encodings must give ``CLASS_ILLEGAL``.
 
 Cover points: every compressed opcode and funct field, every reserved
 compressed encoding, HINT encodings, every SYSTEM encoding, shifts with
-``shamt[5]`` set.
+``shamt[5]`` set. They are in ``dv/cov/ams_decoder_cover.sv``, which names
+each compressed form from the ISA tables rather than from the expander.
 
 Issue control (``test-issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,7 +154,7 @@ Cover points: every pairing restriction blocking slot B, every use latency
 stalling by its exact count, the store rule, a freeze from an ITCM load and
 from an ITCM store, a freeze cancelled by a WB redirect, a divide ending its
 group and blocking issue, and each release kind with frozen cycles between
-anchor and release.
+anchor and release. They are in ``dv/cov/ams_issue_cover.sv``.
 
 Load-store unit and CSR file (``test-lsu``, ``test-csr``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -148,7 +166,8 @@ CSR accesses, traps and ``mret`` against a model of the CSR rules.
 Cover points of the load-store unit: every size at every alignment on both TCMs, each misaligned
 case, an address in each hole of the map, corrected and uncorrectable errors
 on a load and on a store's read, a store killed in MEM, ``en_i`` low between
-a store's read and its write with a snooped write to the same word.
+a store's read and its write with a snooped write to the same word. They are
+in ``dv/cov/ams_lsu_cover.sv``.
 
 Cover points of the CSR file: every CSR read and written from M-mode and
 U-mode, legal and illegal, a write of each read-only CSR, an unsupported MPP
@@ -156,7 +175,9 @@ value, PMP entries locked as OFF, TOR, NA4 and NAPOT with writes to them and
 to the address below, every counter inhibited, written and wrapping into its
 high half, ``mret`` to each privilege with MPRV set, ``mbticsel`` and
 ``mbtictag``, accesses passed to the interrupt controller, ``mip.MEIP``,
-chains on ``mret``, vector faults and the interrupt enables.
+chains on ``mret``, vector faults and the interrupt enables. They are in
+``dv/cov/ams_csr_cover.sv``, where a covergroup crosses every CSR (ranges such
+as ``pmpaddr`` as one bin) with the privilege and the direction.
 
 AXI4 slave port (``test-slave``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -170,7 +191,9 @@ Cover points: every burst type, size and length class, partial, full and
 empty strobes, beats outside the TCMs, a partial beat whose held word is
 written by the hart in its return cycle, an ITCM write waiting for a slot in
 each arbiter mode, single and double errors on reads and partial writes, and
-a reset in mid-burst.
+a reset in mid-burst. They are in ``dv/cov/ams_slave_cover.sv``, except the
+ITCM write waiting for a slot, which is seen at the slot counter (it knows the
+arbiter mode) and is in ``dv/cov/ams_tcm_cover.sv``.
 
 Interrupt controller (``test-irq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -183,7 +206,7 @@ Cover points: the request exactly two cycles after the synchronized cycle 0,
 priority ties, a request blocked by the threshold and by the current level,
 priority 0, an edge pending bit cleared by entry and by a CSR write, a chain
 candidate in the cycle of an ``mret``, and a wake for a source below the
-threshold.
+threshold. They are in ``dv/cov/ams_irq_cover.sv``.
 
 PMP check (``test-pmp``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -194,7 +217,10 @@ rules in *PMP check*.
 Cover points: every address mode locked and unlocked, overlapping regions, an
 access that only partly overlaps the lowest matching entry, TOR with a base at
 or above its top, NAPOT of every size up to the whole space, and each
-privilege with each access type.
+privilege with each access type. They are in ``dv/cov/ams_pmp_cover.sv``. An
+access that only partly overlaps a region cannot occur in this design,
+because regions have a 4-byte grain and every access is aligned and at most 4
+bytes wide, so that point is excluded with this reason.
 
 Debug (``test-debug``)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -208,7 +234,9 @@ Cover points: ``ebreak`` into debug mode in both privilege modes, both
 comparator actions, an abandoned divide, an interrupt that becomes pending
 while the hart is halted, every error of the register port, and have-reset
 with its acknowledge. Slot mode is not used, so frozen cycles during a halt or
-an access are not covered.
+an access are not covered. The points are in ``dv/cov/ams_debug_cover.sv``.
+The abandoned divide is seen at the commit logic (a divide flushed by a debug
+entry), and the interrupt raised while halted is a top-level point.
 
 AXI4 master port (``test-master``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -220,7 +248,8 @@ with hart resets in mid-transfer.
 
 Cover points: reads, writes, both error responses, a response held over a
 frozen cycle, a response dropped after a hart reset, and a request blocked
-while the hart's requests are blocked.
+while the hart's requests are blocked. They are in
+``dv/cov/ams_master_cover.sv``.
 
 Top-level tests
 ---------------
@@ -390,8 +419,11 @@ Top-level cover points:
 * slot mode switched on and off while a program runs;
 * ``mcycle`` and ``minstret`` written, inhibited and read back.
 
-These are not yet written as cover statements, so no run reports them. The
-programs named above were written to reach them.
+The two lane points are in ``dv/cov/ams_top_cover.sv``. The redirect releases
+are counted in ``dv/cov/ams_issue_cover.sv``, the store in MEM beside an
+older trap is ``store_killed_in_mem`` of the load-store unit, and the CSR
+accesses, the corrected error, slot mode and the counters are in
+``dv/cov/ams_csr_cover.sv``.
 
 Corner cases of the requirements
 --------------------------------

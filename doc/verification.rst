@@ -726,8 +726,9 @@ ecall handler and 0x00 after its ``mret``, where the design reads 0x55.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL with
-Verilator, since the team simulator counts none. It builds the top-level
+``make coverage`` measures line and branch coverage of the RTL and counts the
+cover points of *Test plan* with Verilator, since the team simulator counts
+neither. It builds the top-level
 testbench and every unit testbench with ``--coverage-line``, runs every
 program of ``test-top`` with the plusargs and seeds of its source (the checks
 that must fail are left out) and every run of the unit fragments with their
@@ -754,8 +755,44 @@ file                            contents
 ``dv/cov/run_unit.sh``          one unit testbench run and its result line
 ``dv/cov/coverage_main.cpp``    main loop of every coverage build
 ``dv/cov/coverage_report.py``   figures, least covered files, missed lines
-``dv/cov/exclusions.txt``       excluded lines, each with its reason
+``dv/cov/exclusions.txt``       excluded lines and cover points, each with its
+                                reason
+``dv/cov/cover.f``              the cover files of the top-level testbench
+``dv/cov/ams_*_cover.sv``       cover modules of one unit and their binds
 ==============================  ================================================
+
+Cover points
+~~~~~~~~~~~~
+
+Every cover point of *Test plan* is a ``cover property``, an immediate
+``cover`` or a covergroup bin in a cover module under ``dv/cov/``, one file
+per unit (``ams_tcm_cover.sv``, ``ams_csr_cover.sv`` and so on). The cover
+modules are testbench code, so they stay out of ``rtl/``. Each file ends with
+the ``bind`` statements that place its modules inside the RTL modules, where
+``.*`` connects their ports to the ports and internal nets of the same name.
+``dv/tb/tb.f`` names every cover file through ``dv/cov/cover.f``, and each
+unit testbench's file list names its own unit's file, so the simulator runs
+of ``make test`` compile and run them as well (it reports no cover counts).
+
+A cover statement is reported as ``MODULE.LABEL`` (for example
+``ams_itcm_cover.fetch_data_same_word``) and a covergroup bin as
+``COVERGROUP.COVERPOINT.BIN``. Counts are summed over every instance of a
+cover module and over every run, so a unit point counts whether the unit
+testbench or a top-level program reached it. Verilator merges the instances
+of a cover statement in a generate loop into one point, so indexed points
+(error positions, divider iterations, NAPOT sizes, access alignments) are
+covergroup bins. The decoder and the PMP check have no clock, so their points
+are immediate covers and covergroups sampled from ``always_comb``, and their
+counts are evaluations rather than cycles (Verilator may evaluate a block
+twice in a time step).
+
+The report lists every point with its count in ``report.txt`` and prints the
+totals with every missed or excluded point. The target fails when a point
+declared in a cover file is missing from the data, when a point was not hit
+and is not excluded, when an exclusion matches no point or names a point that
+was hit, and when an exclusion line cannot be read. An exclusion of a point
+is a line ``cover NAME REASON`` in ``dv/cov/exclusions.txt``, where ``NAME``
+may hold ``*``.
 
 The outputs go to ``build/cov/``: ``report.txt`` with the table and every
 missed line and branch arm per file, ``annotated/`` with the sources and
@@ -820,3 +857,35 @@ What is missed, and what would reach it:
   notice only counts while ``committed_count`` is below ``fill_count_q``, so
   the clamp looks unreachable, but it stays counted until the BTIC's owner
   confirms it.
+
+Cover point results
+~~~~~~~~~~~~~~~~~~~
+
+Measured with ``make -j3 coverage`` on the design after the back end split
+(d99cc76) with the cover files as committed with this section: 733 points,
+731 hit and 2 excluded, none missed. The run took 40 minutes of wall time,
+22 of them in the Verilator builds, on a machine shared with other jobs (a
+load average near 45 on 8 cores), so it says little about the time on an
+idle machine. Of its 239 runs, 5 top-level runs failed, for reasons outside
+the cover points: ``random_traffic_24``, ``_38`` and ``_40`` (listed in
+``dv/tb/known_failures.txt``) and ``dma_itcm_work`` and
+``dma_itcm_work_slot``, whose DMA master found its write channel busy for a
+scheduled ITCM write. The target therefore failed on its runs, not on its
+points. The same run measured 99.8% of lines (2726 of 2731) and 99.7% of
+branches (1148 of 1151).
+
+=======================================================  ====================================
+excluded point                                           reason
+=======================================================  ====================================
+``ams_pmp_cover.partial_overlap_lowest_match``           regions have a 4-byte grain and every
+                                                         access is aligned and at most 4 bytes
+                                                         wide, so no access straddles a region
+                                                         edge
+``ams_issue_cover.b_behind_taken_transfer``              fetch drops the halfwords behind a
+                                                         predicted-taken transfer, so slot B is
+                                                         never offered behind one
+=======================================================  ====================================
+
+Two points were reached only after a change to a testbench: the carries of
+``mhpmcounter4`` and ``mhpmcounter5`` into their high halves, once the CSR
+unit test picked those counters as often as the others.
