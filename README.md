@@ -71,7 +71,7 @@ make synth    # synthesis of the full-size design with a timing estimate
 make pnr      # layout of every unit at both corners, equivalence, gate-level run
 make formal   # proofs at small sizes
 make ipc      # instructions per cycle of the FOC step
-make coverage # line and branch coverage under Verilator
+make coverage # line and branch coverage and the cover points, under Verilator
 make mutants  # each row of the mutant table against its test
 make qemu-check   # ISA programs on the reference model and on QEMU, commit by commit
 ```
@@ -104,6 +104,7 @@ and debug tests again at 23cb6bf), and `make formal` and `make mutants` at
 | formal proofs | all pass | 14 of 14 tasks and the 4 simulations of their checkers pass (*Formal proofs* gives the depths) | `make formal` |
 | mutants (30 one-line faults drawn across the units) | every one killed, at most two waived | 29 killed, 1 waived with its reason (M005) | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 99.5% of lines (2700 of 2713) and 99.3% of branches (1138 of 1146) over 201 runs, one exclusion with its reason | `make coverage` |
+| cover points of the test plan | every point hit or excluded with its reason | 733 points, 731 hit, 2 excluded with their reasons, none missed (5 of 239 runs failed, for reasons outside the points, *Verification*, Cover point results) | `make coverage` |
 
 ## Known issues
 
