@@ -400,12 +400,13 @@ runs every program below on fixed seeds, starting from a random state.
      - covered
    * - random code with interrupts (levels, edges, priorities, threshold
        writes, nesting, tail chains, ``wfi``), DMA traffic in both TCMs in
-       both arbiter modes, peripheral latencies and errors, and debug halts,
-       steps and resumes, all at once
+       both arbiter modes, slave writes into ITCM while the hart runs,
+       peripheral latencies and errors, and debug halts, steps and resumes,
+       all at once
      - ``random_traffic_1`` to ``random_traffic_24``, ``_38`` and ``_40``
        from ``dv/scripts/gen_random.py --traffic``, with ``make random-cover``
        counting what the set reached
-     - covered, except DMA writes into ITCM while the hart runs
+     - covered
 
 Top-level cover points:
 

@@ -615,18 +615,20 @@ debug                       three seeds in four halt the hart at a random cycle 
 
 Every program ends with a loop on ``mcycle`` until the drawn end cycle, which
 lies after the last line change and after the latest the debug script can
-end, so every part of the draw reaches the hart. Slave writes into ITCM
-while the hart runs are not drawn yet, since the model does not predict
-their refetch. The handlers keep their own frame below the thread's stack,
+end, so every part of the draw reaches the hart. The handlers keep their own
+frame below the thread's stack,
 and the debug module writes only registers that no handler or trap handler
 holds an address or a saved value in.
 
-The commit trace of these runs is on (``+trace``), and ``make random-cover``
+Each of these runs has a time limit of 300 seconds (``RANDOM_TRAFFIC_TIME_LIMIT``
+in ``dv/tb/tb.mk``), so a simulation that stops advancing fails instead of
+holding up the suite. The commit trace of these runs is on (``+trace``), and
+``make random-cover``
 (part of ``make test``) counts from the logs what the whole set reached:
 interrupt entries, tail chains, nested entries, entries from U-mode and from
 a waiting ``wfi``, ``wfi`` that waited, threshold writes, debug halts and
-steps, DMA bursts, programs in slot mode and with ITCM DMA in reset,
-peripheral accesses and error responses. Each count has a floor in
+steps, DMA bursts, programs in slot mode, with ITCM DMA in reset and with
+ITCM writes while the hart runs, peripheral accesses and error responses. Each count has a floor in
 ``dv/scripts/random_cover.py``, and a count below it fails the target.
 
 QEMU cross-check
@@ -679,21 +681,27 @@ and the interrupt controller wired in).
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           157 passed, 0 failed, and ``random_traffic_24``, ``_38``
-                            and ``_40`` failing as listed in
-                            ``dv/tb/known_failures.txt``. In the first two the model
-                            takes an interrupt whose level line dropped while a
-                            peripheral access waited, and in the third it chains an
-                            ``mret`` that the debug module steps
+``make test-top``           157 passed, 0 failed, measured before the model predicted
+                            slave writes into ITCM, with ``random_traffic_24``,
+                            ``_38`` and ``_40`` failing then as the model took an
+                            interrupt whose level line dropped during a peripheral
+                            wait and chained a stepped ``mret``. The model now
+                            passes these three
+random programs with        with ITCM writes while the hart runs and peripheral
+traffic                     accesses in slot mode in the draw, 22 of the 26 pass.
+                            ``random_traffic_2``, ``_9``, ``_14`` and ``_19`` fail
+                            as listed in ``dv/tb/known_failures.txt``, and ``_9``
+                            stops advancing until its time limit
 ``make random-cover``       every floor met over the 26 programs with traffic:
-                            1326 interrupt entries, 645 tail chains (37 to a line
-                            that rose in the last four cycles), 51 nested entries,
-                            48 entries from U-mode, 64 from a waiting ``wfi``, 99
-                            ``wfi`` that waited, 246 threshold writes, 114 debug
-                            halts and 107 steps, 5664 DMA bursts, 12 programs in
-                            slot mode and 9 with ITCM DMA in reset, 729 peripheral
-                            accesses and 29 error responses. The failing runs count
-                            up to their stop
+                            1224 interrupt entries, 572 tail chains (29 to a line
+                            that rose in the last four cycles), 40 nested entries,
+                            53 entries from U-mode, 67 from a waiting ``wfi``, 104
+                            ``wfi`` that waited, 250 threshold writes, 116 debug
+                            halts and 112 steps, 5295 DMA bursts, 12 programs in
+                            slot mode, 10 with ITCM DMA in reset and 11 with ITCM
+                            writes while the hart runs, 1142 peripheral accesses
+                            and 65 error responses. The failing runs count up to
+                            their stop
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
                             misses and 19 mispredicts or ``jalr``

@@ -77,14 +77,15 @@ class TrafficPlan:
         self.slot_phase = rng.randrange(16)
         self.end_cycle = rng.randint(5000, 9000)
 
-        # Slot mode with peripheral accesses is not in the model yet
-        self.periph_latency = 0 if self.slot_mode else rng.randint(1, 8)
+        self.periph_latency = rng.randint(1, 8) if rng.random() < 0.7 else 0
         self.faults = rng.random() < 0.4
 
         self.draw_sources()
         self.events = []
         self.draw_schedule()
         self.debug = self.draw_debug() if rng.random() < 0.75 else []
+        self.itcm_writes = self.draw_itcm_writes() if rng.random() < 0.4 else []
+        self.patch_labels = []
         self.dma = self.draw_dma()
 
     def draw_sources(self):
@@ -176,6 +177,18 @@ class TrafficPlan:
             latest += gap
         return items
 
+    # Cycles of slave writes into ITCM while the hart runs. Each copies a word
+    # of code onto itself, so the program stays the same while the write
+    # flushes the BTIC and makes the hart refetch.
+    def draw_itcm_writes(self):
+        rng = self.rng
+        cycles = []
+        cycle = rng.randint(300, 600)
+        while cycle < self.end_cycle - 300:
+            cycles.append(cycle)
+            cycle += rng.randint(150, 700)
+        return cycles
+
     def draw_dma(self):
         rng = self.rng
         args = ["+dma_traffic", f"+dma_delay={rng.randint(0, 4)}",
@@ -186,7 +199,7 @@ class TrafficPlan:
             args += [f"+dma_double={rng.randint(1, 3)}", f"+dma_single={rng.randint(1, 3)}"]
         if rng.random() < 0.2:
             args.append("+dma_overlap")
-        # ITCM writes only with the hart in reset
+        # Random ITCM writes with the hart held in reset
         if rng.random() < 0.4:
             args.append(f"+dma_hold={rng.randint(500, 3000)}")
         return args
@@ -201,6 +214,10 @@ class TrafficPlan:
         args.append("+irq=" + ",".join(f"{c}:{s}:{l}" for c, s, l in self.events))
         if self.debug:
             args.append("+dbg=" + ",".join(self.debug))
+        if self.itcm_writes and self.patch_labels:
+            labels = self.rng.choices(self.patch_labels, k=len(self.itcm_writes))
+            args.append("+dma_itcm_write=" + ",".join(
+                f"{cycle}:@{label}:@{label}:1" for cycle, label in zip(self.itcm_writes, labels)))
         return " ".join(args)
 
 
@@ -493,6 +510,11 @@ class Generator:
         self.emit("ecall")
 
     def block(self):
+        if self.traffic and self.traffic.itcm_writes and self.rng.random() < 0.05:
+            label = f"random_patch_{len(self.traffic.patch_labels)}"
+            self.traffic.patch_labels.append(label)
+            self.lines.append("  .balign 8")
+            self.lines.append(f"{label}:")
         kind = self.rng.choices(
             ["simple", "forward", "cbranch", "loop", "jump", "jalr", "call", "user", "outer"],
             [60, 10, 4, 8, 5, 6, 5, 2, 3])[0]
@@ -616,8 +638,6 @@ class Generator:
             out.append(f"# tb-args: +periph_mem={PERIPH_MEM:x}000:{PERIPH_MEM:x}{PERIPH_BYTES - 1:03x} "
                        f"+periph_slverr={PERIPH_SLVERR:x}000:{PERIPH_SLVERR:x}fff "
                        f"+periph_latency={self.periph}")
-        if self.traffic:
-            out.append(f"# tb-args: {self.traffic.tb_args()}")
         out += ['#include "ams_test.h"', "", "TEST_BEGIN", "  .option norvc"]
         self.emit(f"addi sp, sp, -{STACK_FRAME}")
         self.emit("la s0, random_dtcm + %d" % (DTCM_BYTES // 2))
@@ -672,6 +692,9 @@ class Generator:
         self.lines.append("random_dtcm:")
         for _ in range(DTCM_BYTES // 4):
             self.emit(f".word 0x{self.value():08x}")
+        if self.traffic:
+            # Written last, since the ITCM writes name labels of the body
+            out.insert(1, f"# tb-args: {self.traffic.tb_args()}")
         return "\n".join(out + self.lines) + "\n"
 
 

@@ -35,6 +35,7 @@ FLOORS = {
     "DMA bursts": 3000,
     "programs in slot mode": 8,
     "programs with ITCM DMA in reset": 4,
+    "programs with ITCM writes while running": 4,
     "peripheral accesses": 200,
     "peripheral error responses": 10,
 }
@@ -64,6 +65,8 @@ def count(log, elf, source, nm, totals):
         totals["programs in slot mode"] += 1
     if "+dma_hold=" in text:
         totals["programs with ITCM DMA in reset"] += 1
+    if "+dma_itcm_write=" in text:
+        totals["programs with ITCM writes while running"] += 1
     rises = {}
     schedule = re.search(r"\+irq=(\S+)", text)
     for item in schedule.group(1).split(",") if schedule else []:

@@ -206,6 +206,11 @@ TOP_RESULTS += $(TB_BUILD)/run/foc_dma_boot.result $(TB_BUILD)/run/loadstore_dma
 # script: entries, chains, nesting, wfi, halts, steps, DMA and bus traffic
 RANDOM_TRAFFIC_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix .result,$(RANDOM_TRAFFIC_PROGRAMS)))
 
+# A run that stops advancing fails at this limit instead of holding up the
+# suite. A normal run takes seconds.
+RANDOM_TRAFFIC_TIME_LIMIT = 300
+$(RANDOM_TRAFFIC_RESULTS): SIM := timeout $(RANDOM_TRAFFIC_TIME_LIMIT) $(SIM)
+
 .PHONY: random-cover
 random-cover: $(RANDOM_TRAFFIC_RESULTS)
 	@python3 dv/scripts/random_cover.py --nm $(RISCV_PREFIX)nm --sw $(SW_BUILD) \
