@@ -211,7 +211,7 @@ Slave writes into ITCM
 The slave port writes ITCM only in a slot cycle ``s``, in both arbiter modes.
 In strict mode the slot counter opens the slot for a waiting write at its
 next count of 15. A beat with only some strobes set reads its word in one slot
-and writes it in the next, 16 cycles later. Its read slot is opened in strict
+and writes it in the next slot. Its read slot is opened in strict
 mode too and freezes the hart like any other slot, but flushes nothing. The
 BTIC is flushed in ``s`` and the hart refetches from the pc after its last
 commit. The instructions in EX, MEM and WB in ``s`` are dropped in the first
