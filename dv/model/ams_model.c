@@ -918,10 +918,12 @@ static int64_t slave_slot(void) {
     due = m->slave_write[m->slave_next - 1].slot + 1;
     if (m->slave_write[m->slave_next - 1].cancelled) due++;
   }
-  for (int64_t c = due;; c++) {
+  for (int64_t c = due; c < due + 4 * SLOT_PERIOD; c++) {
     if (!m->mtcmarb && slot_count(c) == SLOT_CYCLE) return c;
     if (m->mtcmarb && ((slot_count(c) == SLOT_CYCLE && is_slot(c)) || held_slot(c))) return c;
   }
+  model_error("no slot found for the slave write pending from cycle %lld", (long long)due);
+  return -1;
 }
 
 /* A take or chain in real cycle n holds off the slots of n to n + 7: those
@@ -964,14 +966,19 @@ static void bus_stall(int64_t hart, int64_t start) {
   int64_t resume = start + m->bus_latency + 1;
   int write_slot = !slot && slave_slot() == resume;
   int source;
+  int held = 0;
   if ((write_slot || (slot && slot_count(resume) == SLOT_CYCLE)) && !m->stepping &&
       irq_take_window(start, resume, &source)) {
-    slot = 0;
+    held = slot;
     write_slot = 0;
   }
   if (write_slot) {
     segment_start(hart, resume + 1, 0);
     m->slave_write[m->slave_next].frozen = 1;
+  } else if (held) {
+    /* Held: the take's own segments follow at its entry */
+    segment_start(hart, resume, 0);
+    segment_start(hart + 1, resume + 1, 1);
   } else {
     segment_start(hart, resume, slot);
   }
@@ -2515,6 +2522,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
        a halt request is taken in that cycle */
     if (m->stepping && m->step_left) {
       int64_t n = unfrozen_from(m->step_wb + 1);
+      while (slave_refetch_cycle(n)) n = unfrozen_from(n + 1);
       int64_t request = halt_take_cycle();
       /* A stepped transfer's target never issues before the halt */
       btic_fill_end(n, hart_at(n));
