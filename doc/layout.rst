@@ -2,15 +2,15 @@ Layout
 ======
 
 Amidships-MCU is placed and routed on ASAP7 with the OpenROAD flow scripts,
-from the netlist that synthesis writes. Synthesis gives 87,562 cells for the
+from the netlist that synthesis writes. Synthesis gives 88,231 cells for the
 whole chip, which is past the 40,000 cells that the specification allows for a
 layout in one piece, so we lay the chip out unit by unit. Every unit is
 synthesized on its own as the top module, with the same ``pnr/config.mk`` and
 the same constraints (``syn/ams_top.sdc``) that ``make synth`` uses for the
 whole chip. We chose units rather than reduced sizes because the small
 parameters of the proofs (4 BTIC entries, a fetch queue of 2, 8 interrupts)
-still leave 73,732 cells: much of the logic sits in the PMP checks and the
-back end, which those parameters do not shrink.
+still left 73,732 cells on commit 9e4e472: much of the logic sits in the PMP
+checks and the back end, which those parameters do not shrink.
 
 Units
 -----
@@ -90,7 +90,7 @@ known in every cycle from the second cycle of reset on.
 Results
 -------
 
-The figures below were measured by ``make pnr`` on commit 9e4e472. Slack is
+The figures below were measured by ``make pnr`` on commit a3a20a6. Slack is
 in picoseconds, at 2.5 ns. Cells are standard cells after layout (tie cells
 and the buffers of timing repair included, fillers and taps left out), with
 their area.
@@ -98,33 +98,33 @@ their area.
 ==================  ======  ========  ======  =========  ===========  =====  ============
 unit                cells   area um2  macros  nets       unrouted     DRC    equivalence
 ==================  ======  ========  ======  =========  ===========  =====  ============
-``ams_fetch``       45,810     5,811       0     46,573            0      0  proved
-``ams_backend``     44,778     5,699       0     46,461            0      0  proved
-``ams_irq``          5,607       745       0      5,849            0      0  proved
+``ams_fetch``       46,446     5,833       0     46,762            0      0  proved
+``ams_backend``     45,483     5,761       0     47,095            0      0  proved
+``ams_irq``          5,732       751       0      5,849            0      0  proved
 ``ams_pmp``          3,339       350       0      3,982            0      0  proved
-``ams_itcm``         3,864       389       8      4,741            0      0  proved
-``ams_dtcm``         2,412       262       4      2,935            0      0  proved
-``ams_axi_slave``    6,530       809       0      7,149            0      0  proved
-``ams_axi_master``   1,037       117       0      1,207            0      0  proved
+``ams_itcm``         3,899       390       8      4,741            0      0  proved
+``ams_dtcm``         2,438       263       4      2,935            0      0  proved
+``ams_axi_slave``    6,596       809       0      7,157            0      0  proved
+``ams_axi_master``   1,091       119       0      1,207            0      0  proved
 ==================  ======  ========  ======  =========  ===========  =====  ============
 
 ==================  ==========  =========  ==========  =========
 unit                WC setup    WC hold    BC setup    BC hold
 ==================  ==========  =========  ==========  =========
-``ams_fetch``           +191.4      +54.2      +621.4      +14.2
-``ams_backend``          +43.9      +36.3      +121.9      +18.2
+``ams_fetch``           +147.0      +51.6      +630.9      +17.2
+``ams_backend``          +60.7      +40.1      +140.5      +17.5
 ``ams_irq``             +569.4      +46.1      +764.3      +18.1
 ``ams_pmp``             +374.6     +337.9      +668.4     +269.7
 ``ams_itcm``            +602.3      +48.4      +780.7      +20.5
 ``ams_dtcm``            +627.5      +47.7      +791.0      +14.9
-``ams_axi_slave``       +128.5      +37.6      +165.7      +18.8
+``ams_axi_slave``       +122.0      +48.8      +162.6      +17.4
 ``ams_axi_master``       +84.0      +39.0      +142.2      +19.9
 ==================  ==========  =========  ==========  =========
 
-The whole chip meets 2.5 ns before layout with 37 ps to spare (``make synth``,
-and the same synthesis inside ``make pnr``). The gate-level run of its netlist
-passes: ``muldiv.S`` writes 1 to ``tohost`` in cycle 7959, and no control
-output is ever unknown.
+The whole chip meets 2.5 ns before layout with 44 ps to spare, in the
+synthesis inside ``make pnr`` (the same as ``make synth``). The gate-level run
+of its netlist passes: ``muldiv.S`` writes 1 to ``tohost`` in cycle 7959, and
+no control output is ever unknown.
 
 As a check on the paths between units, the whole chip was also laid out once,
 from the same configuration and constraints (``make pnr PNR_UNITS=ams_top``
@@ -134,11 +134,12 @@ on commit 9e4e472). It has 115,839 cells and the 12 macros, every one of its
 equivalence check was stopped after 12 minutes without an answer, so that
 layout is not proved equal to the RTL.
 
-The two large units need many hold buffers (5,692 in the back end and 7,317
+The two large units need many hold buffers (5,667 in the back end and 7,358
 in the fetch unit), because the 50 ps clock uncertainty holds for hold checks
 as well as for setup. These buffers take both units past 40,000 cells after
-layout, although both are under it as synthesized (31,067 and 33,610 cells).
+layout, although both are under it as synthesized (32,186 and 34,535 cells in
+the netlists).
 
-The equivalence proofs of the fetch unit, the back end and the slave port
-treat an unknown value of the RTL (a constant ``'x`` or an index past the end
-of an array) as free, as the equivalence check requires for such RTL.
+The equivalence proofs of the fetch unit and the back end treat an unknown
+value of the RTL (a constant ``'x`` or an index past the end of an array) as
+free, as the equivalence check requires for such RTL.

@@ -99,8 +99,8 @@ and debug tests again at 23cb6bf), and `make formal` and `make mutants` at
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`) and on `btic_loops.S` and `btic_offsets.S` (hits) | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset) and in `irq_dma_strict.S` (DMA traffic in strict mode), one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` (handler issued seven unfrozen cycles after every take and chain) held in every run | `make test-top` |
 | worst slack at 2.5 ns, ASAP7 slow corner | at least 0 | +37 ps, no failing endpoint, area 52,912 µm². A pre-layout estimate | `make synth` |
-| layout of the eight units at 2.5 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | all eight met at commit 9e4e472: no unrouted net and no DRC violation, worst setup +43.9 ps (slow corner, back end), worst hold +14.2 ps (fast corner, fetch unit), 8 of 8 proved (*Layout*) | `make pnr` |
-| synthesized chip in the simulator from unknown state | one program passes, every control output known from reset on | `muldiv.S` passes, no unknown control output | `make pnr` |
+| layout of the eight units at 2.5 ns, slow and fast corners | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | all eight met at commit a3a20a6: no unrouted net and no DRC violation, worst setup +60.7 ps (slow corner, back end), worst hold +14.9 ps (fast corner, DTCM), 8 of 8 proved (*Layout*) | `make pnr` |
+| synthesized chip in the simulator from unknown state | one program passes, every control output known from reset on | `muldiv.S` passes at commit a3a20a6, no unknown control output | `make pnr` |
 | formal proofs | all pass | 14 of 14 tasks and the 4 simulations of their checkers pass (*Formal proofs* gives the depths) | `make formal` |
 | mutants (30 one-line faults drawn across the units) | every one killed, at most two waived | 29 killed, 1 waived with its reason (M005) | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 99.5% of lines (2700 of 2713) and 99.3% of branches (1138 of 1146) over 201 runs, one exclusion with its reason | `make coverage` |
@@ -108,10 +108,10 @@ and debug tests again at 23cb6bf), and `make formal` and `make mutants` at
 
 ## Known issues
 
-- The chip is laid out unit by unit, because at 87,562 cells it is past the
+- The chip is laid out unit by unit, because at 88,231 cells it is past the
   40,000 that the specification allows for one layout, and the proofs' small
-  sizes still leave 73,732. The units' ports to one another are timed against
-  a budget of 30 % of the cycle, so a path between units is timed in full only
+  sizes still leave about 74,000. The units' ports to one another are timed
+  against a budget of 30 % of the cycle, so a path between units is timed in full only
   before layout and in one whole-chip layout, whose equivalence check was
   stopped without an answer. The reset control, the slot counter and the
   top-level wiring are not laid out (*Layout*).
