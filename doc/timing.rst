@@ -157,8 +157,8 @@ the stream the transfer started ends before that, the miss leaves the table
 as it was: no entry is chosen and the pointer does not move, so the next
 transfer to the target misses again. Such a stream ends with a redirect that
 does not flush the transfer, for example an interrupt taken in the
-transfer's WB cycle or after it, or with a flush by a slave-port write into
-ITCM. The target must have issued in a cycle before the one in which the
+transfer's WB cycle or after it, or a debug halt (the end of a single step
+among them), or with a flush by a slave-port write into ITCM. The target must have issued in a cycle before the one in which the
 redirect is taken (the WB cycle of the interrupt) or the flush happens. For
 example, a ``jal`` that misses, issues in cycle ``c`` and commits in ``c+3``
 leaves no entry when an interrupt is taken in ``c+3``, because its target
@@ -202,7 +202,9 @@ does not fault). With a bus that accepts the
 address at once and answers ``N`` cycles later, a peripheral access therefore
 costs ``N+1`` cycles more than a TCM access. An interrupt whose take would
 fall in ``w`` to ``r`` is taken in ``r+1``, after the access commits, so its
-handler issues in ``r+8``. A misaligned peripheral access traps without a bus
+handler issues in ``r+8``. It is taken only when the controller still
+requests it in ``r+1``, so a level source that drops during the wait is not
+taken. A misaligned peripheral access traps without a bus
 access.
 
 Slave writes into ITCM
@@ -278,6 +280,8 @@ it returns to and the threshold, while it would return with interrupts
 enabled, chains straight into that handler: the ``mret`` commits in WB cycle
 ``w``, ``mepc`` and the saved level stay, and the new handler issues in
 ``w+7``. The source chosen is the one the controller requests in cycle ``w``.
+An ``mret`` run by a single step never chains, because interrupts stay
+disabled from the step's resume until the hart halts again.
 
 CSR instructions
 ----------------
