@@ -237,9 +237,9 @@ module ams_wb_commit
   assign take = take_ready && !hold_i;
   assign irq_slot_hold_o = take_ready || chain_ready;
 
-  // wfi waits in WB until an enabled source is pending, but not in a step or
-  // behind a halt request
-  assign wfi_wait_o = wfi_in_wb && !irq_wake_i && !take_ready && !halt_ready && !debug_irq_block_i;
+  // wfi waits for a wake, except in a step, behind a halt or in a slave refetch
+  assign wfi_wait_o = wfi_in_wb && !irq_wake_i && !take_ready && !halt_ready && !debug_irq_block_i
+      && !slave_refetch_i;
   assign wfi_commit = wfi_in_wb && !wfi_wait_o;
 
   // A store into ITCM is found only after it issued, so a partner may have
