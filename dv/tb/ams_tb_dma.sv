@@ -1165,12 +1165,25 @@ module ams_tb_dma #(
           itcm_write_t item;
           string       word;
           int          fields;
+          int          colons;
 
           word = text.substr(start, i - 1);
+
+          // Simulators differ in what $sscanf returns when the input ends
+          // before the format, so the strobe form is picked by its colons
+          colons = 0;
+          for (int c = 0; c < word.len(); c++) begin
+            colons += int'(word[c] == ":");
+          end
           item.strb = 8'hFF;
-          fields = $sscanf(word, "%d:%h:%h:%d:%h", item.cycle, item.dst, item.src, item.words,
-                           item.strb);
-          if (fields < 4 || item.strb == 8'h00 || item.words == 0 || item.words > 256 ||
+          if (colons == 3) begin
+            fields = $sscanf(word, "%d:%h:%h:%d", item.cycle, item.dst, item.src, item.words);
+          end else begin
+            fields = $sscanf(word, "%d:%h:%h:%d:%h", item.cycle, item.dst, item.src, item.words,
+                             item.strb);
+          end
+          if (fields != colons + 1 || colons < 3 || colons > 4 ||
+              item.strb == 8'h00 || item.words == 0 || item.words > 256 ||
               item.dst[2:0] != 3'd0 ||
               item.src[2:0] != 3'd0 || !ams_pkg::in_itcm(item.dst) ||
               !ams_pkg::in_itcm(item.dst + 8 * item.words - 1) ||
