@@ -91,10 +91,10 @@ First review
        code changed at every flush), the ``prove`` task of
        ``formal/btic/btic.sby`` (no hit older than the last flush, slave
        flushes included) and the ``btic_bmc`` and ``calm_btic_bmc`` tasks of
-       ``formal/fetch/fetch_order.sby``. At the top level a slave write into
-       ITCM while the hart runs is only seen to move commits
-       (``tb_catches_dma_interference`` in ``make test-top``), because the
-       reference model does not predict its refetch.
+       ``formal/fetch/fetch_order.sby``. At the top level
+       ``dv/tests/cases/dma/dma_itcm_btic_lock.S`` rewrites the target of a
+       locked entry while the hart loops on it, and ``dma_itcm_patch.S``
+       rewrites code the hart is about to run.
    * - DR-6
      - After power-up a core store, which is always a read-modify-write, reads
        a never-written word with a random syndrome. Most such syndromes are
@@ -269,8 +269,109 @@ Second review
        with slots opened for pending writes as in strict mode),
        ``dv/unit/tcm/tb_tcm.sv`` (the slot counter opens a slot for a pending
        ITCM write), ``dv/tests/cases/dma/dma_hart_in_reset.S`` (ITCM writes in
-       strict mode while the hart is in reset) and the fetch unit test for the
-       flush. The refetch is built but the reference model does not predict
-       it yet, so no top-level program writes ITCM through the slave port
-       while the hart runs, apart from ``tb_catches_dma_interference``, which
-       only checks that commits move.
+       strict mode while the hart is in reset), the fetch unit test for the
+       flush, and the programs ``dma_itcm_*.S`` in ``dv/tests/cases/dma``,
+       which write ITCM while the hart runs in both arbiter modes, with the
+       slot and the refetch checked against the reference model.
+
+Later findings
+--------------
+
+The first row was found by the fetch unit testbench. The others come from a
+third review, of the rules for BTIC short fills and for slave writes into
+ITCM while the hart runs, by a reviewer who had only the requirements, the
+plan and the specification pages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-18
+     - A transfer misses the BTIC after older ITCM data accesses took fetch
+       cycles, and an interrupt is taken in the transfer's WB cycle. The fill
+       is closed before it holds 16 bytes and still writes its entry, so a
+       later hit offers its target up to two cycles after the model says.
+     - medium
+     - A miss counts only once the first instruction at the target has
+       issued. A fill writes its entry only after that, when it always holds
+       16 bytes or its own transfer. A redirect or flush before it undoes the
+       miss, and the table is left as it was.
+     - ``dv/unit/fetch/tb_fetch.sv`` (late hits fail, undone misses in its
+       table), ``ams_btic_checker``, ``make formal-btic-prove``, and
+       ``btic_short_fill.S``, ``btic_short_fill_flush.S`` and
+       ``btic_short_fill_irq.S`` in ``dv/tests/cases/btic``
+   * - DR-19
+     - A slave write into ITCM takes the slot in cycle 1 of an interrupt
+       entry, so its refetch cycle is the take cycle. One rule dropped WB
+       there and the other committed it, so ``mepc`` and a waiting ``wfi``
+       differed between the two.
+     - high
+     - The take wins. WB commits as at any take, a waiting ``wfi`` included,
+       EX and MEM are dropped and ``mepc`` is the pc after the commits.
+     - ``dv/tests/cases/dma/dma_itcm_irq.S`` and ``dma_itcm_irq_slot.S`` (writes
+       beside entries and tail chains at random slot phases, four seeds)
+   * - DR-20
+     - A partial-strobe slave write into ITCM read its word in a cycle that
+       fetch left free, so the slot of its write, and the hart's refetch,
+       moved by a slot period with fetch run-ahead.
+     - high
+     - The read of a partial ITCM beat also takes a slot, opened for it in
+       strict mode, and its write takes the next one. The read slot freezes
+       the hart and flushes nothing.
+     - ``dv/unit/slave/tb_axi_slave.sv`` (no such read outside a slot) and
+       ``dv/tests/cases/dma/dma_itcm_partial.S``
+   * - DR-21
+     - An ITCM data access whose freeze falls on a slot cycle, with a missed
+       transfer's first read lost to the access. Counting the freeze in wall
+       cycles absorbs it in the slot and makes the target late.
+     - medium
+     - Stage offsets count only cycles in which the hart moves, so a freeze
+       due on a slot falls on the next such cycle. The hardware already did
+       this and the timing page now says so.
+     - ``dv/tests/cases/timing/itcm_freeze_slot.S`` (ITCM loads, stores and
+       jumps at all 16 slot phases) and the back end's assertion that the
+       aligner never waits after a stream's release
+   * - DR-22
+     - The cycle after a slave write's slot, where an ITCM access in EX or a
+       store write in MEM could take ITCM from the refetch or write for an
+       instruction that is dropped.
+     - medium
+     - Both are killed there as at any WB redirect, and freezes due after the
+       slot are cancelled. The hardware already did this, and the timing page
+       now says so.
+     - the random programs with traffic and the ``dma_itcm_*.S`` programs.
+       No program is aimed at this cycle alone.
+   * - DR-23
+     - The target's first instruction issues, and a discard or flush comes in
+       the next cycle, when the BTIC learns of the issue. The rule did not say
+       whether the fill is released by then.
+     - high
+     - The fill counts as released in that cycle, frozen slot cycles
+       included. The hardware already did this, and the fetch page now says
+       so.
+     - ``dv/unit/fetch/tb_fetch.sv`` and the BTIC short-fill programs. No
+       program is aimed at this cycle alone.
+   * - DR-24
+     - A slave write meets a peripheral access that is still waiting, or
+       whose response is waiting in the port, or that faults. The pages named
+       the wrong pc for the refetch (the pc after the access rather than after
+       its pair) and left the response cycle and the error case open.
+     - high
+     - The access is kept from its first WB cycle until it commits. The
+       refetch goes to the pc after the last commit of that cycle, and a
+       trap, a take or a debug halt there replaces it.
+     - ``dv/tests/cases/dma/dma_itcm_periph.S`` and
+       ``dv/tests/cases/periph/periph_slot_mode.S``
+   * - DR-25
+     - Wording: the back end's BTIC notice table still described the fill
+       rule before the short-fill change, and the halt cycle beside a slave
+       write's refetch could be read two ways.
+     - low
+     - Both pages were corrected.
+     - none needed
+
