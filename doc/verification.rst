@@ -601,12 +601,16 @@ arbiter mode                odd seeds switch slot mode on at the start and toggl
                             the slot counter's phase in cycle 0 is drawn
 DMA                         traffic in both TCMs with random delays and ready rates,
                             DECERR bursts, single and double errors in its regions,
-                            overlapping reads, and in some seeds ITCM writes while the
-                            hart is held in reset (``+dma_hold``)
-peripheral bus              on even seeds only, loads and stores at a latency of 1 to
-                            8 cycles, with SLVERR, DECERR and misaligned accesses in
-                            the fault seeds (slot mode with peripheral accesses is not
-                            modelled yet)
+                            overlapping reads, in some seeds ITCM writes while the
+                            hart is held in reset (``+dma_hold``), and in two seeds
+                            in five a schedule of slave writes into ITCM while the
+                            hart runs (``+dma_itcm_write``), each copying a word of
+                            code onto itself, so the program stays the same while
+                            every write flushes the BTIC and makes the hart refetch.
+                            The random bursts of those seeds keep to the read channel
+peripheral bus              in seven seeds in ten, in both arbiter modes, loads and
+                            stores at a latency of 1 to 8 cycles, with SLVERR, DECERR
+                            and misaligned accesses in the fault seeds
 debug                       three seeds in four halt the hart at a random cycle and
                             then again some cycles after each resume, read and write
                             registers and CSRs through the port, and step one to four
