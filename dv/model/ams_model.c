@@ -325,6 +325,7 @@ typedef struct {
   irq_history_t irq_history[IRQ_HISTORY];
   int64_t irq_checked; /* takes are decided up to this cycle */
   int64_t irq_block;   /* an mret or a controller write commits in this cycle */
+  int refetch_after_partner; /* the deferred refetch leaves after slot B */
   int64_t enable_cycle;
   int enable_at_start; /* interrupts enabled before the commits of enable_cycle */
   int64_t irq_forced; /* a take moved to the end of a peripheral access */
@@ -1325,6 +1326,7 @@ static void irq_enter(int64_t n, int source, int chained) {
   int64_t hart = hart_at(n);
   slot_hold(n);
   m->fill_pending = 0;
+  m->refetch_after_partner = 0;
 
   if (!chained) m->irq_next.saved = m->irq_now.level;
   m->irq_next.level = m->irq_now.priority[source];
@@ -2150,6 +2152,7 @@ static int64_t halt_take_cycle(void) {
 static void debug_enter(int64_t n, uint32_t cause) {
   int64_t hart = hart_at(n);
   m->fill_pending = 0;
+  m->refetch_after_partner = 0;
   m->halted = 1;
   m->dpc = m->pc & ~1u;
   m->dcsr = (m->dcsr & ~(DCSR_CAUSE | DCSR_PRV)) | cause << DCSR_CAUSE_SHIFT | m->priv;
@@ -2643,7 +2646,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
         }
         /* A chain in the commit cycle holds a slot there too */
         if (wb_real == slave_at && enabled && irq_offered(wb_real, 1, &source)) take_now = 1;
-      } else if (!blocks_take(&in)) {
+      } else if (!(m->priv == PRIV_M && blocks_take(&in))) {
         for (int64_t n = from; n <= take_last; n++) {
           if (irq_take_at(n, &source)) {
             wb_real = n;
@@ -2813,8 +2816,19 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     m->stream_k = K_WB_REDIRECT;
   }
 
-  /* The refetch that waited for a peripheral access */
+  /* The refetch that waited for a peripheral access leaves after its
+     younger partner, which commits with it */
+  int refetch_now = slave_deferred || m->refetch_after_partner;
+  m->refetch_after_partner = 0;
   if (slave_deferred && out.redirect == REDIRECT_NONE) {
+    insn_t partner;
+    fetch_decode(out.next_pc, &partner);
+    if (pairs_with_previous(&partner)) {
+      m->refetch_after_partner = 1;
+      refetch_now = 0;
+    }
+  }
+  if (refetch_now && out.redirect != REDIRECT_WB) {
     m->new_stream = 1;
     m->stream_anchor = wb;
     m->stream_k = K_WB_REDIRECT;
