@@ -104,14 +104,29 @@ module ams_axi_slave_write
   assign full         = &head.strb;
   assign empty_strobe = head.strb == '0;
 
-  // Held copy and its snoop
+  // Held copy and its snoop. The granted write is registered before it is
+  // compared and merged, because the grant waits on fetch's request and the
+  // BTIC lookup behind it. A write seen a cycle late is merged into the held
+  // copy, and into the write itself when that goes out in the next cycle.
   beat_state_e                  state_q;
   logic        [TCM_DATA_W-1:0] held_q;
   tcm_req_t                     snoop;
+  tcm_req_t                     snoop_q;
   logic                         snoop_hit;
+  logic        [TCM_DATA_W-1:0] snoop_merged;
 
-  assign snoop     = dtcm ? dtcm_snoop_i : itcm_snoop_i;
-  assign snoop_hit = snoop.req && snoop.we && (snoop.addr == word);
+  assign snoop = dtcm ? dtcm_snoop_i : itcm_snoop_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_q <= '0;
+    end else begin
+      snoop_q <= snoop;
+    end
+  end
+
+  assign snoop_hit    = snoop_q.req && snoop_q.we && (snoop_q.addr == word);
+  assign snoop_merged = merge_bytes(snoop_q.wdata[TCM_DATA_W-1:0], head.data, head.strb);
 
   // Returned word of a partial beat
   logic [ TCM_WORD_W-1:0] raw_word;
@@ -159,7 +174,7 @@ module ams_axi_slave_write
     beat_resp  = AXI_RESP_OKAY;
     state_d    = state_q;
     held_load  = 1'b0;
-    held_d     = merge_bytes(snoop.wdata[TCM_DATA_W-1:0], head.data, head.strb);
+    held_d     = snoop_merged;
     case (state_q)
       BEAT_ISSUE: begin
         if (head_valid) begin
@@ -180,26 +195,24 @@ module ams_axi_slave_write
         end
       end
       BEAT_READ: begin
-        // A write granted in the return cycle is newer than the word read
+        // A write granted in the return cycle is newer than the word read, and
+        // it is merged from the registered snoop in the first write cycle
         if (uncorrectable) begin
           beat_done = 1'b1;
           beat_resp = AXI_RESP_SLVERR;
           state_d   = BEAT_ISSUE;
         end else begin
           held_load = 1'b1;
-          if (!snoop_hit) begin
-            held_d = merge_bytes(corrected_data, head.data, head.strb);
-          end
-          state_d = BEAT_WRITE;
+          held_d    = merge_bytes(corrected_data, head.data, head.strb);
+          state_d   = BEAT_WRITE;
         end
       end
       BEAT_WRITE: begin
         want_write = 1'b1;
+        held_load  = snoop_hit;
         if (slot_ok && sched_write_gnt_i) begin
           beat_done = 1'b1;
           state_d   = BEAT_ISSUE;
-        end else begin
-          held_load = snoop_hit;
         end
       end
       default: begin
@@ -208,7 +221,15 @@ module ams_axi_slave_write
     endcase
   end
 
-  assign write_data = (state_q == BEAT_WRITE) ? held_q : head.data;
+  always_comb begin
+    if (state_q != BEAT_WRITE) begin
+      write_data = head.data;
+    end else if (snoop_hit) begin
+      write_data = snoop_merged;
+    end else begin
+      write_data = held_q;
+    end
+  end
 
   ams_secded_enc u_enc (
       .data_i(write_data),
