@@ -110,8 +110,13 @@ A partial beat therefore reads its word exactly once. While it holds the
 word, every write to that word granted to another requester (seen on the
 snoop input of the beat's TCM) is merged into the held copy with the beat's
 own bytes on top, so the word it writes is always the newest data with its
-own bytes in place. The snoop is also checked in the read step itself,
-because a write granted in the return cycle lands after the word was read.
+own bytes in place. We register the snoop before comparing it, because
+the grant behind it waits on fetch's request and the BTIC lookup, which
+leaves no time for the merge in the same cycle. A write granted in cycle
+``t`` is therefore merged in ``t+1``, into the held copy and into the write
+itself if that goes out in ``t+1``. A write granted in the return cycle of
+the read lands after the word was read and is merged the same way in the
+first write cycle.
 This is why a partial beat needs at most two slots however often the hart
 writes the word. For example, a partial beat to 0x8010_0010 with strobes
 0x0F reads DTCM word 2. If the hart stores to that word in the next two
