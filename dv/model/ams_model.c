@@ -2666,10 +2666,23 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
         (slave_at < wb_real ||
          (slave_at == wb_real && !take_now && !m->slave_write[m->slave_next].frozen &&
           !m->mtcmarb))) {
-      m->slot_b = slot_b_before;
-      if (slave_next_is_read()) slave_write_apply(slave_at, 1);
-      else slave_refetch(slave_at);
-      continue;
+      /* A take in the first unfrozen cycle after the slot wins over the
+         refetch. WB then commits in that cycle, while the write and the
+         flush stay, so the fill of an older miss is not undone. */
+      int64_t after = unfrozen_from(slave_at + 1);
+      if (!slave_next_is_read() && m->irq_present && !m->stepping &&
+          !(m->priv == PRIV_M && blocks_take(&in)) && irq_take_at(after, &source)) {
+        slave_write_apply(slave_at, 1);
+        m->fill_pending = 0;
+        wb_real = after;
+        wb = hart_at(wb_real);
+        take_now = 1;
+      } else {
+        m->slot_b = slot_b_before;
+        if (slave_next_is_read()) slave_write_apply(slave_at, 1);
+        else slave_refetch(slave_at);
+        continue;
+      }
     }
 
     /* ebreak into debug mode and a comparator with the debug action enter
