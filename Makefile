@@ -82,9 +82,9 @@ mutants:
 	  MUTANT_BASELINE_DONE=1 BUILD_DIR=$(abspath $(BUILD_DIR)) xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh \
 	  > $(BUILD_DIR)/mutants/summary.txt 2>&1 || true
 	@grep -v '^mutants:' $(BUILD_DIR)/mutants/summary.txt | sort -V
-	@killed=$$(grep -c ': killed' $(BUILD_DIR)/mutants/summary.txt); \
-	  waived=$$(grep -c ': waived' $(BUILD_DIR)/mutants/summary.txt); \
-	  equivalent=$$(grep -c ': equivalent' $(BUILD_DIR)/mutants/summary.txt); \
+	@killed=$$(grep -c ': killed' $(BUILD_DIR)/mutants/summary.txt || true); \
+	  waived=$$(grep -c ': waived' $(BUILD_DIR)/mutants/summary.txt || true); \
+	  equivalent=$$(grep -c ': equivalent' $(BUILD_DIR)/mutants/summary.txt || true); \
 	  rows=$$(tail -n +2 dv/mutants/mutants.tsv | wc -l); \
 	  echo "mutants: $$killed killed, $$equivalent proved equivalent, $$waived waived, $$rows rows"; \
 	  [ $$((killed + equivalent + waived)) -eq $$rows ]
