@@ -195,7 +195,11 @@ Both figures are measured now. ``make ipc`` gives 1.305 on the FOC step, and
 slack of +37 ps. The margin was lost for a while when debug and the master
 port were merged (down to -639 ps inside the hart), and came back once the
 master port registered its response, which costs a peripheral access one more
-cycle.
+cycle. Later changes moved the whole-chip figure between -112 ps and +44 ps.
+A path from the BTIC's fill ring through the ITCM grant into the slave port's
+held copy was cut by registering the snoop, and at the current RTL the worst
+path, from the fetch queue's head pointer through issue back to the queue's
+entries, misses by 29 ps. Every unit meets 2.5 ns after its own layout.
 
 Second review
 -------------
