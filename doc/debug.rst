@@ -111,7 +111,7 @@ CSR           num.   fields                                                     
                      bit 15 ``ebreakm``, bit 12 ``ebreaku``                       0
                      bits 8:6 ``cause``, read only                                0
                      bit 2 ``step``                                               0
-                     bits 1:0 ``prv``, 00 or 11 (other values keep the old field) 11
+                     bits 1:0 ``prv``, 00 or 11 (others keep the old field)      11
                      ``stepie``, ``stopcount``, ``stoptime``, ``mprven`` and
                      ``nmip`` read 0, as do all other bits
 ``dpc``       0x7B1  bits 31:1, bit 0 reads 0                                     0

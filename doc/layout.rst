@@ -121,10 +121,25 @@ unit                WC setup    WC hold    BC setup    BC hold
 ``ams_axi_master``       +84.0      +39.0      +142.2      +19.9
 ==================  ==========  =========  ==========  =========
 
-The whole chip meets 2.5 ns before layout with 44 ps to spare, in the
-synthesis inside ``make pnr`` (the same as ``make synth``). The gate-level run
-of its netlist passes: ``muldiv.S`` writes 1 to ``tohost`` in cycle 7959, and
-no control output is ever unknown.
+The back end and the slave port changed after a3a20a6 and were laid out
+again on commit 66ece46 (``make pnr PNR_UNITS="ams_backend ams_axi_slave"``):
+
+=================  ======  ========  ======  ===  ========  =======  ========  =======  ============
+unit                cells  area um2    nets  DRC  WC setup  WC hold  BC setup  BC hold  equivalence
+=================  ======  ========  ======  ===  ========  =======  ========  =======  ============
+``ams_backend``    46,200     5,850  47,837    0     +78.1    +68.0    +138.5    +18.5  proved
+``ams_axi_slave``   6,896       862   7,457    0    +124.7    +35.7    +163.0    +17.2  proved
+=================  ======  ========  ======  ===  ========  =======  ========  =======  ============
+
+No net is left unrouted in either. The other six units did not change after
+a3a20a6.
+
+The whole chip met 2.5 ns before layout with 44 ps to spare at a3a20a6, in
+the synthesis inside ``make pnr`` (the same as ``make synth``). At 66ece46 it
+misses by 29.3 ps, on a path from the fetch queue's head pointer through
+issue back to the queue's entries. The gate-level run
+of its netlist passes at both commits: ``muldiv.S`` writes 1 to ``tohost`` in
+cycle 7959, and no control output is ever unknown.
 
 As a check on the paths between units, the whole chip was also laid out once,
 from the same configuration and constraints (``make pnr PNR_UNITS=ams_top``

@@ -57,15 +57,15 @@ A result has use latency ``L`` when an instruction that reads it can issue no
 earlier than ``p + 1 + L``, where ``p`` is the producer's issue cycle. All
 operands, store data included, are read in EX.
 
-===============================================  ================
-producer                                         use latency
-===============================================  ================
-ALU, ``lui``, ``auipc``, ``jal`` and ``jalr`` link 0
-load from ITCM or DTCM                           1
-multiply (``mul``, ``mulh``, ``mulhsu``, ``mulhu``) 2
-CSR read (the old value written to ``rd``)       2
-divide and remainder                             18, and nothing issues in ``p+1`` to ``p+18``
-===============================================  ================
+===================================================  ================
+producer                                             use latency
+===================================================  ================
+ALU, ``lui``, ``auipc``, ``jal`` and ``jalr`` link   0
+load from ITCM or DTCM                               1
+multiply (``mul``, ``mulh``, ``mulhsu``, ``mulhu``)  2
+CSR read (the old value written to ``rd``)           2
+divide and remainder                                 18, and nothing issues in ``p+1`` to ``p+18``
+===================================================  ================
 
 A divide that issues in cycle ``p`` commits in ``p+18`` and the next
 instruction issues in ``p+19`` at the earliest.
