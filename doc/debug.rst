@@ -103,20 +103,20 @@ Debug registers
 running hart is an illegal instruction, so in practice they are reached
 through the register access port. ``tselect`` is not implemented.
 
-============  =====  ===========================================================  =====
-CSR           num.   fields                                                       reset
-============  =====  ===========================================================  =====
-``dcsr``      0x7B0  bits 31:28 ``xdebugver``, reads 4                            see
-                                                                                  left
-                     bit 15 ``ebreakm``, bit 12 ``ebreaku``                       0
-                     bits 8:6 ``cause``, read only                                0
-                     bit 2 ``step``                                               0
-                     bits 1:0 ``prv``, 00 or 11 (others keep the old field)      11
-                     ``stepie``, ``stopcount``, ``stoptime``, ``mprven`` and
-                     ``nmip`` read 0, as do all other bits
-``dpc``       0x7B1  bits 31:1, bit 0 reads 0                                     0
-``dscratch0`` 0x7B2  32 bits                                                      0
-============  =====  ===========================================================  =====
+=============  =====  ===========================================================  =====
+CSR            num.   fields                                                       reset
+=============  =====  ===========================================================  =====
+``dcsr``       0x7B0  bits 31:28 ``xdebugver``, reads 4                            see
+                                                                                   left
+                      bit 15 ``ebreakm``, bit 12 ``ebreaku``                       0
+                      bits 8:6 ``cause``, read only                                0
+                      bit 2 ``step``                                               0
+                      bits 1:0 ``prv``, 00 or 11 (others keep the old field)       11
+                      ``stepie``, ``stopcount``, ``stoptime``, ``mprven`` and
+                      ``nmip`` read 0, as do all other bits
+``dpc``        0x7B1  bits 31:1, bit 0 reads 0                                     0
+``dscratch0``  0x7B2  32 bits                                                      0
+=============  =====  ===========================================================  =====
 
 ================  =======  ===================================
 ``dcsr.cause``    value    reason
@@ -173,15 +173,15 @@ compares a halfword address with the address of the instruction's first
 halfword, in either privilege mode, so a 32-bit instruction matches only at its
 own address.
 
-==============  ===========  ======================================================  =====
-CSR             number       fields                                                  reset
-==============  ===========  ======================================================  =====
-``mbpaddr0``    0x7E0 to     bits 31:1 the halfword address, bit 0 reads 0           0
-to ``mbpaddr3`` 0x7E3
-``mbpctrl``     0x7E4        bits 3:0 enable of comparators 3 to 0, bits 7:4 their   0
-                             action (0 breakpoint exception, 1 debug mode), other
-                             bits read 0
-==============  ===========  ======================================================  =====
+===============  ===========  ======================================================  =====
+CSR              number       fields                                                  reset
+===============  ===========  ======================================================  =====
+``mbpaddr0``     0x7E0 to     bits 31:1 the halfword address, bit 0 reads 0           0
+to ``mbpaddr3``  0x7E3
+``mbpctrl``      0x7E4        bits 3:0 enable of comparators 3 to 0, bits 7:4 their   0
+                              action (0 breakpoint exception, 1 debug mode), other
+                              bits read 0
+===============  ===========  ======================================================  =====
 
 A match is checked when the instruction at that address would issue. The
 instruction is then replaced in ID, issues alone like an illegal instruction
