@@ -76,7 +76,10 @@ module ams_axi_slave_write_cover
   partial_strobe_beat : cover property (issuing && !full && !empty_strobe);
   empty_strobe_beat : cover property (issuing && empty_strobe);
   write_beat_outside_tcms : cover property (state_q == BEAT_ISSUE && head_valid && target == TARGET_NONE);
-  held_word_written_in_return_cycle : cover property (state_q == BEAT_READ && !uncorrectable && snoop_hit);
+  // The snoop is registered, so a write in the return cycle shows in the
+  // first write cycle
+  held_word_written_in_return_cycle :
+  cover property (state_q == BEAT_WRITE && $past(state_q) == BEAT_READ && snoop_hit);
   held_word_written_while_waiting : cover property (state_q == BEAT_WRITE && snoop_hit);
   partial_write_corrected : cover property (state_q == BEAT_READ && corrected);
   partial_write_uncorrectable : cover property (state_q == BEAT_READ && uncorrectable);
