@@ -822,25 +822,24 @@ edge, so bound checkers fail on random state there. The simulator runs of
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured on the design as committed together with this section, from a clean
-build folder: 201 runs (128 top-level, 73 unit), all passing. The run took
-6.5 minutes on 8 cores, builds included, and under a minute with the builds
-in place.
+Measured by ``make coverage`` inside ``.ci/run`` at commit 9ee0b4e, from a
+clean clone: 241 runs (top-level and unit), all passing. The whole CI run
+took 22 minutes on 8 cores.
 
 ==========  =====  ===================  ===================
 folder      files  lines                branches
 ==========  =====  ===================  ===================
-core        15     1257 / 1268, 99.1%   562 / 568, 98.9%
+core        20     1270 / 1270, 100%    566 / 567, 99.8%
 debug       2      130 / 132, 98.5%     61 / 62, 98.4%
-fetch       5      686 / 686, 100%      233 / 234, 99.6%
+fetch       6      702 / 702, 100%      240 / 240, 100%
 irq         2      117 / 117, 100%      66 / 66, 100%
 lib         2      14 / 14, 100%        4 / 4, 100%
 master      1      49 / 49, 100%        35 / 35, 100%
 pmp         1      8 / 8, 100%          6 / 6, 100%
-slave       4      254 / 254, 100%      116 / 116, 100%
+slave       4      263 / 263, 100%      117 / 117, 100%
 tcm         10     173 / 173, 100%      51 / 51, 100%
 top         3      12 / 12, 100%        4 / 4, 100%
-total       45     2700 / 2713, 99.5%   1138 / 1146, 99.3%
+total       51     2738 / 2740, 99.9%   1150 / 1152, 99.8%
 ==========  =====  ===================  ===================
 
 ``ams_secded_dec.sv`` and ``ams_tcm_arb.sv`` have no points. The one
@@ -849,26 +848,11 @@ never counts a ``case`` arm that ends in ``return`` inside a function (we
 checked this on a small module), although the function runs in every issue
 cycle.
 
-What is missed, and what would reach it:
-
-* ``ams_backend.sv`` (the slave write redirect and its pending flag),
-  ``ams_wb_commit.sv`` (the ``refetch_after_i`` redirect) and
-  ``ams_debug.sv`` (a refetch while stepping) need a slave write into ITCM
-  while the hart runs. The model cannot predict that refetch, so the
-  programs write ITCM through the slave port only with the hart in reset,
-  and ``tb_catches_dma_interference``, which does it while the hart runs,
-  is left out because its commits are meant to disagree. A program that
-  checks its own results with the cycle compare off would reach them.
-* ``ams_wb_commit.sv``, the debug cause taken from lane 1: a debug entry
-  caused by the younger instruction of a pair (``ebreak`` or a trigger hit).
-* ``ams_wb_commit.sv``, a divide in WB beside a trapping instruction in the
-  other lane.
-* ``ams_branch_cmp.sv``, the ``default`` arm: an illegal instruction with the
-  branch opcode and ``funct3`` 2 or 3 in EX, which no program executes.
-* ``ams_btic.sv``, the clamp of ``kept`` in the discard logic. A commit
-  notice only counts while ``committed_count`` is below ``fill_count_q``, so
-  the clamp looks unreachable, but it stays counted until the BTIC's owner
-  confirms it.
+The slave write refetch and its pending flag, the ``refetch_after_i``
+redirect and the back end's other slave-write arms are now reached by the
+programs that write ITCM while the hart runs. What is still missed is two
+lines and one arm of ``ams_debug.sv`` and one arm of ``ams_wb_commit.sv``
+(``build/cov/report.txt`` of a run names them).
 
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
