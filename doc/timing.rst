@@ -232,6 +232,12 @@ commits, and the handler issues seven cycles after the take. The write and
 the flush stay as made. A debug halt due in that cycle is taken in the cycle
 after it.
 
+An ``mret`` in WB in that cycle is dropped with the rest and does not chain,
+even when the controller offers a chain, because a chain is the commit of the
+``mret`` itself and the refetch allows no commit there. The ``mret`` blocks a
+take in that cycle as it does anywhere. It issues again after the refetch,
+and it chains then if a source still qualifies.
+
 A peripheral access in WB is the one exception, because it may already be on
 the bus. When the instruction in WB in cycle ``s`` is a peripheral access that
 goes out (neither it nor the older instruction of its pair traps), anywhere
