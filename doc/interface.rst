@@ -27,8 +27,15 @@ parameter              default  proofs  meaning
 Ports
 -----
 
-One clock, ``clk_i``, drives the whole block, both AXI ports included. All
-inputs other than the resets and ``irq_i`` are synchronous to it.
+One clock, ``clk_i``, drives the whole block, both AXI ports included. Every
+port is sampled or driven at its rising edge, except ``rst_ni``,
+``core_rst_ni`` and ``irq_i``, which are asynchronous and synchronized inside.
+
+The column *in reset* gives what an output drives from the second cycle of
+``rst_ni`` on. The debug and status outputs drive the same while only the
+hart is in reset, and the AXI ports keep working through a core reset (see
+*Core reset*). An output with an empty entry carries no meaning in reset, in
+the way an AXI payload carries none while its valid is low.
 
 Clock, resets and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -64,10 +71,10 @@ Peripheral bus (AXI4 master)
 The ports carry their AXI4 meaning, and the port's behaviour is given under
 *Bus ports* below. The last column gives the values the port drives.
 
-=====================  =====  =====  ============================================
-port                   dir    width  value
-=====================  =====  =====  ============================================
-``m_axi_awvalid_o``    out    1
+=====================  =====  =====  ============================================  ========
+port                   dir    width  value                                         in reset
+=====================  =====  =====  ============================================  ========
+``m_axi_awvalid_o``    out    1                                                    0
 ``m_axi_awready_i``    in     1
 ``m_axi_awid_o``       out    1      0
 ``m_axi_awaddr_o``     out    32     byte address of the store
@@ -78,16 +85,16 @@ port                   dir    width  value
 ``m_axi_awcache_o``    out    4      0
 ``m_axi_awprot_o``     out    3      bit 0 set for M-mode data privilege, bits
                                      2:1 zero
-``m_axi_wvalid_o``     out    1      high together with ``awvalid``
+``m_axi_wvalid_o``     out    1      high together with ``awvalid``                0
 ``m_axi_wready_i``     in     1
 ``m_axi_wdata_o``      out    32     store data in its byte lanes
 ``m_axi_wstrb_o``      out    4      strobes of those lanes
 ``m_axi_wlast_o``      out    1      1
 ``m_axi_bvalid_i``     in     1
-``m_axi_bready_o``     out    1
+``m_axi_bready_o``     out    1                                                    0
 ``m_axi_bid_i``        in     1      not used
 ``m_axi_bresp_i``      in     2
-``m_axi_arvalid_o``    out    1
+``m_axi_arvalid_o``    out    1                                                    0
 ``m_axi_arready_i``    in     1
 ``m_axi_arid_o``       out    1      0
 ``m_axi_araddr_o``     out    32     byte address of the load
@@ -98,12 +105,12 @@ port                   dir    width  value
 ``m_axi_arcache_o``    out    4      0
 ``m_axi_arprot_o``     out    3      as ``awprot``
 ``m_axi_rvalid_i``     in     1
-``m_axi_rready_o``     out    1
+``m_axi_rready_o``     out    1                                                    0
 ``m_axi_rid_i``        in     1      not used
 ``m_axi_rdata_i``      in     32     load data in its byte lanes
 ``m_axi_rresp_i``      in     2
 ``m_axi_rlast_i``      in     1      not used
-=====================  =====  =====  ============================================
+=====================  =====  =====  ============================================  ========
 
 TCM access (AXI4 slave)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -111,11 +118,11 @@ TCM access (AXI4 slave)
 The ports carry their AXI4 meaning. The port's behaviour is summarized under
 *Bus ports* below and given in full in *AXI4 slave port*.
 
-=====================  =====  ==========
-port                   dir    width
-=====================  =====  ==========
+=====================  =====  ==========  ========
+port                   dir    width       in reset
+=====================  =====  ==========  ========
 ``s_axi_awvalid_i``    in     1
-``s_axi_awready_o``    out    1
+``s_axi_awready_o``    out    1           0
 ``s_axi_awid_i``       in     S_AXI_ID_W
 ``s_axi_awaddr_i``     in     32
 ``s_axi_awlen_i``      in     8
@@ -125,16 +132,16 @@ port                   dir    width
 ``s_axi_awcache_i``    in     4
 ``s_axi_awprot_i``     in     3
 ``s_axi_wvalid_i``     in     1
-``s_axi_wready_o``     out    1
+``s_axi_wready_o``     out    1           0
 ``s_axi_wdata_i``      in     64
 ``s_axi_wstrb_i``      in     8
 ``s_axi_wlast_i``      in     1
-``s_axi_bvalid_o``     out    1
+``s_axi_bvalid_o``     out    1           0
 ``s_axi_bready_i``     in     1
 ``s_axi_bid_o``        out    S_AXI_ID_W
 ``s_axi_bresp_o``      out    2
 ``s_axi_arvalid_i``    in     1
-``s_axi_arready_o``    out    1
+``s_axi_arready_o``    out    1           0
 ``s_axi_arid_i``       in     S_AXI_ID_W
 ``s_axi_araddr_i``     in     32
 ``s_axi_arlen_i``      in     8
@@ -143,26 +150,26 @@ port                   dir    width
 ``s_axi_arlock_i``     in     1
 ``s_axi_arcache_i``    in     4
 ``s_axi_arprot_i``     in     3
-``s_axi_rvalid_o``     out    1
+``s_axi_rvalid_o``     out    1           0
 ``s_axi_rready_i``     in     1
 ``s_axi_rid_o``        out    S_AXI_ID_W
 ``s_axi_rdata_o``      out    64
 ``s_axi_rresp_o``      out    2
 ``s_axi_rlast_o``      out    1
-=====================  =====  ==========
+=====================  =====  ==========  ========
 
 Debug (core side)
 ~~~~~~~~~~~~~~~~~
 
-========================  =====  =====  ===================================================
-port                      dir    width  meaning
-========================  =====  =====  ===================================================
+========================  =====  =====  ===================================================  ========
+port                      dir    width  meaning                                              in reset
+========================  =====  =====  ===================================================  ========
 ``dbg_halt_req_i``        in     1      halt request, a level
 ``dbg_resume_req_i``      in     1      resume request
-``dbg_halted_o``          out    1      the hart is halted
-``dbg_running_o``         out    1      the hart's reset is released, its requests are
+``dbg_halted_o``          out    1      the hart is halted                                   0
+``dbg_running_o``         out    1      the hart's reset is released, its requests are       0
                                         not blocked and it is not halted
-``dbg_havereset_o``       out    1      the hart has been reset since the last
+``dbg_havereset_o``       out    1      the hart has been reset since the last               1
                                         acknowledge
 ``dbg_ackhavereset_i``    in     1      clears ``dbg_havereset_o``
 ``dbg_reg_req_i``         in     1      register access request
@@ -170,9 +177,9 @@ port                      dir    width  meaning
 ``dbg_reg_regno_i``       in     16     register number (debug specification numbering)
 ``dbg_reg_wdata_i``       in     32     write data
 ``dbg_reg_rdata_o``       out    32     read data, valid with ``done``
-``dbg_reg_done_o``        out    1      one-cycle pulse, the access has finished
+``dbg_reg_done_o``        out    1      one-cycle pulse, the access has finished             0
 ``dbg_reg_error_o``       out    1      the access failed, valid with ``done``
-========================  =====  =====  ===================================================
+========================  =====  =====  ===================================================  ========
 
 ``dbg_running_o`` is also high in the cycles in which the hart waits for the
 TCM initializer. The section *Debug* below gives the behaviour.
@@ -180,14 +187,14 @@ TCM initializer. The section *Debug* below gives the behaviour.
 Status
 ~~~~~~
 
-========================  =====  =====  =====================================================
-port                      dir    width  meaning
-========================  =====  =====  =====================================================
-``sleep_o``               out    1      high in every cycle in which a ``wfi`` waits in WB
-``ecc_uncorrectable_o``   out    1      one-cycle pulse in the cycle after an uncorrectable
+========================  =====  =====  =====================================================  ========
+port                      dir    width  meaning                                                in reset
+========================  =====  =====  =====================================================  ========
+``sleep_o``               out    1      high in every cycle in which a ``wfi`` waits in WB     0
+``ecc_uncorrectable_o``   out    1      one-cycle pulse in the cycle after an uncorrectable    0
                                         TCM error causes a trap, or turns an interrupt
                                         entry into an instruction access fault
-========================  =====  =====  =====================================================
+========================  =====  =====  =====================================================  ========
 
 Clock and resets
 ----------------
@@ -205,11 +212,26 @@ scrubbers, the error capture registers, the slot counter and the slave port
 are in reset, and the hart is held in reset as well, whatever ``core_rst_ni``
 does. The TCM contents are not cleared by the reset itself.
 
+A burst that the slave port has open when ``rst_ni`` is asserted is dropped
+without a response, and a write burst cut this way may have written some of
+its beats. A transfer on the master port is abandoned, since every valid and
+ready of the port falls with the reset.
+
 After release the TCM initializer writes zero data with valid check bits into
 every word of both TCMs (the word ``72'h0``). Its exact duration is given in
 *TCM subsystem*. Nothing else is granted a TCM cycle while it runs. The
 hart does not start and the slave port accepts no transfer until it has
 finished. A core reset alone never repeats it.
+
+For example, number the rising clock edges from the first one that samples
+``rst_ni`` high (edge 1). The synchronized reset is released at edge 2, so
+the slot counter reads 0 in the cycle that begins at edge 2 and 1 in the
+cycle that begins at edge 3. Edge 3 is the initializer's own edge 1 of
+*TCM subsystem*, so it finishes at edge 4098. The slave port's
+``awready`` and ``arready`` are high in the cycle that begins at edge 4098
+when no burst is open, and an address offered earlier is taken at that
+cycle's closing edge 4099. With ``core_rst_ni`` already released, cycle 0
+of the hart begins at edge 4099, in which the slot counter reads 1.
 
 Core reset
 ~~~~~~~~~~
@@ -223,7 +245,8 @@ or a bus transfer in half. A store whose MEM cycle lies before the first
 blocked cycle has written its word, and a later one has not written anything.
 
 The hart reset clears the pipeline, the fetch queue, the BTIC, the interrupt
-controller and every CSR except the two error captures. ``mtcmarb`` resets to
+controller and every CSR except the error captures with their syndromes and
+``mslotcnt``, which live in the TCM subsystem. ``mtcmarb`` resets to
 strict mode, so while the hart is in reset the slave port has every TCM cycle
 except for ITCM writes, which still wait for a slot. The slot counter opens
 one for every pending ITCM write as in strict mode (see *Requests that meet*),
