@@ -26,8 +26,9 @@ it sees ``dbg_halted_o``.
 
 The halt cycle works like an interrupt take. The instructions in WB commit,
 unless one carries an exception, which then does not commit and does not trap.
-Everything younger is flushed, a store in MEM does not write and a running
-divide is abandoned. The hart then saves its state:
+A ``wfi`` that waits in WB commits too. Everything younger is flushed, a store
+in MEM does not write and a running divide is abandoned. The hart then saves
+its state:
 
 * ``dpc`` is the pc of the next instruction in program order that did not
   commit (the divide, for an abandoned divide);
@@ -49,7 +50,8 @@ A halt is held back in these cases, and taken in the first cycle after them:
   handler's issue in ``w+7``, so that ``dpc`` is the handler's address.
 
 A halt request has priority over interrupts. An interrupt that could be taken
-in the halt cycle stays pending and is taken after the resume.
+in the halt cycle stays pending and is taken after the resume, at the earliest
+in the cycle after the resume cycle ``r``, so its handler issues in ``r+8``.
 
 Resume
 ------
@@ -79,8 +81,11 @@ leaves WB when it finishes.
 ``dpc`` is then the next instruction in program order: the branch target, the
 return address of an ``mret``, or the trap handler when the instruction took an
 exception (which updates ``mepc``, ``mcause`` and ``mtval`` as usual). Counted
-from the request, a step of anything but a divide halts the hart again exactly
-10 cycles after ``dbg_resume_req_i`` was raised, in the absence of frozen cycles.
+from the request, a step of anything but a divide raises ``dbg_halted_o``
+again exactly 10 cycles after ``dbg_resume_req_i`` was raised, in the absence
+of frozen cycles. For a request in ``q`` the resume is taken in ``q+1``, the
+instruction issues in ``q+5`` and commits in ``q+8``, and the hart halts in
+``q+9``.
 
 A step that meets an ``ebreak`` with the matching ``ebreakm`` or ``ebreaku``
 set, or a breakpoint comparator with the debug action, halts with that cause

@@ -889,6 +889,16 @@ outcomes that matter at the ports are:
        read-modify-write updates its copy with every write by another
        requester, so no merge is written over a newer write. Which of two
        same-cycle requests goes first follows the priority above.
+   * - hart load and slave write on one word
+     - The load returns the word with every write granted before its MEM
+       cycle, one granted in a slot between its read and its MEM cycle
+       included.
+   * - slave port and the hart on one TCM outside a slot
+     - The hart's data access and fetch win, and the slave port repeats its
+       request. In strict mode the slave port thus reaches DTCM, and ITCM
+       for reads, only in cycles the hart leaves free, and it waits as long
+       as the hart keeps that TCM busy in every cycle. In slot mode it owns
+       one cycle in 16 on both TCMs as well.
    * - slave write into ITCM and the running hart
      - The write waits for a slot, opened for it in strict mode. A partial
        beat reads its word in one such slot, which freezes the hart and
@@ -917,7 +927,15 @@ outcomes that matter at the ports are:
      - The clear comes first, and the report is captured as the first one
        after it.
    * - slave read and slave write on one word
-     - The order is free between the channels.
+     - The order is free between the channels while both bursts are open. A
+       read whose address handshake comes after a write burst's B response
+       returns the written data, because B comes after the last beat is
+       written.
+   * - two slave beats on one word
+     - The beats of one channel are served one at a time in burst order. A
+       narrow or FIXED write burst into one word therefore writes its beats
+       in turn, a partial one as its own read-modify-write, and each partial
+       beat into ITCM takes its two slots.
    * - BTIC flush and a BTIC lookup
      - A flush clears every valid bit and every pending fill in its cycle,
        locked entries included. A hit supplies all 16 bytes in one cycle, so a
@@ -934,7 +952,17 @@ outcomes that matter at the ports are:
    * - interrupt and an ``mret`` or a controller CSR write in WB
      - The interrupt is not taken in that cycle. An ``mret`` may chain
        instead, and after a CSR write the request comes back at the earliest
-       three cycles later, computed from the new settings.
+       three cycles later, computed from the new settings. A write to
+       ``mirqid`` counts too. This holds in M-mode, where they commit. In
+       U-mode both are illegal, and the interrupt wins over their exception
+       as over any other.
+   * - interrupt and a write to ``mstatus`` or ``mie`` in WB
+     - The take is decided on the enables as they stand at the start of the
+       cycle. The write commits first and the entry is applied on top, so
+       MPIE receives the MIE just written.
+   * - an edge on a source in the cycle its pending bit is cleared
+     - The edge is a new event and the bit stays set, whether a write to
+       ``mirqpend`` or the source's own entry clears it.
    * - slave slot and interrupt entry
      - A slot that falls inside an interrupt entry or a tail chain is taken in
        the first cycle after the handler issues, so entry stays at 10 cycles.
@@ -951,7 +979,12 @@ outcomes that matter at the ports are:
    * - debug halt request and an interrupt
      - The halt wins. The interrupt stays pending and is taken after the
        resume, unless its entry had begun, in which case the halt waits for
-       the handler's issue and ``dpc`` is the handler's address.
+       the handler's issue and ``dpc`` is the handler's address. A source
+       that still requests is taken at the earliest in the cycle after the
+       resume cycle ``r``, so its handler issues in ``r+8``.
+   * - debug halt and a ``wfi`` waiting in WB
+     - The ``wfi`` commits in the halt cycle, and ``dpc`` is the instruction
+       after it.
    * - debug halt request and a slot, a slave ITCM write refetch or an
        ``mret`` in WB
      - The halt is taken in the first cycle after them. A slave write's
@@ -960,9 +993,11 @@ outcomes that matter at the ports are:
        halt due is taken and replaces the refetch.
    * - interrupt or debug halt and a peripheral access
      - A take or a halt that would fall while the access waits for its
-       response comes in the cycle in which the access commits, after it. An
-       interrupt taken in the cycle of an access that faulted wins over the
-       fault, and the access goes out again after the handler returns.
+       response comes in the cycle in which the access commits, after it. The
+       take needs the request still there in that cycle, so a level source
+       that drops during the wait is not taken. An interrupt taken in the
+       cycle of an access that faulted wins over the fault, and the access
+       goes out again after the handler returns.
    * - slave write into ITCM and a peripheral access
      - The access is kept from its first WB cycle until it commits, because
        it may already be on the bus. The refetch waits for the cycle in which

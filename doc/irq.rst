@@ -32,13 +32,15 @@ CSR                             number          fields                          
 ``mirqthresh``                  0xBC6           bits 3:0 threshold, other bits read 0                0
 ``mirqlevel``                   0xBC7           bits 3:0 current level, bits 7:4 saved level         0
 ``mirqvec``                     0xBC8           bits 31:2 vector table base, bits 1:0 read 0         0
-``mirqid``                      0xBC9           bits 5:0 the source of the last entry, read only     0
+``mirqid``                      0xBC9           bits 5:0 source of the last entry, writes ignored    0
 ``mirqprio0`` to ``mirqprio7``  0xBD0 to 0xBD7  ``mirqprioK`` bits 4j+3:4j: priority of source 8K+j  0
 ==============================  ==============  ===================================================  =====
 
 The other numbers from 0xBC0 to 0xBDF do not belong to the controller, so an
 access to them is an illegal instruction. ``mirqid`` sits in the read/write
-part of the CSR space, so writing it is legal, but the write is ignored.
+part of the CSR space, so writing it is legal. The write leaves the value
+alone but is still a controller write, which refetches and empties the tree
+(see *Events that change what requests*).
 
 ``mirqpend`` reads the pending bits as the request logic sees them in the same
 cycle. For a level source that is the synchronized line, and writes do not
@@ -65,9 +67,10 @@ request is pending.
 A level source is pending while its synchronized line is high. An edge source
 becomes pending in the cycle its synchronized line goes from 0 to 1, and stays
 pending until its entry is taken or software clears it. An edge that arrives in
-the cycle the bit is being cleared is a new event and leaves the bit set. Pulses
-shorter than a clock cycle may be missed, and a level source that drops within
-two cycles of cycle 0 may still be taken once.
+the cycle the bit is being cleared, by a write or by the source's entry, is a
+new event and leaves the bit set. Pulses shorter than a clock cycle may be
+missed, and a level source that drops within two cycles of cycle 0 may still
+be taken once.
 
 Requests, priority and ties
 ---------------------------

@@ -68,7 +68,9 @@ response until WB takes it in the next unfrozen cycle, in which the access
 commits.
 
 An interrupt whose take falls in the wait is taken in the cycle in which the
-access commits, after it, and so is a debug halt request. The back end keeps
+access commits, after it, and so is a debug halt request. The interrupt is
+taken there only if the controller still requests it in that cycle, so a
+level source that drops during the wait is not taken. The back end keeps
 the interrupt's slot hold low during the wait and raises it in that cycle, so
 a slot due then moves behind the entry as usual. A slave write into ITCM
 from the access's first WB cycle until it commits cannot flush WB, because the

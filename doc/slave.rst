@@ -106,7 +106,12 @@ write         The merged word is encoded and requested as a write until it is
               granted, which finishes the beat.
 ============  ================================================================
 
-A partial beat therefore reads its word exactly once. While it holds the
+Only the head beat runs, so beats are written one at a time in burst order.
+Beats that share a word, as in a narrow INCR or a FIXED burst, each make
+their own access, and a partial one reads the word as the beat before left
+it.
+
+A partial beat reads its word exactly once. While it holds the
 word, every write to that word granted to another requester (seen on the
 snoop input of the beat's TCM) is merged into the held copy with the beat's
 own bytes on top, so the word it writes is always the newest data with its
