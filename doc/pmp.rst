@@ -119,7 +119,8 @@ at the end of EX and the data privilege registered with it. It asks for the
 word that holds the access. The grain is 4 bytes and the access is naturally
 aligned, so the answer is the same, and the request is legal even for the
 random contents of the register before its first reset. A misaligned access
-or one outside the map traps in EX and is not checked. A refused store writes
+or one outside the map is found in EX, makes no TCM access and is not checked,
+and it traps when it reaches WB. A refused store writes
 nothing, and a refused load writes no register. The fault is a load or store
 access fault with the address in ``mtval``. The TCM read was already made in
 EX, so a refused access still freezes the cycles an ITCM access freezes and
