@@ -2679,8 +2679,13 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
         take_now = 1;
       } else {
         m->slot_b = slot_b_before;
-        if (slave_next_is_read()) slave_write_apply(slave_at, 1);
-        else slave_refetch(slave_at);
+        if (slave_next_is_read()) {
+          slave_write_apply(slave_at, 1);
+        } else {
+          slave_refetch(slave_at);
+          /* The dropped mret still keeps a take out of that cycle */
+          if (is_mret(&in) && m->priv == PRIV_M) m->irq_block = after;
+        }
         continue;
       }
     }
