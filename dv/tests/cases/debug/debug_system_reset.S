@@ -1,0 +1,13 @@
+// rst_ni alone while the hart is halted, with single step set, a comparator
+// armed on the entry of the program and dscratch0 written. After the
+// initializer the hart runs without stepping past the armed address, and a
+// later halt finds the debug CSRs at their reset values.
+// tb-args: +sys_reset_at=300 +dbg=halt:120,r:dpc,w:dcsr:7,r:dcsr,w:mbpaddr0:@debug_reset_entry,w:mbpctrl:11,r:mbpctrl,w:dscratch0:5a5a5a5a,idle:4400,ack,halt:250,r:dcsr,r:dpc,r:mbpctrl,r:mbpaddr0,r:dscratch0,resume
+#include "../reset/reset_program.h"
+
+  TEST_BEGIN
+debug_reset_entry:
+  RESET_WORK 4, 2
+  TEST_PASS
+
+  RESET_BUFFERS
