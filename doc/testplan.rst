@@ -309,7 +309,9 @@ runs every program below on fixed seeds, starting from a random state.
      - ``core_reset_early.S``, ``core_reset_mid_program.S``,
        ``core_reset_long.S``, ``system_reset_mid_program.S``,
        ``system_reset_first_fetch.S``, ``system_reset_during_init.S``,
-       ``hart_start_offset.S``, ``hart_id.S`` in ``dv/tests/cases/reset/``
+       ``hart_start_offset.S``, ``hart_id.S`` in ``dv/tests/cases/reset/``,
+       and resets under interrupt, DMA, bus and debug traffic listed under
+       *Release traceability*
      - covered
    * - IPC of at least 1.25 on the FOC step
      - ``dv/tests/cases/foc/`` through ``make ipc``
@@ -366,7 +368,7 @@ runs every program below on fixed seeds, starting from a random state.
    * - PMP checks on fetch (IF2 and BTIC hits), loads and stores, locks and
        MPRV, misaligned accesses to refused words
      - ``pmp_data.S``, ``pmp_exec.S``, ``pmp_lock.S``, ``pmp_misaligned.S``,
-       ``pmp_mprv.S`` in ``dv/tests/cases/pmp/``, all but
+       ``pmp_mprv.S``, ``pmp_entries.S`` in ``dv/tests/cases/pmp/``, all but
        ``pmp_misaligned.S`` also against QEMU
      - covered
    * - debug halt, resume, step, ``ebreak``, breakpoints, register access,
@@ -455,6 +457,141 @@ Corner cases of the requirements
      - ``dv/tests/cases/irq/irq_chain.S``, and at random points in the
        random programs with traffic
      - covered
+
+Release traceability
+--------------------
+
+For the release every feature was traced to the programs that reach it at
+the top level, and each program was read to see that it does reach the case
+and that the case is checked there, by the commit check against the model,
+by QEMU or by the program's own results. Where no program did, a new one was
+written. Programs are those of ``dv/tests/cases/`` under their group, and
+``random_traffic_*`` are the random programs with traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - feature
+     - covered by
+   * - base and compressed instructions, CSR access, ``fence.i``
+     - ``alu.S``, ``branch.S``, ``loadstore.S``, ``muldiv.S``, ``rvc.S``,
+       ``c_kernels.c``, ``csr_rules.S``, ``self_modify.S``, ``fence_i.S``,
+       the random programs, and ``make qemu-check``
+   * - machine and user privilege
+     - ``umode.S``, ``periph_umode.S``, ``pmp_data.S``, ``pmp_mprv.S``,
+       ``debug_privilege.S``
+   * - two instructions a cycle, pairing limits, use latencies of ALU, load
+       and multiply
+     - ``alu_pairs.S``, ``use_latency.S``, ``store_rule.S``
+   * - static prediction by the lookahead decoder, redirect costs, targets
+       at every halfword and across two packets
+     - ``branches.S``, ``target_offsets.S``, ``traps.S``, ``csr_refetch.S``
+   * - BTIC hits, misses, replacement order, locks, flushes by ``fence.i``
+       and by slave writes
+     - ``btic_loops.S``, ``btic_replace.S``, ``btic_lock.S``,
+       ``btic_flush.S``, ``btic_tag_read.S``, ``btic_short_fill*.S``,
+       ``dma_itcm_patch.S``, ``dma_itcm_btic_lock.S``
+   * - full range of both TCMs, byte enables, misaligned accesses
+     - ``dtcm_first_store.S``, ``loadstore.S``, ``misaligned.S``,
+       ``access_fault.S``
+   * - SECDED on fetch and data: corrected words cost nothing, double
+       errors trap only when they reach commit
+     - ``ecc_fetch_corrected.S``, ``ecc_fetched_and_executed.S``,
+       ``ecc_fetched_not_executed.S``, ``ecc_data.S``, ``irq_vector_double.S``,
+       ``dma_strict.S`` and ``dma_overlap.S`` (errors seen by the slave port)
+   * - scrub writes, the error captures and their syndrome, the counters of
+       corrected errors and of slave slots
+     - not at the top level, because the model flags these reads as unknown
+       (see the model's notes). ``test-tcm`` and ``test-csr`` check them
+       against their own models, and the memory compare at the end of every
+       run skips words with an injected error
+   * - divide of 18 cycles for any operands, abandoned by an interrupt
+     - ``divide.S``, ``divide_then_itcm_loads.S``, ``irq_divide.S``
+   * - peripheral bus: one access at a time, never on a wrong path, precise
+       errors, latencies
+     - ``periph_lat1.S``, ``periph_lat3.S``, ``periph_lat9.S``,
+       ``periph_errors.S``, ``periph_wrong_path.S``, ``periph_misaligned.S``
+   * - slave port in strict and slot mode, the slot in the timing,
+       partial writes merged, boot by DMA
+     - ``dma_strict.S``, ``dma_strict_busy.S``, ``dma_slot_mode.S``,
+       ``dma_merge.S``, ``dma_itcm_partial.S``, ``dma_boot.S``,
+       ``slot_mode.S``, ``itcm_freeze_slot.S``
+   * - precise traps, counters, PMP modes and locks on fetch and data with
+       no extra cycle
+     - ``exceptions.S``, ``store_next_to_trap.S``, ``counters.S``,
+       ``pmp_exec.S``, ``pmp_data.S``, ``pmp_lock.S``, ``pmp_misaligned.S``,
+       ``pmp_entries.S`` (each of the 16 entries deciding a word, with
+       QEMU)
+   * - interrupt controller: 64 sources, level and edge, priorities and
+       threshold, vectors, nesting, tail chains, ``wfi``
+     - ``irq_edge_level.S``, ``irq_priority.S``, ``irq_latency.S``,
+       ``irq_nesting.S``, ``irq_chain.S``, ``irq_wfi.S``, ``irq_mip.S``,
+       and ``random_traffic_*``, whose draws reach sources 1 to 63
+   * - debug: halt, resume, step, ``ebreak``, ``dcsr`` and ``dpc``, four
+       address comparators
+     - ``debug_halt.S``, ``debug_step.S``, ``debug_ebreak.S``,
+       ``debug_trigger.S``, ``debug_exception.S``, ``debug_stores.S``
+   * - entry in 10 cycles, also over a divide, and 10 plus the response
+       time over a peripheral access
+     - ``irq_latency.S``, ``irq_divide.S``, ``irq_dma_strict.S``,
+       ``periph_irq.S``, and ``ams_irq_entry_checker`` in every run
+   * - cycle counts equal to the model in every directed program
+     - the commit check of every top-level run
+   * - 1.25 instructions per cycle on the FOC step
+     - ``make ipc``
+   * - timing closure at 400 MHz
+     - ``make synth`` and ``make pnr``, which are not simulations
+   * - the four proofs (order through the aligner and BTIC, BTIC freshness,
+       entry in 10 cycles, one TCM owner a cycle)
+     - ``make formal``, and their checkers (``ams_fetch_checker``,
+       ``ams_btic_checker``, ``ams_irq_entry_checker``, the TCM checkers)
+       bound in every top-level run
+   * - target whose first 32-bit instruction spans two packets
+     - ``target_offsets.S``
+   * - locked BTIC entry whose target a DMA write changes
+     - ``dma_itcm_btic_lock.S``
+   * - interrupt in the cycle of a mispredict redirect
+     - ``irq_mispredict.S``
+   * - double error in a packet that is fetched and never executed
+     - ``ecc_fetched_not_executed.S``
+   * - new source arriving as an ``mret`` chains
+     - ``irq_chain.S`` and ``random_traffic_*``
+   * - core reset alone in the middle of traffic
+     - ``core_reset_mid_program.S``, ``core_reset_long.S``,
+       ``dma_core_reset.S``, ``dma_core_reset_long.S``,
+       ``dma_slot_core_reset.S`` (slot mode on, so the rerun must start in
+       strict mode), ``periph_core_reset_load.S``,
+       ``periph_core_reset_store.S``, ``irq_core_reset.S`` (nested handlers,
+       a level line high and an edge pending), ``irq_core_reset_entry.S``
+       (inside an entry), ``debug_core_reset.S`` (hart halted, step set, a
+       comparator armed), ``debug_havereset.S``, ``hart_id.S``
+   * - ``rst_ni`` alone in the middle of traffic
+     - ``system_reset_mid_program.S``, ``system_reset_during_init.S``,
+       ``dma_system_reset.S``, ``periph_system_reset_load.S`` and
+       ``periph_system_reset_store.S`` (an access waiting for its response),
+       ``irq_system_reset.S``, ``debug_system_reset.S``
+   * - an access right behind each reset
+     - fetch in cycle 0 (``system_reset_first_fetch.S``,
+       ``core_reset_early.S``, ``hart_start_offset.S``), slave bursts taken
+       at the first ready edge (``dma_core_reset.S``, ``dma_system_reset.S``
+       with ``+dma_early``), a debug read held through a core reset
+       (``debug_havereset.S``), and the first peripheral access of each rerun
+       (``periph_core_reset_*.S``, ``periph_system_reset_*.S``)
+   * - testbench models of the peripheral bus, the DMA master, the
+       interrupt lines and the debug module, and the C model over DPI
+     - ``dv/tb/`` and ``dv/model/``, with the checks that must fail
+       (``tb_catches_*``) in ``make test-top``. QEMU stands in for Spike in
+       ``make qemu-check``, which covers the ISA, BTIC and PMP programs and
+       the random programs without faults
+
+Three parts cannot be checked at the top level as the testbench stands. The
+scrub, the error captures and the two event counters are flagged as unknown
+by the model, as above. The master port's valids during ``rst_ni`` are not
+watched by the bus model, which drops its access at the reset, so a rerun
+only shows that the port starts clean. The debug model can raise a halt only
+once the cycle count is known at the first commit, so no halt request falls
+in cycle 0 of a restart.
 
 Formal properties
 -----------------
