@@ -1,6 +1,7 @@
 # Layout of every unit: synthesis, place and route, equivalence, figures
 
-PNR_UNITS ?= ams_fetch ams_backend ams_irq ams_pmp ams_itcm ams_dtcm ams_axi_slave ams_axi_master
+PNR_UNITS ?= ams_fetch ams_backend ams_irq ams_pmp ams_itcm ams_dtcm ams_axi_slave ams_axi_master \
+  ams_reset_ctrl ams_slot_counter
 PNR_CORES ?= 3
 PNR_BUILD = $(BUILD_DIR)/pnr
 PNR_DEPS = $(RTL_FILES) $(shell cat $(RTL_FILES)) syn/ams_top.sdc

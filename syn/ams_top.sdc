@@ -6,9 +6,12 @@ create_clock -name core_clk -period $clock_period [get_ports -quiet clk_i]
 set_clock_uncertainty 50 [get_clocks core_clk]
 
 # Port budgets as shares of the period
-# The AXI interconnect, the interrupt fabric and the debug module run on clk_i
-# and take 60 % of the cycle outside the chip, which leaves us 40 % on each
-# chip port. The 5 % minimum stands for their fastest flop and wire. A unit
+# The AXI interconnect and the debug module run on clk_i and take 60 % of the
+# cycle outside the chip, which leaves us 40 % on each chip port. The 5 %
+# minimum stands for their fastest flop and wire. The interrupt lines are
+# asynchronous and reach only the first flop of their synchronizers. They
+# keep the chip budget instead of a false path, which bounds the wire to that
+# flop and leaves the synthesis of the repeated modules timed. A unit
 # laid out alone sees 30 % outside it on its ports to other units, a budget
 # rather than the real neighbour, so a path through two units is timed in full
 # only by the whole chip's synthesis.
@@ -18,10 +21,10 @@ set unit_share_max 0.3
 set unit_share_min 0.05
 
 # Unit ports that are chip pins without a register between. The back end's
-# ecc_uncorrectable_o is registered in ams_top, so it is a unit port.
+# ecc_uncorrectable_o is registered in ams_top, so it is a unit port. Only
+# the whole chip has both bus ports.
 set chip_port_names {s_axi_* m_axi_* irq_i* dbg_* boot_addr_i* hart_id_i* sleep_o*}
-set top_resets [get_ports -quiet core_rst_ni]
-set whole_chip [expr {[llength $top_resets] > 0}]
+set whole_chip [expr {[llength [get_ports -quiet {s_axi_awvalid_i m_axi_awvalid_o}]] == 2}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk_i rst_ni core_rst_ni}]]
 set data_outputs [all_outputs]
@@ -66,10 +69,12 @@ foreach {ports share_max share_min kind} [list \
 }
 
 # Resets
-# At the chip pins rst_ni and core_rst_ni are asynchronous and go through the
-# reset synchronizers, so no path from them is timed. Inside the chip a unit's
-# rst_ni comes from a synchronizer flop, and its release is timed like data.
-if {$whole_chip} {
+# The chip's rst_ni and core_rst_ni reach only the reset control, which
+# takes rst_ni to the clear pins of a reset synchronizer and core_rst_ni to
+# the data pin of a two-flop synchronizer. Their edges bear no relation to
+# clk_i, so no path from them is timed. Inside the chip a unit's rst_ni
+# comes from a synchronizer flop, and its release is timed like data.
+if {[llength [get_ports -quiet core_rst_ni]] > 0} {
   set_false_path -from [get_ports {rst_ni core_rst_ni}]
 } elseif {[llength [get_ports -quiet rst_ni]] > 0} {
   set unit_reset [get_ports rst_ni]
