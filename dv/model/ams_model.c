@@ -2138,13 +2138,21 @@ static int64_t unfrozen_from(int64_t n) {
    issued. An mret in WB moves it on when it meets one. */
 static int slave_refetch_cycle(int64_t n);
 
+/* A strict-mode slot that the model has not placed yet freezes the hart as
+   well, so a halt skips it as it skips the refetch cycle after a write */
+static int64_t halt_free_from(int64_t n) {
+  for (;;) {
+    n = unfrozen_from(n);
+    if (n != slave_slot() && !slave_refetch_cycle(n)) return n;
+    n++;
+  }
+}
+
 static int64_t halt_take_cycle(void) {
   if (m->halt_request < 0) return -1;
   int64_t n = m->halt_request + 1;
   if (n <= m->debug_hold_until) n = m->debug_hold_until + 1;
-  n = unfrozen_from(n);
-  while (slave_refetch_cycle(n)) n = unfrozen_from(n + 1);
-  return n;
+  return halt_free_from(n);
 }
 
 /* Debug-mode entry in real cycle n. m->pc is the next instruction in program
@@ -2524,8 +2532,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     /* A single step halts in the cycle after its instruction left WB, unless
        a halt request is taken in that cycle */
     if (m->stepping && m->step_left) {
-      int64_t n = unfrozen_from(m->step_wb + 1);
-      while (slave_refetch_cycle(n)) n = unfrozen_from(n + 1);
+      int64_t n = halt_free_from(m->step_wb + 1);
       int64_t request = halt_take_cycle();
       /* A stepped transfer's target never issues before the halt */
       btic_fill_end(n, hart_at(n));
