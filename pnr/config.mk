@@ -30,4 +30,5 @@ export PLACE_DENSITY     = 0.60
 export HOLD_SLACK_MARGIN = 20
 
 export PRE_FLOORPLAN_TCL     = $(PNR_SOURCE)/pnr/before_place.tcl
+export POST_FLOORPLAN_TCL    = $(PNR_SOURCE)/pnr/after_floorplan.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SOURCE)/pnr/corner_report.tcl

@@ -1,4 +1,5 @@
 # Layout figures for the summary: cells, area, routing and slack per corner
+set ::sta_recovery_removal_checks_enabled 1
 set report [open $::env(REPORTS_DIR)/layout_figures.rpt w]
 set block [ord::get_db_block]
 

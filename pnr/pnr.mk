@@ -5,7 +5,7 @@ PNR_UNITS ?= ams_fetch ams_backend ams_irq ams_pmp ams_itcm ams_dtcm ams_axi_sla
 PNR_CORES ?= 3
 PNR_BUILD = $(BUILD_DIR)/pnr
 PNR_DEPS = $(RTL_FILES) $(shell cat $(RTL_FILES)) syn/ams_top.sdc
-PNR_FLOW_DEPS = pnr/config.mk pnr/before_place.tcl pnr/corner_report.tcl
+PNR_FLOW_DEPS = pnr/config.mk pnr/before_place.tcl pnr/after_floorplan.tcl pnr/corner_report.tcl
 
 .PHONY: pnr pnr-units pnr-gates
 .PRECIOUS: $(PNR_BUILD)/%/synth.done $(PNR_BUILD)/%/layout.done
