@@ -1245,13 +1245,16 @@ static int irq_take_window(int64_t first, int64_t last, int *source) {
 
 /* Real commit cycle of a wfi that sits in WB from real cycle `first` on: the
    first cycle in which an interrupt is taken, or in which wake_o is high and
-   the hart is not frozen by a slot. -1 when nothing can wake it. */
-static int64_t irq_wfi_commit(int64_t first) {
+   the hart is not frozen by a slot. -1 when nothing can wake it. A halt in
+   cycle `halt` (-1 for none) ends the wait there, and the controller is not
+   run past it, so that the debug port reads its registers as they stand. */
+static int64_t irq_wfi_commit(int64_t first, int64_t halt) {
   int64_t settled = m->irq_cycle + 4;
   if (m->irq_events > 0 && m->irq_event[m->irq_events - 1].cycle0 + 4 > settled)
     settled = m->irq_event[m->irq_events - 1].cycle0 + 4;
   for (int64_t n = first;; n++) {
     int source;
+    if (halt >= 0 && n >= halt) return halt;
     if (irq_take_at(n, &source)) return n;
     const irq_history_t *entry = irq_history_at(n - 2);
     if (entry && entry->wake && !is_slot(n)) return n;
@@ -2632,9 +2635,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       if (slave_at >= 0 && slave_at < take_last) take_last = slave_at;
       if (halt_at >= 0 && halt_at - 1 < take_last) take_last = halt_at - 1;
       if (is_wfi(&in) && m->priv == PRIV_M) {
-        wb_real = irq_wfi_commit(wb_first);
         /* A halt while the wfi waits lets it commit (a model choice) */
-        if (halt_at >= 0 && (wb_real < 0 || halt_at < wb_real)) wb_real = halt_at;
+        wb_real = irq_wfi_commit(wb_first, halt_at);
         if (wb_real < 0) {
           model_error("wfi at %08x waits for ever: no interrupt source can wake it", m->pc);
           return -3;
