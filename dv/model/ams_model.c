@@ -2844,13 +2844,14 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   }
 
   /* The refetch that waited for a peripheral access leaves after its
-     younger partner, which commits with it */
+     younger partner, which commits with it. A divide partner is still in
+     flight then, so it is abandoned and issued again after the refetch. */
   int refetch_now = slave_deferred || m->refetch_after_partner;
   m->refetch_after_partner = 0;
   if (slave_deferred && out.redirect == REDIRECT_NONE) {
     insn_t partner;
     fetch_decode(out.next_pc, &partner);
-    if (pairs_with_previous(&partner)) {
+    if (pairs_with_previous(&partner) && partner.cls != CLASS_DIV) {
       m->refetch_after_partner = 1;
       refetch_now = 0;
     }
