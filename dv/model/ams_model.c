@@ -363,6 +363,21 @@ typedef struct {
 static model_t *m;
 static model_t *m_backup;
 
+/* TCM errors, scrubs and the event counters, in ams_model_ecc.inc. We
+   look this many younger instructions ahead for reads that a redirect
+   flushed after they had reached EX. */
+#define WRONG_PATH_INSNS 6
+static void ecc_reset(void);
+static void ecc_fetch_reach(uint32_t pc);
+static void ecc_data_access(uint32_t addr, int store_writes, int64_t issue);
+static void ecc_wrong_path(uint32_t pc, int count);
+static void ecc_slave_slot(const slave_write_t *write);
+static uint64_t ecc_slot_counter(int64_t cycle);
+static void ecc_counter_write(int index, int high, int64_t cycle);
+static int ecc_counter_unknown(int index);
+static uint32_t ecc_capture_read(uint32_t csr, int *unknown);
+static void ecc_capture_clear(uint32_t csr);
+
 static void model_error(const char *format, ...) {
   va_list args;
   va_start(args, format);
@@ -1051,6 +1066,7 @@ static void slave_write_apply(int64_t slot, int freeze_slot) {
   }
   write->slot = slot;
   m->slave_next++;
+  ecc_slave_slot(write);
 
   /* A read slot only freezes. A double error in the word ends the beat. */
   if (write->read) {
@@ -1112,6 +1128,7 @@ static void slave_writes_before(int64_t n) {
 /* The write in `slot` flushes everything that had not committed. The slot
    is anchored like a WB cycle, so the first cycle after it counts. */
 static void slave_refetch(int64_t slot) {
+  ecc_wrong_path(m->pc, WRONG_PATH_INSNS);
   m->fill_pending = 0;
   slave_write_apply(slot, 1);
   slave_restart(hart_at(slot) - 1);
@@ -1327,6 +1344,7 @@ static void irq_csr_write(uint32_t csr, uint32_t value, int64_t cycle) {
    handler. */
 static void irq_enter(int64_t n, int source, int chained) {
   int64_t hart = hart_at(n);
+  if (!chained) ecc_wrong_path(m->pc, WRONG_PATH_INSNS);
   slot_hold(n);
   m->fill_pending = 0;
   m->refetch_after_partner = 0;
@@ -1357,6 +1375,7 @@ static void irq_enter(int64_t n, int source, int chained) {
     m->mtval = 0;
     m->pc = mem_read(entry, 4) & ~1u;
   }
+  ecc_fetch_reach(entry);
 
   /* Everything younger is flushed: its freezes, a running divide */
   for (int i = 0; i < FREEZE_RING; i++)
@@ -1436,7 +1455,8 @@ static uint64_t counter_value(int index, int64_t cycle) {
   switch (index) {
     case 0: return mcycle_at(cycle);
     case 2: return m->minstret;
-    case 3: case 4: case 5: case 6: return m->hpm[index - 3];
+    case 3: case 4: case 5: return m->hpm[index - 3];
+    case 6: return ecc_slot_counter(cycle);
     default: return 0;
   }
 }
@@ -1448,7 +1468,7 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
   if ((csr & 0xF60) == 0xB00 || (csr & 0xF60) == 0xC00) {
     int index = csr & 0x1F;
     uint64_t value = counter_value(index, cycle);
-    if (index == 5 || index == 6) *unknown = 1;
+    if (index == 5 || index == 6) *unknown = ecc_counter_unknown(index);
     return (csr & 0x80) ? (uint32_t)(value >> 32) : (uint32_t)value;
   }
   if (csr >= 0x3A0 && csr <= 0x3A3) {
@@ -1495,8 +1515,7 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
       *unknown = 1;
       return 0;
     case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3:
-      *unknown = 1;
-      return 0;
+      return ecc_capture_read(csr, unknown);
     case 0xF11: case 0xF12: case 0xF15: return 0;
     case 0xF13: return MIMPID_VALUE;
     case 0xF14: *taint = 0; return m->hart_id;
@@ -1538,6 +1557,7 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
       target = &m->minstret;
       *counted_minstret = 0;
     } else if (index >= 3 && index <= 6) {
+      ecc_counter_write(index, high, cycle);
       target = &m->hpm[index - 3];
     } else {
       return;
@@ -1558,6 +1578,7 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
     irq_csr_write(csr, value, cycle);
     return;
   }
+  ecc_capture_clear(csr);
   switch (csr) {
     case 0x300: {
       uint32_t mpp = (value & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
@@ -1572,6 +1593,7 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
     case 0x306: m->mcounteren = value & COUNTER_MASK; break;
     case 0x320:
       mcycle_sync(cycle + 1);
+      ecc_counter_write(0, 0, cycle);
       m->mcountinhibit = value & COUNTER_MASK;
       break;
     case 0x340: m->mscratch = value; break;
@@ -1751,6 +1773,7 @@ typedef struct {
   uint32_t mem_addr, mem_data;
   int mem_strb;
   int itcm_access; /* 1 load, 2 store */
+  uint32_t tcm_addr; /* a load or store that reads a TCM word */
   uint32_t next_pc;
   redirect_t redirect;
   int diverge;
@@ -1975,6 +1998,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
         return;
       }
       if (in_itcm(addr)) out->itcm_access = 1;
+      out->tcm_addr = addr;
       if (word_bad(addr) || !pmp_allow(addr, data_priv(), PMP_R)) {
         raise_trap(out, CAUSE_LOAD_ACCESS, addr);
         return;
@@ -2004,6 +2028,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
         return;
       }
       if (in_itcm(addr)) out->itcm_access = 2;
+      out->tcm_addr = addr;
       if (word_bad(addr) || !pmp_allow(addr, data_priv(), PMP_W)) {
         raise_trap(out, CAUSE_STORE_ACCESS, addr);
         return;
@@ -2162,6 +2187,7 @@ static int64_t halt_take_cycle(void) {
    order that did not commit. */
 static void debug_enter(int64_t n, uint32_t cause) {
   int64_t hart = hart_at(n);
+  ecc_wrong_path(m->pc, WRONG_PATH_INSNS);
   m->fill_pending = 0;
   m->refetch_after_partner = 0;
   m->halted = 1;
@@ -2294,6 +2320,7 @@ int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   m->debug_hold_until = -1;
   m->decided = -1;
   m->inited = 1;
+  ecc_reset();
   return 0;
 }
 
@@ -2545,6 +2572,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     }
 
     /* Fetch, decode and place in an issue cycle */
+    ecc_fetch_reach(m->pc);
     fetch_decode(m->pc, &in);
     int slot_b_before = m->slot_b;
     issue = schedule(&in);
@@ -2865,6 +2893,13 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       if (m->freeze_cycle[i] > wb) m->freeze_cycle[i] = -1;
   }
 
+  /* TCM words read, here and behind a redirect */
+  if (out.tcm_addr) ecc_data_access(out.tcm_addr, out.mem_we, issue);
+  if (out.trap || refetch_now || (out.redirect == REDIRECT_WB && !is_wfi(&in)))
+    ecc_wrong_path(m->pc + (uint32_t)in.length, WRONG_PATH_INSNS);
+  else if (out.redirect == REDIRECT_EX && in.cls == CLASS_BRANCH && !backward_branch(&in))
+    ecc_wrong_path(m->pc + (uint32_t)in.length, 1);
+
   int end = !out.trap && out.mem_we && out.mem_addr == TOHOST_ADDR && out.mem_strb == 0xF;
   m->pc = out.next_pc;
   if (end) m->finished = 1;
@@ -2895,3 +2930,5 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   }
   return end;
 }
+
+#include "ams_model_ecc.inc"

@@ -16,6 +16,24 @@ int ams_model_image_word(unsigned addr, unsigned *word);
 /* Mark the 8-byte TCM word holding addr as uncorrectable, or clear it. */
 void ams_model_set_uncorrectable(unsigned addr, int on);
 
+/* One bit of the raw TCM word holding addr was flipped before cycle 0: data
+   bits 0 to 63, check bits 64 to 71. Call after init, once per bit. */
+void ams_model_tcm_flip(unsigned addr, int bit);
+
+/* The TCMs may have been read since the flips (the hart restarts after a
+   core reset), so the captures, mhpmcounter5 and the flipped words are not
+   known. Call after the flips. */
+void ams_model_tcm_history_unknown(void);
+
+/* The slave port carries traffic the model is not told of: the captures and
+   mhpmcounter5 are not known while any word holds an error, and neither is
+   mhpmcounter6 */
+void ams_model_slave_traffic(void);
+
+/* 1 when a read the model knows of corrected the flipped word at addr, or a
+   write replaced it, so that it ends with corrected data and check bits */
+int ams_model_tcm_word_fixed(unsigned addr);
+
 /* Slot counter value in cycle 0, and whether slot mode is on from cycle 0
    (mtcmarb then reads 1). Call after init and before the first step. Without
    it, slot mode is not modelled and mslotcnt reads are unknown. */
@@ -80,8 +98,9 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
                    int *trap, unsigned *cause, unsigned *tval);
 
 /* Extras for the last step. rd_unknown: the rd value cannot be predicted by
-   the model (slot counter, ECC capture registers, corrected-error and slot
-   event counters), so it must not be compared. iss_taint: the rd value
+   the model (slot counter without its phase, error captures and event
+   counters where reads the model does not see may have changed them), so it
+   must not be compared. iss_taint: the rd value
    depends on state that is specific to this implementation (counters, misa,
    mstatus and the like), so an ISA simulator is not expected to agree.
    iss_diverge: the instruction steered control flow on such a value. */

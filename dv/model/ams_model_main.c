@@ -8,8 +8,8 @@
 static void usage(const char *name) {
   fprintf(stderr,
           "usage: %s PROGRAM.hex [--boot ADDR] [--hart ID] [--max-steps N] "
-          "[--uncorrectable ADDR]... [--slot-phase COUNT] [--slot-mode]\n"
-          "       [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--bus-latency N]\n"
+          "[--uncorrectable ADDR]... [--flip ADDR:BIT]... [--slot-phase COUNT]\n"
+          "       [--slot-mode] [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--bus-latency N]\n"
           "       [--bus-mem BASE:LAST] [--bus-slverr BASE:LAST] [--bus-decerr BASE:LAST]\n"
           "       [--bus-off] [--bus-trace] [--bus-write ADDR:WORD]...\n"
           "       [--slave-write CYCLE:ADDR:SOURCE:WORDS[:STRB]]... [--quiet]\n",
@@ -24,6 +24,8 @@ int main(int argc, char **argv) {
   int slot_phase = -1, slot_mode = 0;
   unsigned bad[64];
   int bad_count = 0;
+  unsigned flip[64][2];
+  int flips = 0;
   unsigned irq_cycle[256];
   int irq_source[256], irq_level[256];
   int irq_count = 0, irq_on = 0;
@@ -44,6 +46,12 @@ int main(int argc, char **argv) {
       max_steps = strtoul(argv[++i], NULL, 0);
     } else if (!strcmp(argv[i], "--uncorrectable") && i + 1 < argc && bad_count < 64) {
       bad[bad_count++] = (unsigned)strtoul(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--flip") && i + 1 < argc && flips < 64) {
+      if (sscanf(argv[++i], "%x:%u", &flip[flips][0], &flip[flips][1]) != 2) {
+        usage(argv[0]);
+        return 2;
+      }
+      flips++;
     } else if (!strcmp(argv[i], "--slot-phase") && i + 1 < argc) {
       slot_phase = (int)(strtoul(argv[++i], NULL, 0) & 15);
     } else if (!strcmp(argv[i], "--slot-mode")) {
@@ -105,6 +113,7 @@ int main(int argc, char **argv) {
   }
   if (ams_model_init(hex, boot, hart)) return 2;
   for (int i = 0; i < bad_count; i++) ams_model_set_uncorrectable(bad[i], 1);
+  for (int i = 0; i < flips; i++) ams_model_tcm_flip(flip[i][0], (int)flip[i][1]);
   if (slot_mode && slot_phase < 0) {
     fprintf(stderr, "%s: --slot-mode needs --slot-phase\n", argv[0]);
     return 2;

@@ -322,7 +322,15 @@ module ams_tb;
     return '0;
   endfunction
 
+  // Every bit flipped since the last load, for the model after a restart
+  // and for the final compare
+  logic        [31:0] flip_addr    [$];
+  int unsigned        flip_bit     [$];
+
   function automatic void tcm_flip(logic [31:0] addr, int unsigned bit_index);
+    flip_addr.push_back(addr & ~32'(TCM_WORD_BYTES - 1));
+    flip_bit.push_back(bit_index);
+    ams_model_tcm_flip(addr, bit_index);
     case (tcm_bank(
         addr
     ))
@@ -428,6 +436,9 @@ module ams_tb;
   function automatic void inject_faults();
     string items[$];
 
+    flip_addr.delete();
+    flip_bit.delete();
+
     split_list(flip_list, items);
     foreach (items[i]) begin
       int unsigned addr;
@@ -465,6 +476,8 @@ module ams_tb;
 
       if ($sscanf(items[i], "%h", addr) == 1) ams_model_set_uncorrectable(addr, 1);
     end
+    foreach (flip_addr[i]) ams_model_tcm_flip(flip_addr[i], int'(flip_bit[i]));
+    ams_model_tcm_history_unknown();
   endfunction
 
   // Errors in words of the DMA regions, which the hart never touches: double
@@ -489,19 +502,62 @@ module ams_tb;
     end
   endfunction
 
+  // A flipped word that a load, a store or a slave access corrected must
+  // hold corrected data with valid check bits. A slave read back corrects it
+  // when no other word with an error is read back from its TCM, because the
+  // scrubber holds one scrub.
+  function automatic bit read_back(logic [31:0] addr);
+    string items[$];
+
+    split_list(dma_readback, items);
+    foreach (items[i]) begin
+      int unsigned base;
+      int unsigned count;
+
+      if ($sscanf(items[i], "%h:%d", base, count) == 2 && addr >= (base & ~32'h7) &&
+          addr < (base & ~32'h7) + 8 * count)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit scrub_expected(logic [31:0] addr);
+    bit flipped;
+    bit alone;
+
+    flipped = 1'b0;
+    foreach (flip_addr[i]) flipped |= flip_addr[i] == addr;
+    if (!flipped || u_dma.is_bad(addr)) return 1'b0;
+    if (ams_model_tcm_word_fixed(addr) != 0) return 1'b1;
+    if (!read_back(addr)) return 1'b0;
+    alone = 1'b1;
+    foreach (flip_addr[i]) begin
+      if (flip_addr[i] != addr && tcm_bank(flip_addr[i]) != TCM_NONE &&
+          (tcm_bank(flip_addr[i]) == TCM_DTCM) == (tcm_bank(addr) == TCM_DTCM) &&
+          read_back(flip_addr[i]))
+        alone = 1'b0;
+    end
+    return alone;
+  endfunction
+
   // Every word of both TCMs against the reference, check bits included
   function automatic void check_memory_contents();
     int unsigned              wrong;
     int unsigned              checked;
+    int unsigned              scrubbed;
     logic        [      31:0] addr;
     logic        [WORD_W-1:0] expected;
     logic        [WORD_W-1:0] seen;
 
-    wrong   = 0;
-    checked = 0;
+    wrong    = 0;
+    checked  = 0;
+    scrubbed = 0;
     for (int unsigned word = 0; word < ITCM_WORDS + DTCM_WORDS; word++) begin
       addr = (word < ITCM_WORDS) ? ITCM_BASE + 8 * word : DTCM_BASE + 8 * (word - ITCM_WORDS);
-      if (u_dma.is_skipped(addr)) continue;
+      if (u_dma.is_skipped(addr)) begin
+        if (!scrub_expected(addr)) continue;
+        scrubbed++;
+      end
       checked++;
       expected = ecc_encode(u_dma.ref_word(addr));
       seen = tcm_read(addr);
@@ -514,7 +570,8 @@ module ams_tb;
       end
     end
     error_count += wrong;
-    $display("ams_tb: memory compare, %0d words checked, %0d wrong", checked, wrong);
+    $display("ams_tb: memory compare, %0d words checked (%0d of them corrected), %0d wrong",
+             checked, scrubbed, wrong);
   endfunction
 
   task automatic dma_readback_ranges();
@@ -585,6 +642,8 @@ module ams_tb;
     end
     u_irq.tell_model();
     u_dma.tell_model();
+    if (dma_traffic || dma_early || dma_hold > 0 || $test$plusargs("dma_itcm_write_running"))
+      ams_model_slave_traffic();
     u_debug.tell_model();
     if (!periph_off) u_periph.tell_model();
     have_pending = 1'b0;
@@ -1027,7 +1086,11 @@ module ams_tb;
       dma_readback_ranges();
       u_dma.report();
     end
-    if (check_memory) check_memory_contents();
+    // Queued scrubs take the first cycles the TCMs are left free
+    if (check_memory) begin
+      if (flip_addr.size() > 0) repeat (16) @(negedge clk);
+      check_memory_contents();
+    end
     check_bus(1'b1);
     error_count += u_periph.error_count;
     error_count += u_dma.error_count;

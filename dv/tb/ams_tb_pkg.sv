@@ -15,6 +15,13 @@ package ams_tb_pkg;
     input int unsigned addr,
     input int          on
   );
+  import "DPI-C" function void ams_model_tcm_flip(
+    input int unsigned addr,
+    input int          bit_index
+  );
+  import "DPI-C" function void ams_model_tcm_history_unknown();
+  import "DPI-C" function void ams_model_slave_traffic();
+  import "DPI-C" function int ams_model_tcm_word_fixed(input int unsigned addr);
   import "DPI-C" function int ams_model_step(
     output int unsigned cycle,
     output int unsigned pc,
