@@ -502,10 +502,11 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        ``dma_strict.S`` and ``dma_overlap.S`` (errors seen by the slave port)
    * - scrub writes, the error captures and their syndrome, the counters of
        corrected errors and of slave slots
-     - not at the top level, because the model flags these reads as unknown
-       (see the model's notes). ``test-tcm`` and ``test-csr`` check them
-       against their own models, and the memory compare at the end of every
-       run skips words with an injected error
+     - ``ecc_dtcm_scrub.S``, ``ecc_dtcm_scrub_slot.S``, ``ecc_itcm_data.S``,
+       ``ecc_slave_read.S``, ``ecc_slots.S``, ``ecc_slots_slot.S`` against the
+       model, with the memory compare on every corrected word. Reads after a
+       fetch of a bad word stay unknown (see the model's notes), and
+       ``test-tcm`` and ``test-csr`` check those parts against their own models
    * - divide of 18 cycles for any operands, abandoned by an interrupt
      - ``divide.S``, ``divide_then_itcm_loads.S``, ``irq_divide.S``
    * - peripheral bus: one access at a time, never on a wrong path, precise
@@ -585,9 +586,9 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        ``make qemu-check``, which covers the ISA, BTIC and PMP programs and
        the random programs without faults
 
-Three parts cannot be checked at the top level as the testbench stands. The
-scrub, the error captures and the two event counters are flagged as unknown
-by the model, as above. The master port's valids during ``rst_ni`` are not
+Three parts cannot be checked at the top level as the testbench stands.
+Errors that fetch reads, and the timing of an ITCM scrub, leave the capture
+and the corrected count unknown to the model, as above. The master port's valids during ``rst_ni`` are not
 watched by the bus model, which drops its access at the reset, so a rerun
 only shows that the port starts clean. The debug model can raise a halt only
 once the cycle count is known at the first commit, so no halt request falls

@@ -76,8 +76,9 @@ valid lane, ``lane0`` first, it takes the model's next commit with
 
 Every ``mcycle`` and ``minstret`` read is therefore checked as a register
 value. Two fields are left out on purpose. A register value that the model
-marks as unpredictable (reads of the error captures and of the event counters
-of corrected errors and slave slots) is not compared, and neither are
+marks as unpredictable (a capture or event count that a fetch, a flushed load
+or slave traffic may have changed, see the model's notes) is not compared,
+and neither are
 the instruction bits of an instruction access fault, which have no defined
 value. A lane 1 without a lane 0, an unknown valid bit, and a predicted commit
 that has not come by its cycle are errors as well. The testbench also checks,
@@ -88,6 +89,10 @@ Every write into the TCMs that the design commits also goes into the DMA
 master's copy of both TCMs. At the end of the run every word of both TCMs,
 check bits included, is compared with that copy, except the words that an
 injected error made unreadable (``+no_check_memory`` turns the compare off).
+A word with a single flipped bit is compared as well when the model knows
+that a load, a store or a slave write corrected it, or a ``+dma_readback``
+range read it with no other flipped word of its TCM, because it must then
+hold corrected data with fresh check bits.
 
 The run ends when the design commits the store that the model reports as the
 end of the program. The value stored to ``tohost`` must be 1. A run that
@@ -278,6 +283,20 @@ program                            what it shows
                                    its upper half lies in the bad packet
 ``ecc_fetch_corrected``            single-bit errors in data and check bits of executed
                                    packets cost nothing
+``ecc_dtcm_scrub``                 single and double DTCM errors under loads and stores: the
+                                   capture, its syndrome, overflow and clear, the corrected
+                                   count with a write and an inhibit, and a second load that
+                                   the scrub keeps quiet, or that counts again when it reads
+                                   before the scrub
+``ecc_dtcm_scrub_slot``            the same in slot mode at random phases, where a slot
+                                   cycle leaves DTCM to the scrubber
+``ecc_itcm_data``                  single and double errors in ITCM data words under loads
+                                   and stores
+``ecc_slave_read``                 a corrected DTCM and ITCM word that only the slave port
+                                   reads, after the program, is scrubbed
+``ecc_slots``, ``ecc_slots_slot``  ``mhpmcounter6`` counts the slots of full and partial
+                                   ITCM writes, in strict and slot mode, written and
+                                   inhibited
 =================================  =========================================================
 
 Reset programs (``dv/tests/cases/reset/``)
