@@ -2,7 +2,7 @@ Layout
 ======
 
 Amidships-MCU is placed and routed on ASAP7 with the OpenROAD flow scripts,
-from the netlist that synthesis writes. Synthesis gives 88,231 cells for the
+from the netlist that synthesis writes. Synthesis gives 89,795 cells for the
 whole chip, which is past the 40,000 cells that the specification allows for a
 layout in one piece, so we lay the chip out unit by unit. Every unit is
 synthesized on its own as the top module, with the same ``pnr/config.mk`` and
@@ -28,12 +28,18 @@ unit                   contents                                            macro
 ``ams_dtcm``           DTCM, arbiter, initializer, scrubber                4
 ``ams_axi_slave``      AXI4 slave port                                     none
 ``ams_axi_master``     AXI4 master port                                    none
+``ams_reset_ctrl``     reset synchronizers, hart reset and request block   none
+``ams_slot_counter``   slot counter and slot hold                          none
 =====================  ==================================================  =========
 
 The hart holds eleven PMP checks. The one for data accesses is part of the
 back end, and the ten on the fetch side sit in ``ams_core`` and are copies of
-``ams_pmp``, so its layout stands for them. The reset control, the slot
-counter and the wiring of ``ams_core`` and ``ams_top`` are not laid out.
+``ams_pmp``, so its layout stands for them. Only the wiring of ``ams_core``
+and ``ams_top`` is left out, with the few gates that sit there. In
+``ams_top`` these are the ready terms of the TCMs, the slot-use flag, the sum
+of corrected errors, ``dbg_running_o`` and the flop of
+``ecc_uncorrectable_o``. In ``ams_core`` they are the OR that freezes the hart
+and the inverter after each PMP check. The whole chip's synthesis times them.
 
 Constraints
 -----------
@@ -51,18 +57,35 @@ configuration, ``sleep_o``,
 ports between units, and a unit's ``rst_ni``    30 %       5 %
 ==============================================  =========  =========
 
-The AXI interconnect, the interrupt fabric and the debug module run on
-``clk_i``, so their side of a chip port takes 1.5 ns and leaves us 1 ns. A
-port between two units is a budget. A path that leaves one unit and ends in
+The AXI interconnect and the debug module run on ``clk_i``, so their side of
+a chip port takes 1.5 ns and leaves us 1 ns, less the uncertainty. The 5 %
+minimum stands for the fastest flop and wire on their side. Two maximum
+delays add up to more than the period, so a path from a chip input straight
+to a chip output cannot meet timing. The design has none. Such a path would
+miss by at least 550 ps, and the whole chip's worst path after synthesis
+misses by 29.3 ps.
+
+The interrupt lines are asynchronous, and each passes through a two-flop
+synchronizer in the interrupt controller. They still carry the chip budget,
+which bounds the wire from the pin to the first flop. We tried a false path
+on them instead, and the whole chip came out of synthesis 172 ps slower at the
+same RTL (-201.1 ps against -29.3 ps), so they keep the budget.
+
+A port between two units is a budget. A path that leaves one unit and ends in
 another is timed in full only by the whole chip's synthesis (``make synth``),
 so the unit layouts do not prove those paths after layout.
 
-The chip's ``rst_ni`` and ``core_rst_ni`` are asynchronous and go through the
-reset synchronizers, so no path from them is timed. This is the only timing
-exception. A unit's ``rst_ni`` comes from a synchronizer flop and is timed
-like data, recovery and removal included, from placement on. Before placement
-the reset nets are not buffered yet, so the floorplan step times data pins
-only (``pnr/before_place.tcl``).
+The chip's ``rst_ni`` and ``core_rst_ni`` are asynchronous. They reach only
+the reset control, where ``rst_ni`` clears both flops of a reset synchronizer
+and ``core_rst_ni`` enters a two-flop synchronizer, so no path from either is
+timed. The reset control's own layout sees the same two pins and carries the
+same false path. This is the only timing exception. A unit's ``rst_ni`` comes
+from a synchronizer flop and is timed like data, recovery and removal
+included, from placement on. Before placement the reset nets are not buffered
+yet, so the floorplan step times data pins only (``pnr/before_place.tcl``).
+The floorplan's constraints, as written for the later steps, carry that
+setting along, so ``pnr/after_floorplan.tcl`` turns the checks on again
+before they are written.
 
 The TCM macros (``fakeram7_2048x39``) come in as extra LEF and Liberty files,
 with the same Liberty view at both corners, a 2 um halo, and no GDS of their
@@ -80,6 +103,12 @@ or more at both corners, and an equivalence proof. ``PNR_UNITS`` picks units
 (``make pnr PNR_UNITS=ams_irq``), and ``PNR_CORES`` sets the cores (3 by
 default). A unit takes from half a minute to a few minutes.
 
+The equivalence check first lets registers move freely. The reset control
+clears some of its flops from its own synchronizer flops, and such a flop
+cannot be paired while registers are free, so the check gives no answer
+there. It then compares the reset control again register by register, and
+every clear must come from an input or a synchronizer.
+
 The gate-level run takes the whole chip as synthesized, starts every flop and
 macro word at an unknown value, loads ``muldiv.S`` through the AXI slave port
 while the hart is held in reset, releases the hart and reads ``tohost`` back
@@ -90,70 +119,70 @@ known in every cycle from the second cycle of reset on.
 Results
 -------
 
-The figures below were measured by ``make pnr`` on commit a3a20a6. Slack is
-in picoseconds, at 2.5 ns. Cells are standard cells after layout (tie cells
-and the buffers of timing repair included, fillers and taps left out), with
-their area.
+The figures below were measured by ``make pnr`` on commit 12e4261, the fetch
+unit on commit c5380fe, which holds the same RTL, constraints and layout
+scripts. Slack is in picoseconds, at 2.5 ns, and includes the recovery and
+removal checks of the reset pins. Cells are standard cells after layout (tie
+cells and the buffers of timing repair included, fillers and taps left out),
+with their area.
 
-==================  ======  ========  ======  =========  ===========  =====  ============
-unit                cells   area um2  macros  nets       unrouted     DRC    equivalence
-==================  ======  ========  ======  =========  ===========  =====  ============
-``ams_fetch``       46,446     5,833       0     46,762            0      0  proved
-``ams_backend``     45,483     5,761       0     47,095            0      0  proved
-``ams_irq``          5,732       751       0      5,849            0      0  proved
-``ams_pmp``          3,339       350       0      3,982            0      0  proved
-``ams_itcm``         3,899       390       8      4,741            0      0  proved
-``ams_dtcm``         2,438       263       4      2,935            0      0  proved
-``ams_axi_slave``    6,596       809       0      7,157            0      0  proved
-``ams_axi_master``   1,091       119       0      1,207            0      0  proved
-==================  ======  ========  ======  =========  ===========  =====  ============
+====================  ======  ========  ======  ======  ========  =====  ============
+unit                   cells  area um2  macros    nets  unrouted    DRC  equivalence
+====================  ======  ========  ======  ======  ========  =====  ============
+``ams_fetch``         47,030     5,885       0  47,346         0      0  proved
+``ams_backend``       45,972     5,812       0  47,609         0      0  proved
+``ams_irq``            5,731       751       0   5,848         0      0  proved
+``ams_pmp``            3,339       350       0   3,982         0      0  proved
+``ams_itcm``           3,665       377       8   4,507         0      0  proved
+``ams_dtcm``           2,436       260       4   2,933         0      0  proved
+``ams_axi_slave``      6,919       863       0   7,480         0      0  proved
+``ams_axi_master``     1,093       119       0   1,209         0      0  proved
+``ams_reset_ctrl``        31       3.7       0      34         0      0  proved
+``ams_slot_counter``      42       4.8       0      47         0      0  proved
+====================  ======  ========  ======  ======  ========  =====  ============
 
-==================  ==========  =========  ==========  =========
-unit                WC setup    WC hold    BC setup    BC hold
-==================  ==========  =========  ==========  =========
-``ams_fetch``           +147.0      +51.6      +630.9      +17.2
-``ams_backend``          +60.7      +40.1      +140.5      +17.5
-``ams_irq``             +569.4      +46.1      +764.3      +18.1
-``ams_pmp``             +374.6     +337.9      +668.4     +269.7
-``ams_itcm``            +602.3      +48.4      +780.7      +20.5
-``ams_dtcm``            +627.5      +47.7      +791.0      +14.9
-``ams_axi_slave``       +122.0      +48.8      +162.6      +17.4
-``ams_axi_master``       +84.0      +39.0      +142.2      +19.9
-==================  ==========  =========  ==========  =========
+====================  ==========  =========  ==========  =========
+unit                    WC setup    WC hold    BC setup    BC hold
+====================  ==========  =========  ==========  =========
+``ams_fetch``             +129.6      +83.3      +576.7      +18.0
+``ams_backend``            +79.1      +56.0      +138.5      +17.9
+``ams_irq``               +581.1      +45.1      +772.9      +17.6
+``ams_pmp``               +374.6     +337.9      +668.4     +269.7
+``ams_itcm``              +617.4      +34.0      +787.9      +20.2
+``ams_dtcm``              +608.6      +46.7      +781.2      +19.1
+``ams_axi_slave``         +124.8      +39.0      +163.1      +18.5
+``ams_axi_master``         +83.9      +40.6      +142.3      +19.9
+``ams_reset_ctrl``       +1416.3     +102.0     +1570.8      +20.9
+``ams_slot_counter``      +828.7      +38.6      +892.0      +21.6
+====================  ==========  =========  ==========  =========
 
-The back end and the slave port changed after a3a20a6 and were laid out
-again on commit 66ece46 (``make pnr PNR_UNITS="ams_backend ams_axi_slave"``):
-
-=================  ======  ========  ======  ===  ========  =======  ========  =======  ============
-unit                cells  area um2    nets  DRC  WC setup  WC hold  BC setup  BC hold  equivalence
-=================  ======  ========  ======  ===  ========  =======  ========  =======  ============
-``ams_backend``    46,200     5,850  47,837    0     +78.1    +68.0    +138.5    +18.5  proved
-``ams_axi_slave``   6,896       862   7,457    0    +124.7    +35.7    +163.0    +17.2  proved
-=================  ======  ========  ======  ===  ========  =======  ========  =======  ============
-
-No net is left unrouted in either. The other six units did not change after
-a3a20a6.
+Layouts made before 12e4261 had no recovery or removal checks after the
+floorplan. Timed with them afterwards, the a3a20a6 layouts of the fetch
+unit, the back end and both TCMs missed removal, by up to 101.2 ps in the
+ITCM at WC, and so did the first layout of the reset control. Each unit was
+therefore laid out again.
 
 The whole chip met 2.5 ns before layout with 44 ps to spare at a3a20a6, in
-the synthesis inside ``make pnr`` (the same as ``make synth``). At 66ece46 it
-misses by 29.3 ps, on a path from the fetch queue's head pointer through
-issue back to the queue's entries. The gate-level run
-of its netlist passes at both commits: ``muldiv.S`` writes 1 to ``tohost`` in
+the synthesis inside ``make pnr`` (the same as ``make synth``). At 66ece46
+and at 12e4261, which holds the same RTL, it misses by 29.3 ps, on a path
+from the fetch queue's head pointer through issue back to the queue's
+entries. The gate-level run of its netlist passes: ``muldiv.S`` writes 1 to ``tohost`` in
 cycle 7959, and no control output is ever unknown.
 
 As a check on the paths between units, the whole chip was also laid out once,
 from the same configuration and constraints (``make pnr PNR_UNITS=ams_top``
 on commit 9e4e472). It has 115,839 cells and the 12 macros, every one of its
 117,555 nets is routed with no DRC violation, and it meets setup by 76.9 ps
-(WC) and 521.4 ps (BC) and hold by 67.1 ps (WC) and 16.5 ps (BC). Its
-equivalence check was stopped after 12 minutes without an answer, so that
-layout is not proved equal to the RTL.
+(WC) and 521.4 ps (BC) and hold by 67.1 ps (WC) and 16.5 ps (BC), without
+recovery and removal checks after the floorplan. Its equivalence check was
+stopped after 12 minutes without an answer, so that layout is not proved
+equal to the RTL.
 
-The two large units need many hold buffers (5,667 in the back end and 7,358
-in the fetch unit), because the 50 ps clock uncertainty holds for hold checks
-as well as for setup. These buffers take both units past 40,000 cells after
-layout, although both are under it as synthesized (32,186 and 34,535 cells in
-the netlists).
+The two large units need many hold buffers (7,105 in the back end and
+11,867 in the fetch unit), because the 50 ps clock uncertainty holds for hold
+and removal checks as well as for setup. These buffers take both units past
+40,000 cells after layout, although both are under it as synthesized (34,368
+cells in the back end's netlist and 32,186 in the fetch unit's).
 
 The equivalence proofs of the fetch unit and the back end treat an unknown
 value of the RTL (a constant ``'x`` or an index past the end of an array) as
