@@ -5,6 +5,7 @@ package ams_axi_slave_pkg;
 
   // AXI encodings
   localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
@@ -91,6 +92,12 @@ package ams_axi_slave_pkg;
     start.size      = clamp_size(size);
     start.burst     = burst;
     start.wrap_mask = wrap_mask(len, start.size);
+    // A wrapping burst of a length AXI does not allow runs as INCR, because
+    // the mask above would otherwise revisit some words and skip others
+    if ((burst == AXI_BURST_WRAP) && (len != 8'd1) && (len != 8'd3) && (len != 8'd7)
+        && (len != 8'd15)) begin
+      start.burst = AXI_BURST_INCR;
+    end
     return start;
   endfunction
 
