@@ -233,7 +233,8 @@ one with an exception, but the CSR file sees no trap.
 An instruction carries at most one of them, since faulting and illegal
 instructions do nothing else, so the priority order of the timing page holds.
 A trap caused by an uncorrectable error raises ``ecc_uncorrectable_o`` in the
-trap cycle.
+trap cycle. ``ams_top`` registers it, so the top-level port pulses one cycle
+later.
 
 Instructions that issue alone are always in pipe 0, so the CSR port is driven
 from pipe 0's WB entry. ``mret``, ``fence.i``, a store into ITCM and a CSR
@@ -267,17 +268,23 @@ says where the back end implements them.
 
 ``ams_wb_commit`` decides a take from flops only: the controller's ``req_o``,
 the enables from the CSR file (``mie.MEIE``, and ``mstatus.MIE`` or U-mode),
-and the WB stage registers, which say whether an mret or a legal write to a
-controller CSR is in WB. Neither the freeze nor the CSR file's legality check
-enters, so the same signal, ``slot_hold_o``, can hold off a slot in the take
-cycle itself. The take happens when that decision is true and the cycle is not
-frozen. While a peripheral access waits, the slot hold stays low, because the
-take can only come in the response cycle. It keeps the commits of the cycle, clears the trap of an instruction
-with an exception, and hands the CSR file an interrupt trap with
-``mepc`` taken from the pc after this cycle's commits (``commit_pc_o``). The
-redirect goes to the controller's vector address with ``fetch_vector_o``
-set, the release count is loaded with 6, and ``irq_window_q`` keeps
-``slot_hold_o`` high for the seven cycles after the take.
+and the WB stage registers, which say whether an mret or a write to a
+controller CSR is in WB. Either one keeps the take out of its cycle only in
+M-mode and without an exception of its own, and the write only with a number
+that the controller decodes (``irq_csr_hit_i``). For these instructions that
+is exactly legality, so a legal mret or controller write blocks the take and
+an illegal one never does. The back end forms the condition from the privilege
+and the decode itself instead of waiting for the CSR file's legality check,
+and the freeze does not enter either, so the same signal, ``slot_hold_o``, can
+hold off a slot in the take cycle itself. The take happens when that decision
+is true and the cycle is not frozen. While a peripheral access waits, the slot
+hold stays low, because the take can only come in the response cycle. It keeps
+the commits of the cycle, clears the trap of an instruction with an exception,
+and hands the CSR file an interrupt trap with ``mepc`` taken from the pc after
+this cycle's commits (``commit_pc_o``). The redirect goes to the controller's
+vector address with ``fetch_vector_o`` set, the release count is loaded with
+6, and ``irq_window_q`` keeps ``slot_hold_o`` high for the seven cycles after
+the take.
 
 An mret in WB chains when the CSR file says it would return with interrupts
 enabled and the controller shows ``chain_o``. The mret commits, and the CSR
@@ -290,7 +297,8 @@ Fetch reports the vector read in the third cycle after the redirect with
 That address becomes ``commit_pc_q``, so a slave write that refetches after
 the entry finds the handler. A bad entry (``vector_fault_i``) reuses the CSR
 file's trap inputs in that cycle to write ``mcause`` 1 and the entry address to
-``mtval``, and an uncorrectable error pulses ``ecc_uncorrectable_o``.
+``mtval``. An uncorrectable error raises ``ecc_uncorrectable_o`` in that
+cycle, ``w+3`` of a take in ``w``, and the top-level port pulses in ``w+4``.
 
 A ``wfi`` in EX, MEM or WB blocks issue like a divide. In WB it keeps the WB
 stage registers until ``wake_o`` is high or a take is due, and

@@ -215,6 +215,30 @@ Have-reset
 stays high until ``dbg_ackhavereset_i`` is seen high. It is low from the cycle
 after the acknowledge.
 
+Core reset
+----------
+
+``ams_debug`` runs on the hart reset, so a core reset clears the halt and
+step state, the debug CSRs, the comparators, both registered requests and the
+register port. The registered halt request samples ``dbg_halt_req_i`` again
+from the first edge after the hart's reset is released, and a halt is taken
+only once the back end runs, so a request held through the reset halts the
+hart in its cycle 0. WB is empty then and the commit pc holds the boot
+address, which becomes ``dpc``. The boot redirect still reaches fetch, but
+nothing issues while the hart is halted.
+
+The register port's state is cleared with the rest, which is how an access
+caught by the reset loses its ``done``. An access made in the last cycle
+before the hart's reset, while the requests are already blocked, has written
+its register, and the reset then clears that register again. The one write
+that survives is a clear of ``mitcmerr`` or ``mdtcmerr``, because the error
+captures live in the TCM subsystem.
+
+The resume request is registered in the same way and is looked at once the
+halt state is set at the end of the halt cycle. A request seen in the halt
+cycle is therefore taken in the next one, while a request that was dropped
+before the halt cycle is lost.
+
 Checks and tests
 ----------------
 

@@ -65,6 +65,13 @@ holds its new value. That cycle is cycle 0 of the request, and it begins with
 the second rising edge that samples the new value. A pulse shorter than a
 clock cycle may be missed. The section *Interrupts* below gives what follows.
 
+The synchronizers are reset with the hart and sample nothing while it is in
+reset. For a line held high through a core reset, number the edges from the
+first one that samples ``core_rst_ni`` high (edge 1). The hart's reset is
+released at edge 3, the synchronizer's second flop takes the line at edge 5,
+and cycle 0 of the request is thus cycle 1 of the hart when the initializer
+has finished.
+
 Peripheral bus (AXI4 master)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -359,9 +366,12 @@ slave port read or partial    SLVERR and nothing written
 write
 ============================  ===============================================================
 
-``ecc_uncorrectable_o`` pulses in the cycle after such a fault is taken. Every
-error, corrected or not, is reported to the TCM's error capture, whether or not
-it leads to a trap.
+``ecc_uncorrectable_o`` comes from a flop and pulses in the cycle after the
+fault is taken. A load or store that faults at WB in cycle ``w`` gives the
+pulse in ``w+1``. A bad vector table entry faults in ``w+3`` of a take in
+``w`` and gives the pulse in ``w+4``. A SLVERR on the slave port and a bad
+packet that is never executed give no pulse. Every error, corrected or not,
+is reported to the TCM's error capture, whether or not it leads to a trap.
 
 Interrupts
 ----------
@@ -769,10 +779,16 @@ its pair traps, so it is never speculative. The PMP has checked it in MEM, and
 a refused access never reaches the bus. There is at most one access
 outstanding. Every access is a single beat (``len`` 0, burst INCR) of the
 load or store's size, with the fields the port table gives. AW and W are
-presented in the same cycle, each valid is held with a stable payload until
-its own handshake, and the response channel's ready is high from the last
-address handshake until the response. For example, a ``sh`` to 0x4000_0006
-drives ``wdata[31:16]`` with ``wstrb`` 4'b1100.
+presented in the same cycle, and each valid is held with a stable payload
+until its own handshake. For example, a ``sh`` to 0x4000_0006 drives
+``wdata[31:16]`` with ``wstrb`` 4'b1100.
+
+``bready`` is high from the cycle after the later of the AW and W handshakes
+until the B handshake, so a store whose AW is accepted before its W keeps
+``bready`` low until the cycle after the W handshake. ``rready`` is high from
+the cycle after the AR handshake until the R handshake. Outside these cycles
+both are low, so a B or R response that comes while no access of its
+direction is outstanding is not accepted and causes no error.
 
 The response is taken in cycle ``r`` and registered in the port, so the bus
 inputs reach no pipeline logic in that cycle. From the cycle ``w`` the access
@@ -794,6 +810,11 @@ the read and the write channel is free, and each channel completes its bursts
 in order. A beat with every strobe set is written directly, and a partial beat
 is a read-modify-write that needs at most two slots. A double error on a read
 beat or on the read of a partial write gives SLVERR and nothing is written.
+A WRAP burst that AXI does not allow is served all the same, with every beat
+answered as its address decides. One whose length is not 2, 4, 8 or 16 beats
+runs as INCR. One whose address is not aligned to its size reaches the same
+words as the burst from the address aligned down, and each beat writes the
+lanes its strobes select.
 Writes into ITCM are made only in slots, in both arbiter modes, and each one
 flushes the BTIC and makes the hart refetch (rule 5 below). *AXI4 slave port*
 gives the exact burst, response and reset behaviour.
@@ -815,6 +836,17 @@ is not halted, for a register that does not exist, or when the CSR file finds
 it illegal (a write to a read-only CSR, say). A failed access changes nothing
 and reads 0. A write has the effect of the matching ``csrrw`` without its
 refetch, because the resume refetches anyway.
+
+The port is reset with the hart. An access whose ``done`` has not come when
+the hart's reset asserts is dropped, and ``done`` never pulses for it. With
+the edges numbered from the first one that samples ``core_rst_ni`` low (edge
+1), the hart is in reset from edge 3, so an access is dropped when its
+``done`` cycle would begin at edge 3 or later. After the release the port
+takes a request again in the cycle that begins at edge 3, numbered now from
+the first edge that samples ``core_rst_ni`` high. A request held high through
+the reset is therefore made in cycle 0 and answered in cycle 1, when the
+initializer has finished, and it fails, because the hart is not yet halted in
+cycle 0.
 
 Debug
 -----
@@ -843,6 +875,11 @@ rules. The ones seen at the ports are these:
   normally ``q+1``. The privilege becomes ``dcsr.prv`` and the hart goes on
   at ``dpc`` with a WB redirect anchored at ``r`` (K = 3), so the first
   instruction issues in ``r+4`` without frozen cycles.
+* A resume request counts from the halt cycle on, whatever made the hart
+  halt. One seen in the halt cycle itself (``c+1`` for a halt request raised
+  in ``c``) gives the resume in the next unfrozen cycle, normally ``c+2``,
+  the first cycle with ``dbg_halted_o`` high. One seen only before the halt
+  cycle is ignored.
 * With ``dcsr.step`` set, a resume lets one instruction issue, alone and with
   interrupts disabled. When it leaves WB in cycle ``w``, by committing or
   trapping, the hart halts in ``w+1`` with ``dcsr.cause`` 4. A ``wfi`` in a
@@ -859,6 +896,11 @@ rules. The ones seen at the ports are these:
   a halt request, and a halt request ahead of a step.
 * ``dbg_havereset_o`` is set by every hart reset and cleared in the cycle
   after ``dbg_ackhavereset_i`` is seen high.
+* The debug state is reset with the hart. A halt request held high through
+  the release of ``core_rst_ni`` halts the hart in cycle 0 (or the first
+  unfrozen cycle after it), before any instruction issues. ``dpc`` is then
+  ``boot_addr_i``, ``dcsr.cause`` 3 and ``dcsr.prv`` M, and ``dbg_halted_o``
+  is high from the next cycle.
 
 Requests that meet
 ------------------

@@ -64,6 +64,15 @@ Every line passes the synchronizer wrapper ``ams_sync`` (two flops). We call
 reads that flop directly, so cycle 0 is also the first cycle in which the
 request is pending.
 
+The synchronizers run on the hart reset, like the rest of ``ams_irq``, so a
+line that is already high when the hart leaves reset is seen as if it rose
+at that moment. Its cycle 0 comes two edges after the release of the hart's
+own reset, which is cycle 1 of the hart when the initializer has finished.
+Every source is level-triggered and disabled after the reset, so the line is
+pending from then on but requests nothing. The edge detector follows the
+line from the same cycle, so a source that software later switches to edge
+mode waits for the line to fall and rise again.
+
 A level source is pending while its synchronized line is high. An edge source
 becomes pending in the cycle its synchronized line goes from 0 to 1, and stays
 pending until its entry is taken or software clears it. An edge that arrives in
@@ -261,8 +270,9 @@ waits for six unfrozen cycles.
 An uncorrectable error in the entry's word, or an entry outside ITCM, turns
 the entry into an instruction access fault. IF3 then sends IF1 to ``mtvec``,
 and in ``w+3`` ``mcause`` becomes 1 and ``mtval`` the entry's address, while
-``mepc`` keeps the interrupted pc. An uncorrectable error also pulses
-``ecc_uncorrectable_o`` in ``w+3``. The exception handler issues in ``w+7`` all
+``mepc`` keeps the interrupted pc. An uncorrectable error also raises the
+back end's ``ecc_uncorrectable_o`` in ``w+3``, and the top-level port pulses
+in ``w+4``. The exception handler issues in ``w+7`` all
 the same. The level, ``mirqid`` and the edge pending bit change as for a good
 entry.
 

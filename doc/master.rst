@@ -87,8 +87,16 @@ Bus signals
 -----------
 
 Every access is a single beat. AW and W are presented in the same cycle and
-each is held until its own handshake. The response channel's ``ready`` is high
-from the last address handshake until the response.
+each is held until its own handshake. The port moves to RESP at the edge that
+completes the address phase, which for a store is the later of the AW and W
+handshakes, and the response channel's ``ready`` is high only in RESP. A store
+whose AW is accepted first therefore keeps ``bready`` low until the cycle
+after its W handshake, which AXI allows, since the slave may not raise
+``bvalid`` before that handshake either. Only the ready of the outstanding
+access's own direction is raised, so ``rready`` stays low during a store,
+``bready`` during a load, and both in IDLE, ADDR and HELD. A response that
+arrives while its direction has nothing outstanding is thus never accepted
+and is not reported.
 
 =====================  ==========================================================
 signal                 value

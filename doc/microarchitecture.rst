@@ -144,8 +144,9 @@ port                        dir    meaning
                                    read data), valid until the hart takes it
 ``periph_ack_o``            out    WB commits or traps the access this cycle
 ``sleep_o``                 out    a ``wfi`` waits in WB
-``ecc_uncorrectable_o``     out    pulse with a trap caused by an uncorrectable
-                                   error
+``ecc_uncorrectable_o``     out    pulse in the cycle of a trap caused by an
+                                   uncorrectable error, registered by
+                                   ``ams_top`` onto its port
 ``commit_trace_o``          out    commit trace for the testbench
 ==========================  =====  ================================================
 

@@ -56,9 +56,17 @@ Bursts of type INCR, WRAP and FIXED are taken with 1 to 256 beats and sizes
 of 1 to 8 bytes. The next beat address is computed within the 4 KiB page, as
 AXI requires that no burst crosses one. A narrow read beat returns the whole
 64-bit word, and the master picks its byte lanes. A narrow write beat writes
-the lanes its strobes select. Two cases are outside the protocol and get a
+the lanes its strobes select. Some cases are outside the protocol and get a
 defined meaning anyway: a size above 8 bytes runs as 8 bytes, and the
-reserved burst type runs as INCR.
+reserved burst type runs as INCR. ``burst_start`` also turns a WRAP burst of
+a length other than 2, 4, 8 or 16 beats into INCR when it takes the address,
+because the wrap mask is built from the low bits of ``len`` and would not be
+a power of two. A WRAP burst with an unaligned address needs nothing
+special. Its first beat uses the address as given and every later one steps
+from the aligned address, so it touches the words of the burst from the
+aligned-down address. For example, a 4-beat WRAP of 4-byte beats at
+0x8010_000E has its beats at 0x8010_000E, 0x8010_0000, 0x8010_0004 and
+0x8010_0008, the transfers of the same burst from 0x8010_000C.
 
 Exclusive accesses (``awlock`` or ``arlock`` set) are served as normal
 accesses and answered OKAY, never EXOKAY. The port has no exclusive monitor,

@@ -318,8 +318,9 @@ program                         what it shows
                                 follows the initializer at once, at power-up and after a
                                 system reset in the middle of the program
 ``system_reset_during_init``    ``rst_ni`` while the initializer runs, which starts over
-``hart_start_offset``           cycle 0 lies one cycle after the first edge that sees the
-                                core reset release
+``hart_start_offset``           cycle 0 begins at the fourth rising edge counted from the
+                                first one that samples ``core_rst_ni`` high, three
+                                testbench cycles after the release
 ``hart_id``                     ``hart_id_i`` is sampled at the hart start and again after a
                                 core reset
 ==============================  ============================================================
