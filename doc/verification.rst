@@ -325,8 +325,9 @@ program                         what it shows
                                 core reset
 ==============================  ============================================================
 
-After a core reset the hart fetches in the first cycle it is out of reset, and
-with ``+preload`` it does so in the first cycle after the initializer. These
+After a core reset the hart fetches in cycle 0, one edge after its reset is
+released inside the reset control, and with ``+preload`` it does so in the
+first cycle after the initializer. These
 are the accesses right behind each reset. With ``+preload`` the testbench
 prints where cycle 0 fell (4098 cycles after the ``rst_ni`` release with the
 design today).
