@@ -236,7 +236,8 @@ An ``mret`` in WB in that cycle is dropped with the rest and does not chain,
 even when the controller offers a chain, because a chain is the commit of the
 ``mret`` itself and the refetch allows no commit there. The ``mret`` blocks a
 take in that cycle as it does anywhere. It issues again after the refetch,
-and it chains then if a source still qualifies.
+and it chains then if a source still qualifies. A legal write to a controller
+CSR in WB in that cycle is dropped the same way and blocks a take there too.
 
 A peripheral access in WB is the one exception, because it may already be on
 the bus. When the instruction in WB in cycle ``s`` is a peripheral access that
