@@ -124,6 +124,10 @@
 /* Cycles from a take or chain in which slots are held off */
 #define IRQ_SLOT_HOLD 8
 
+/* A bad vector entry faults in w+3 of a take in w, and the port's flop
+   pulses a cycle later */
+#define IRQ_VECTOR_ECC_PULSE 4
+
 /* Peripheral bus: a sparse word memory and the responses of the testbench's
    responder, which accepts an address at once and answers a fixed number of
    cycles later */
@@ -133,6 +137,9 @@
 #define BUS_RESP_SLVERR 2
 #define BUS_RESP_DECERR 3
 #define BUS_DEFAULT_LATENCY 2
+
+/* Pulses of ecc_uncorrectable_o not yet taken by the testbench */
+#define ECC_PULSE_QUEUE 64
 
 /* Slave-port writes into ITCM, one 8-byte beat each */
 #define SLAVE_WRITE_MAX 1024
@@ -166,6 +173,7 @@ typedef struct {
   int rd, rs1, rs2;
   int reads_rs1, reads_rs2, writes_rd;
   uint32_t fetch_tval;
+  int fetch_ecc;     /* the fetch fault is an uncorrectable packet */
   int trigger_debug; /* a matched comparator asks for debug mode */
 } insn_t;
 
@@ -345,6 +353,8 @@ typedef struct {
   int bus_fill;
   bus_access_t bus_queue[BUS_QUEUE];
   int bus_head, bus_count;
+  int64_t ecc_pulse[ECC_PULSE_QUEUE];
+  int ecc_pulse_head, ecc_pulse_count;
   int stall_valid;
   int64_t stall_hart, stall_start;
 
@@ -404,6 +414,17 @@ static int word_bad(uint32_t addr) {
   if (in_itcm(addr)) return m->itcm_bad[(addr - ITCM_BASE) / TCM_WORD_BYTES];
   if (in_dtcm(addr)) return m->dtcm_bad[(addr - DTCM_BASE) / TCM_WORD_BYTES];
   return 0;
+}
+
+static void ecc_pulse_record(int64_t cycle) {
+  if (m->ecc_pulse_count == ECC_PULSE_QUEUE) {
+    model_error("more than %d error pulses not taken by the testbench; the oldest is dropped",
+                ECC_PULSE_QUEUE);
+    m->ecc_pulse_head = (m->ecc_pulse_head + 1) % ECC_PULSE_QUEUE;
+    m->ecc_pulse_count--;
+  }
+  m->ecc_pulse[(m->ecc_pulse_head + m->ecc_pulse_count) % ECC_PULSE_QUEUE] = cycle;
+  m->ecc_pulse_count++;
 }
 
 static uint8_t *taint_ptr(uint32_t addr) {
@@ -835,6 +856,7 @@ static void fetch_decode_raw(uint32_t pc, insn_t *in) {
     if (low_status) {
       in->cls = CLASS_FETCH_FAULT;
       in->fetch_tval = pc;
+      in->fetch_ecc = low_status == 2;
       return;
     }
     in->expanded = expand_rvc(low);
@@ -851,6 +873,7 @@ static void fetch_decode_raw(uint32_t pc, insn_t *in) {
   if (low_status || high_status) {
     in->cls = CLASS_FETCH_FAULT;
     in->fetch_tval = low_status ? pc : pc + 2;
+    in->fetch_ecc = (low_status ? low_status : high_status) == 2;
     if (high_status == 1) in->bits = low;
     return;
   }
@@ -1367,6 +1390,7 @@ static void irq_enter(int64_t n, int source, int chained) {
   /* A bad vector entry gives an instruction access fault instead */
   uint32_t entry = m->irq_now.vector + 4u * (uint32_t)source;
   if (!in_itcm(entry) || word_bad(entry)) {
+    if (in_itcm(entry)) ecc_pulse_record(n + IRQ_VECTOR_ECC_PULSE);
     m->mcause = CAUSE_FETCH_ACCESS;
     m->mtval = entry;
     m->pc = m->mtvec & ~3u;
@@ -1785,6 +1809,7 @@ typedef struct {
   int mret_enabled; /* and would return with interrupts enabled */
   int bus;          /* it went out on the master port */
   bus_access_t bus_access;
+  int ecc_fault;    /* the trap comes from an uncorrectable TCM word */
 } outcome_t;
 
 static uint32_t mul_high(int64_t a, int64_t b) { return (uint32_t)((uint64_t)(a * b) >> 32); }
@@ -1918,6 +1943,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
   switch (in->cls) {
     case CLASS_FETCH_FAULT:
       raise_trap(out, CAUSE_FETCH_ACCESS, in->fetch_tval);
+      out->ecc_fault = in->fetch_ecc;
       return;
     case CLASS_ILLEGAL:
       raise_trap(out, CAUSE_ILLEGAL, in->bits);
@@ -2001,6 +2027,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       out->tcm_addr = addr;
       if (word_bad(addr) || !pmp_allow(addr, data_priv(), PMP_R)) {
         raise_trap(out, CAUSE_LOAD_ACCESS, addr);
+        out->ecc_fault = word_bad(addr);
         return;
       }
       uint32_t value = mem_read(addr, size);
@@ -2031,6 +2058,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       out->tcm_addr = addr;
       if (word_bad(addr) || !pmp_allow(addr, data_priv(), PMP_W)) {
         raise_trap(out, CAUSE_STORE_ACCESS, addr);
+        out->ecc_fault = word_bad(addr);
         return;
       }
       uint32_t data = size == 4 ? b : b & ((1u << (8 * size)) - 1u);
@@ -2285,6 +2313,14 @@ int ams_model_bus_next(int *write, unsigned *addr, int *size, int *prot, int *st
   *response = (unsigned)entry->response;
   m->bus_head = (m->bus_head + 1) % BUS_QUEUE;
   m->bus_count--;
+  return 1;
+}
+
+int ams_model_ecc_pulse_next(unsigned *cycle) {
+  if (!m || !m->ecc_pulse_count) return 0;
+  *cycle = (unsigned)m->ecc_pulse[m->ecc_pulse_head];
+  m->ecc_pulse_head = (m->ecc_pulse_head + 1) % ECC_PULSE_QUEUE;
+  m->ecc_pulse_count--;
   return 1;
 }
 
@@ -2720,8 +2756,9 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
           slave_write_apply(slave_at, 1);
         } else {
           slave_refetch(slave_at);
-          /* The dropped mret still keeps a take out of that cycle */
-          if (is_mret(&in) && m->priv == PRIV_M) m->irq_block = after;
+          /* A dropped mret or controller write still keeps a take out of
+             that cycle */
+          if (m->priv == PRIV_M && blocks_take(&in)) m->irq_block = after;
         }
         continue;
       }
@@ -2792,6 +2829,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     out.rd_we = 0;
     out.mem_we = 0;
     take_trap(&out);
+    if (out.ecc_fault) ecc_pulse_record(wb_real + 1);
     if (m->irq_checked < wb_real) m->irq_checked = wb_real;
   }
   if (m->irq_checked < wb_real - 1) m->irq_checked = wb_real - 1;

@@ -88,6 +88,12 @@ int ams_model_slave_write_slot(int index);
 int ams_model_bus_next(int *write, unsigned *addr, int *size, int *prot, int *strb,
                        unsigned *wdata, int *resp, unsigned *cycle, unsigned *response);
 
+/* Oldest pulse of ecc_uncorrectable_o the model predicts and the testbench
+   has not taken yet: the cycle after a trap caused by an uncorrectable TCM
+   word, or w+4 of a take in w whose vector entry is uncorrectable. Returns 0
+   when there is none. */
+int ams_model_ecc_pulse_next(unsigned *cycle);
+
 /* Next instruction in program order that retires or traps. Returns 0
    normally, 1 for the store to tohost, negative on a model error. cycle is
    the predicted WB cycle. For an instruction access fault, instr is 0 when

@@ -961,6 +961,16 @@ module ams_tb;
       .irq_o        (irq)
   );
 
+  ams_tb_error_port u_error_port (
+      .clk_i              (clk),
+      .running_i          (running),
+      .cycle_known_i      (offset_known && running),
+      .cycle_i            (run_cycle - cycle_offset),
+      .epoch_i            (int'(restarts)),
+      .hart_in_reset_i    (in_reset),
+      .ecc_uncorrectable_i(ecc_uncorrectable)
+  );
+
   // The hart's bus requests are blocked from the second edge that sees the
   // core reset asserted, and no address may be taken from then on
   logic [1:0] core_reset_sync;
@@ -1097,6 +1107,8 @@ module ams_tb;
     error_count += u_irq.error_count;
     u_debug.report();
     error_count += u_debug.error_count;
+    u_error_port.report();
+    error_count += u_error_port.error_count;
     dump_words();
     if (error_count == 0) begin
       $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",

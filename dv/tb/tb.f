@@ -3,5 +3,6 @@ dv/tb/ams_tb_axi_responder.sv
 dv/tb/ams_tb_dma.sv
 dv/tb/ams_tb_irq.sv
 dv/tb/ams_tb_debug.sv
+dv/tb/ams_tb_error_port.sv
 dv/tb/ams_tb.sv
 -f dv/cov/cover.f
