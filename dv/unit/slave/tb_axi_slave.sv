@@ -178,6 +178,8 @@ module tb_axi_slave;
   int unsigned tally_long_bursts;
   int unsigned tally_contests;
   int unsigned tally_hammer_beats;
+  int unsigned tally_wrap_as_incr;
+  int unsigned tally_wrap_unaligned;
 
   // ---------------------------------------------------------------------------
   // TCM contents, arbiter stand-in and hart traffic
@@ -837,7 +839,14 @@ module tb_axi_slave;
       end
     end else if (kind < 75) begin
       a.burst = BURST_WRAP;
-      a.len   = 8'((2 << rng.below(4)) - 1);
+      if (rng.chance(75)) begin
+        a.len = 8'((2 << rng.below(4)) - 1);
+      end else begin
+        // Lengths outside AXI for WRAP, 1 beat included
+        do begin
+          a.len = rng.chance(80) ? 8'(rng.below(32)) : 8'(rng.range(32, 255));
+        end while (wrap_length_legal(int'(a.len)));
+      end
     end else begin
       a.burst = BURST_FIXED;
       a.len   = 8'(rng.below(16));
@@ -870,8 +879,9 @@ module tb_axi_slave;
       end
     end
 
-    // Offset inside the page
-    if (a.burst == BURST_INCR) begin
+    // Offset inside the page. A WRAP burst of an illegal length must stay
+    // in its page like INCR.
+    if (a.burst == BURST_INCR || (a.burst == BURST_WRAP && !wrap_length_legal(int'(a.len)))) begin
       offset = rng.below((4096 - total) / bytes + 1) * bytes;
       if (hot_window && offset > 256 && total <= 256) begin
         offset = offset % 256;
@@ -887,8 +897,17 @@ module tb_axi_slave;
       if (a.burst == BURST_WRAP || rng.chance(70)) begin
         offset = (offset / bytes) * bytes;
       end
+      if (a.burst == BURST_WRAP && rng.chance(30)) begin
+        offset += rng.below(bytes);
+      end
     end
     a.addr = 32'(page + 64'(offset));
+
+    if (a.burst == BURST_WRAP && !wrap_length_legal(int'(a.len))) begin
+      tally_wrap_as_incr++;
+    end else if (a.burst == BURST_WRAP && offset % bytes != 0) begin
+      tally_wrap_unaligned++;
+    end
 
     tally_bursts[a.burst]++;
     tally_sizes[a.size[1:0]]++;
@@ -1120,10 +1139,12 @@ module tb_axi_slave;
              tally_read_double, tally_single);
     $display("ITCM writes %0d, cycles with both TCMs requested %0d, resets %0d", tally_itcm_writes,
              tally_contests, tally_resets);
+    $display("WRAP bursts run as INCR %0d, unaligned WRAP bursts %0d", tally_wrap_as_incr,
+             tally_wrap_unaligned);
     if (tally_held_updates == 0 || tally_rmw_double == 0 || tally_read_double == 0
         || tally_single == 0 || tally_itcm_writes == 0 || tally_resets == 0
         || tally_decerr_bursts == 0 || tally_write_partial == 0 || tally_long_bursts == 0
-        || tally_hammer_beats == 0) begin
+        || tally_hammer_beats == 0 || tally_wrap_as_incr == 0 || tally_wrap_unaligned == 0) begin
       fail("a case the test must reach was not reached");
     end
 

@@ -109,25 +109,29 @@ package tb_axi_slave_pkg;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
-  // Beat address and byte lanes, written out as in the AXI specification
+  // A WRAP burst of another length runs as INCR
+  function automatic bit wrap_length_legal(int len);
+    return len == 1 || len == 3 || len == 7 || len == 15;
+  endfunction
+
+  // Beat address and byte lanes, written out as in the AXI specification.
+  // Later beats of an unaligned WRAP burst step from the aligned address, so
+  // they reach the words of the burst from the address aligned down.
   function automatic longint unsigned beat_address(longint unsigned start, int len, int size,
                                                    logic [1:0] burst, int beat);
     longint unsigned bytes = longint'(1) << size;
     longint unsigned aligned = (start / bytes) * bytes;
     longint unsigned total = bytes * longint'(len) + bytes;
-    longint unsigned lower_wrap = (start / total) * total;
+    longint unsigned lower_wrap = (aligned / total) * total;
     longint unsigned address;
     if (burst == BURST_FIXED || beat == 0) begin
       return start;
     end
-    if (burst == BURST_WRAP) begin
-      address = start + longint'(beat) * bytes;
-      if (address >= lower_wrap + total) begin
-        address -= total;
-      end
-      return address;
+    address = aligned + longint'(beat) * bytes;
+    if (burst == BURST_WRAP && wrap_length_legal(len) && address >= lower_wrap + total) begin
+      address -= total;
     end
-    return aligned + longint'(beat) * bytes;
+    return address;
   endfunction
 
   function automatic logic [7:0] beat_lanes(longint unsigned address, int size);
