@@ -507,6 +507,11 @@ program                     what it shows
 ``dma_itcm_partial``        partial-strobe writes, whose read slot freezes and flushes
                             nothing, into a function the hart keeps calling and into a word
                             with a double error, which is refused after its read
+``dma_itcm_irqcsr``,        a write to ``mirqthresh`` or ``mirqen`` in WB from two cycles
+``dma_itcm_irqcsr_slot``    before a write's slot to two after it, with a higher source
+                            requested from the cycle after the slot. A write that sits in WB
+                            in the slot is dropped by the refetch and keeps the take out of
+                            the next cycle, in strict and in slot mode
 ==========================  ================================================================
 
 Three runs check that the checks themselves can fail: ``tb_catches_hidden_error``
