@@ -1,8 +1,10 @@
 // AXI4 master port unit test
 // A stand-in for WB presents random peripheral accesses and takes each
 // response in a random unfrozen cycle. A slave model answers with random
-// ready and response delays and random OKAY, SLVERR and DECERR responses, and
-// hart resets fall in the middle of transfers. Every bus transfer is checked
+// ready and response delays and random OKAY, SLVERR and DECERR responses,
+// sometimes before the port may take them, and offers stray responses of the
+// direction with nothing outstanding. Hart resets fall in the middle of
+// transfers. Every bus transfer is checked
 // against the access that started it, and every response the hart sees
 // against what the slave sent.
 module tb_axi_master;
@@ -130,6 +132,12 @@ module tb_axi_master;
   int unsigned count_back_to_back = 0;
   int unsigned count_resets = 0;
   int unsigned count_reset_in_addr = 0;
+  int unsigned count_aw_first = 0;
+  int unsigned count_early_b_aw_first = 0;
+  int unsigned count_early_b = 0;
+  int unsigned count_early_r = 0;
+  int unsigned count_stray_b = 0;
+  int unsigned count_stray_r = 0;
 
   function automatic void check(logic condition, string message);
     if (!condition) begin
@@ -229,11 +237,22 @@ module tb_axi_master;
   logic        [ 1:0] next_resp;
   logic        [31:0] next_rdata;
 
-  assign bvalid = slave_resp_valid && slave_resp_write;
-  assign rvalid = slave_resp_valid && !slave_resp_write;
-  assign bresp  = slave_resp;
-  assign rresp  = slave_resp;
-  assign rdata  = slave_resp_valid ? slave_rdata : 32'hDEAD_BEEF;
+  // Responses of a direction with nothing outstanding, one cycle each
+  int unsigned        stray_percent = 10;
+  logic               stray_b;
+  logic               stray_r;
+  logic        [ 1:0] stray_resp;
+  logic        [31:0] stray_rdata;
+
+  // A response offered while its access still waits for an address or data
+  // handshake, held until the port takes it
+  int unsigned        early_percent = 25;
+
+  assign bvalid = (slave_resp_valid && slave_resp_write) || stray_b;
+  assign rvalid = (slave_resp_valid && !slave_resp_write) || stray_r;
+  assign bresp  = stray_b ? stray_resp : slave_resp;
+  assign rresp  = stray_r ? stray_resp : slave_resp;
+  assign rdata  = stray_r ? stray_rdata : slave_resp_valid ? slave_rdata : 32'hDEAD_BEEF;
   assign bid    = '0;
   assign rid    = '0;
   assign rlast  = 1'b1;
@@ -325,6 +344,39 @@ module tb_axi_master;
     slave_resp_write = tx_access.write;
     slave_resp       = next_resp;
     slave_rdata      = next_rdata;
+
+    // tx_phase is TX_WAIT exactly in the cycles in which the port may take
+    // the response, so a stray one never meets the real one
+    stray_b = !(tx_phase == TX_WAIT && tx_access.write) && !(slave_resp_valid && slave_resp_write) &&
+        $urandom_range(99) < stray_percent;
+    stray_r = !(tx_phase == TX_WAIT && !tx_access.write) &&
+        !(slave_resp_valid && !slave_resp_write) && $urandom_range(99) < stray_percent;
+    stray_resp = 2'($urandom_range(3));
+    stray_rdata = $urandom;
+  endtask
+
+  // The response channel's ready is high from the cycle after the address
+  // phase (for a store the later of AW and W) until the response, and only
+  // for the direction of the transfer
+  task automatic check_ready();
+    logic expect_bready;
+    logic expect_rready;
+
+    expect_bready = tx_phase == TX_WAIT && tx_access.write;
+    expect_rready = tx_phase == TX_WAIT && !tx_access.write;
+    check(bready === expect_bready, $sformatf(
+          "bready %b, expected %b (transfer %0d, phase %s, AW done %b, W done %b)", bready,
+          expect_bready, tx_id, tx_phase.name(), tx_aw_done, tx_w_done));
+    check(rready === expect_rready, $sformatf(
+          "rready %b, expected %b (transfer %0d, phase %s)", rready, expect_rready, tx_id,
+          tx_phase.name()));
+    if (stray_b) count_stray_b++;
+    if (stray_r) count_stray_r++;
+    if (slave_resp_valid && tx_phase == TX_ADDR) begin
+      if (tx_access.write) count_early_b++;
+      else count_early_r++;
+      if (tx_access.write && tx_aw_done && !tx_w_done) count_early_b_aw_first++;
+    end
   endtask
 
   task automatic sample_cycle();
@@ -341,6 +393,7 @@ module tb_axi_master;
     resp_handshake = (bvalid && bready) || (rvalid && rready);
     any_valid      = awvalid || wvalid || arvalid;
     new_access     = req.valid && (hart_access_age == 0);
+    check_ready();
 
     // A new transfer starts only from the live access of an unblocked hart
     if (tx_phase == TX_NONE) begin
@@ -371,6 +424,7 @@ module tb_axi_master;
       if (tx_access.write) begin
         check(awvalid == !tx_aw_done, "AW valid wrong before its handshake");
         check(wvalid == !tx_w_done, "W valid wrong before its handshake");
+        if (aw_handshake && !tx_aw_done && !tx_w_done && !w_handshake) count_aw_first++;
         tx_aw_done = tx_aw_done || aw_handshake;
         tx_w_done  = tx_w_done || w_handshake;
         if (tx_aw_done && tx_w_done) begin
@@ -383,6 +437,13 @@ module tb_axi_master;
           tx_phase = TX_WAIT;
           tx_delay = $urandom_range(max_delay);
         end
+      end
+
+      // Now and then the answer comes before the port can take it
+      if (tx_phase == TX_ADDR && !next_resp_valid && $urandom_range(99) < early_percent) begin
+        next_resp_valid = 1'b1;
+        next_resp       = random_resp();
+        next_rdata      = $urandom;
       end
     end else if (tx_phase != TX_NONE) begin
       check(!any_valid, "new request while a transfer is open");
@@ -541,6 +602,12 @@ module tb_axi_master;
     next_resp_valid  = 1'b0;
     next_resp        = RESP_OKAY;
     next_rdata       = '0;
+    stray_b          = 1'b0;
+    stray_r          = 1'b0;
+    stray_resp       = RESP_OKAY;
+    stray_rdata      = '0;
+    void'($value$plusargs("stray_percent=%d", stray_percent));
+    void'($value$plusargs("early_percent=%d", early_percent));
 
     repeat (4) @(posedge clk);
     #(DRIVE_DELAY);
@@ -563,6 +630,9 @@ module tb_axi_master;
     $display("hart resets %0d (%0d before the address handshake), blocked launches %0d",
              count_resets, count_reset_in_addr, count_blocked_launch);
     $display("back to back %0d", count_back_to_back);
+    $display("AW before W %0d, early B %0d (%0d of them between AW and W), early R %0d", count_aw_first,
+             count_early_b, count_early_b_aw_first, count_early_r);
+    $display("stray B %0d, stray R %0d", count_stray_b, count_stray_r);
     check(count_reads > 100 && count_writes > 100, "too few transfers");
     check(count_slverr > 10 && count_decerr > 10, "too few error responses");
     check(count_held > 10, "too few responses held for a frozen hart");
@@ -570,6 +640,10 @@ module tb_axi_master;
     check(count_reset_in_addr > 5, "too few hart resets while a request waits for ready");
     check(count_blocked_launch > 5, "too few accesses blocked by a hart reset");
     check(count_back_to_back > 10, "too few back-to-back accesses");
+    check(count_aw_first > 10 && count_early_b_aw_first > 10,
+          "too few stores with AW accepted first and an early B");
+    check(count_early_b > 10 && count_early_r > 10, "too few early responses");
+    check(count_stray_b > 100 && count_stray_r > 100, "too few stray responses");
     if (errors == 0) begin
       $display("1 passed, 0 failed");
     end else begin
