@@ -276,6 +276,7 @@ typedef struct {
   uint32_t dcsr, dpc, dscratch0;
   int halted;
   int64_t halt_request;    /* the debug module raises a halt request in this cycle, -1 none */
+  int halt_from_reset;     /* a halt request was held through the hart's reset release */
   int64_t debug_hold_until; /* an interrupt entry holds a halt back up to this cycle */
   int stepping;            /* a single step runs */
   int step_left;           /* and its instruction has left WB */
@@ -2205,6 +2206,7 @@ static int64_t halt_free_from(int64_t n) {
 }
 
 static int64_t halt_take_cycle(void) {
+  if (m->halt_from_reset) return halt_free_from(0);
   if (m->halt_request < 0) return -1;
   int64_t n = m->halt_request + 1;
   if (n <= m->debug_hold_until) n = m->debug_hold_until + 1;
@@ -2225,6 +2227,7 @@ static void debug_enter(int64_t n, uint32_t cause) {
   m->stepping = 0;
   m->step_left = 0;
   m->halt_request = -1;
+  m->halt_from_reset = 0;
   m->decided = n;
 
   /* Everything younger is flushed: its freezes, a running divide */
@@ -2494,6 +2497,17 @@ void ams_model_debug_halt_request(unsigned cycle) {
     return;
   }
   m->halt_request = cycle;
+}
+
+/* The registered request samples the line from the first edge after the
+   hart's reset release, and the halt is taken once the back end runs, so the
+   hart halts in cycle 0 with the boot address in dpc */
+void ams_model_debug_halt_from_reset(void) {
+  if (!m || !m->inited || m->steps || m->decided >= 0) {
+    model_error("debug_halt_from_reset must come after init and before the first step");
+    return;
+  }
+  m->halt_from_reset = 1;
 }
 
 int ams_model_debug_resume(unsigned cycle) {

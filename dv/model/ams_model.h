@@ -128,6 +128,10 @@ unsigned ams_model_reg(int index);
    hart is halted. Call before the model has decided cycle + 1. */
 void ams_model_debug_halt_request(unsigned cycle);
 
+/* dbg_halt_req_i is high through the release of the hart's reset and held
+   until the hart is halted. Call after init and before the first step. */
+void ams_model_debug_halt_from_reset(void);
+
 /* The debug module raises dbg_resume_req_i in `cycle` while the hart is
    halted. Returns the cycle the resume is taken in, or -1. */
 int ams_model_debug_resume(unsigned cycle);

@@ -955,10 +955,11 @@ module ams_tb;
   ams_tb_irq #(
       .NUM_IRQ(NUM_IRQ)
   ) u_irq (
-      .clk_i        (clk),
-      .cycle_known_i(offset_known && running),
-      .cycle_i      (run_cycle - cycle_offset),
-      .irq_o        (irq)
+      .clk_i          (clk),
+      .cycle_known_i  (offset_known && running),
+      .cycle_i        (run_cycle - cycle_offset),
+      .hart_in_reset_i(in_reset),
+      .irq_o          (irq)
   );
 
   ams_tb_error_port u_error_port (
@@ -1199,6 +1200,12 @@ module ams_tb;
     if (running) begin
       run_cycle++;
       total_cycles++;
+      // A hart halted from cycle 0 commits nothing to place cycle 0 by
+      if (!offset_known && !preload && u_debug.halt_through_reset &&
+          run_cycle == HART_START_OFFSET) begin
+        offset_known = 1'b1;
+        cycle_offset = HART_START_OFFSET;
+      end
       check_cycle();
       if (offset_known && !in_reset) u_debug.check_cycle(run_cycle - cycle_offset);
       if (preload_active) begin

@@ -20,6 +20,7 @@ module ams_tb_debug (
 );
 
   import "DPI-C" function void ams_model_debug_halt_request(input int unsigned cycle);
+  import "DPI-C" function void ams_model_debug_halt_from_reset();
   import "DPI-C" function int ams_model_debug_resume(input int unsigned cycle);
   import "DPI-C" function int ams_model_slot_cycle(input int unsigned cycle);
   import "DPI-C" function int ams_model_debug_access(
@@ -49,7 +50,8 @@ module ams_tb_debug (
     ITEM_ACK,
     ITEM_AT,
     ITEM_IDLE,
-    ITEM_READ_IN_RESET
+    ITEM_READ_IN_RESET,
+    ITEM_HALT_THROUGH_RESET
   } item_kind_e;
 
   typedef struct {
@@ -77,6 +79,14 @@ module ams_tb_debug (
   int          havereset_low_from;
   bit          access_open;
   bit          checks_on;
+
+  // The halt request is held through the hart's reset release, so no commit
+  // will place cycle 0 and the testbench takes it from the reset rule
+  bit          halt_through_reset;
+
+  // Falling edges since the release of the last core reset, the first one
+  // being 0. It is -1 while the hart is in reset and -2 before any core reset.
+  int          since_release;
 
   function automatic void fail(string text);
     error_count++;
@@ -129,7 +139,11 @@ module ams_tb_debug (
   //   ack          dbg_ackhavereset_i for one cycle
   //   at:N         until cycle N
   //   idle:N       N cycles
-  //   rr:REG       a read raised during a core reset
+  //   rr:REG       a read raised during a core reset, held until done
+  //   rr:REG:N     the same, raised N cycles after the first cycle that
+  //                sees the core reset asserted
+  //   hold         raise dbg_halt_req_i during the next core reset and hold
+  //                it through the release until the hart is halted
   //   hw:REG:DATA  a write the model is not told of, only to show that the
   //                checks see it
   // A halt item must follow a resume, or begin the script, with only items
@@ -173,10 +187,13 @@ module ams_tb_debug (
             end
             "wait":   item.kind = ITEM_WAIT;
             "rr": begin
-              if (fields.size() != 2) $fatal(1, "ams_tb_debug: bad item '%s'", word);
-              item.kind  = ITEM_READ_IN_RESET;
-              item.regno = register_number(fields[1]);
+              if (fields.size() < 2 || fields.size() > 3)
+                $fatal(1, "ams_tb_debug: bad item '%s'", word);
+              item.kind   = ITEM_READ_IN_RESET;
+              item.regno  = register_number(fields[1]);
+              item.number = fields.size() == 3 ? fields[2].atoi() : RESET_SETTLE;
             end
+            "hold":   item.kind = ITEM_HALT_THROUGH_RESET;
             "resume": item.kind = ITEM_RESUME;
             "ack":    item.kind = ITEM_ACK;
             "r": begin
@@ -234,6 +251,8 @@ module ams_tb_debug (
     next_item = 0;
     last_resume = -1;
     access_open = 1'b0;
+    halt_through_reset = 1'b0;
+    since_release = -2;
     text = "";
     void'($value$plusargs("dbg=%s", text));
     parse_script(text);
@@ -254,6 +273,14 @@ module ams_tb_debug (
           if (last_resume < 0)
             $fatal(1, "ams_tb_debug: '%s' comes before any resume", script[index].text);
           ams_model_debug_halt_request(last_resume + script[index].number);
+          return;
+        end
+        ITEM_HALT_THROUGH_RESET: begin
+          // Told at the restart, while the request is already high
+          if (halt_req_o) begin
+            ams_model_debug_halt_from_reset();
+            halt_through_reset = 1'b1;
+          end
           return;
         end
         ITEM_WAIT, ITEM_RESUME: return;
@@ -296,6 +323,11 @@ module ams_tb_debug (
   function automatic bit halted_expected(int cycle);
     return in_span(cycle, last_halted_from, last_running_from) || in_span(cycle, halted_from, running_from);
   endfunction
+
+  always @(negedge clk_i) begin
+    if (hart_in_reset_i) since_release = -1;
+    else if (since_release >= -1) since_release++;
+  end
 
   // ---------------------------------------------------------------------------
   // Per-cycle checks, called at the falling edge after the commit check
@@ -456,13 +488,16 @@ module ams_tb_debug (
     next_cycle();
   endtask
 
-  // A read raised during a core reset: no answer while the hart is in reset,
-  // then the error of a running hart
-  task automatic run_read_in_reset(int unsigned regno);
+  // A read raised during a core reset and held: no answer while the hart is
+  // in reset, then the error of a hart that is not halted, in cycle 1. A read
+  // raised in the first cycle that sees the reset would be done two cycles
+  // later, when the hart is already in reset, so it is dropped as well.
+  task automatic run_read_in_reset(int unsigned regno, int unsigned delay);
     int unsigned waited;
+    int          done_cycle;
 
     while (hart_in_reset_i !== 1'b1) next_cycle();
-    repeat (RESET_SETTLE) next_cycle();
+    repeat (delay) next_cycle();
     if (hart_in_reset_i !== 1'b1) $fatal(1, "ams_tb_debug: the core reset is too short for 'rr'");
     reg_req_o = 1'b1;
     reg_we_o = 1'b0;
@@ -477,22 +512,47 @@ module ams_tb_debug (
       if (hart_in_reset_i !== 1'b1) waited++;
       if (waited > 64) break;
     end
+    done_cycle = since_release - ams_tb_pkg::HART_START_OFFSET;
     if (reg_done_i !== 1'b1) begin
       fail($sformatf("read %04h raised in reset: no dbg_reg_done_o after the reset", regno));
-    end else if (hart_in_reset_i === 1'b1) begin
+    end else if (hart_in_reset_i === 1'b1 || since_release < 0) begin
       fail($sformatf("read %04h raised in reset: answered while the hart is in reset", regno));
     end else begin
+      if (done_cycle != 1)
+        fail($sformatf("read %04h raised in reset: done in cycle %0d, expected 1", regno,
+                       done_cycle));
       if (reg_error_i !== 1'b1 || reg_rdata_i !== 32'h0)
         fail($sformatf("read %04h raised in reset: error expected 1 seen %0b, rdata %08h", regno,
                        reg_error_i, reg_rdata_i));
-      $display("ams_tb_debug: read %04h raised in reset, answered %0d cycles after it: error %0b",
-               regno, waited, reg_error_i);
+      $display("ams_tb_debug: read %04h raised in reset, answered in cycle %0d: error %0b", regno,
+               done_cycle, reg_error_i);
     end
     next_cycle();
     reg_req_o = 1'b0;
     sample_point();
     access_open = 1'b0;
     next_cycle();
+  endtask
+
+  // A halt request raised in a core reset and held through its release: the
+  // model halts the hart in cycle 0
+  task automatic run_halt_through_reset(string what);
+    int unsigned waited;
+
+    while (hart_in_reset_i !== 1'b1) next_cycle();
+    repeat (RESET_SETTLE) next_cycle();
+    if (hart_in_reset_i !== 1'b1) $fatal(1, "ams_tb_debug: the core reset is too short for 'hold'");
+    halt_req_o = 1'b1;
+    while (hart_in_reset_i === 1'b1) next_cycle();
+    if (!halt_through_reset) fail($sformatf("%s: the model was not told of the request", what));
+    waited = 0;
+    do begin
+      next_cycle();
+      waited++;
+    end while (halted_i !== 1'b1 && waited < WAIT_LIMIT);
+    halt_req_o = 1'b0;
+    wait_halted(what);
+    halt_through_reset = 1'b0;
   endtask
 
   task automatic run_ack();
@@ -524,7 +584,8 @@ module ams_tb_debug (
         ITEM_ACK: run_ack();
         ITEM_AT: while (!cycle_known_i || now() < int'(item.number)) next_cycle();
         ITEM_IDLE: repeat (item.number) next_cycle();
-        ITEM_READ_IN_RESET: run_read_in_reset(item.regno);
+        ITEM_READ_IN_RESET: run_read_in_reset(item.regno, item.number);
+        ITEM_HALT_THROUGH_RESET: run_halt_through_reset(item.text);
         default: ;
       endcase
       next_item++;

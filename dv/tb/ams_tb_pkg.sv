@@ -102,6 +102,10 @@ package ams_tb_pkg;
 
   localparam logic [31:0] TOHOST_ADDR = 32'h8010_7FF8;
 
+  // Cycle 0 begins at the fourth edge from the first one that samples
+  // core_rst_ni high, which is this many testbench cycles after the release
+  localparam int HART_START_OFFSET = 3;
+
   // One predicted commit
   typedef struct {
     int unsigned cycle;
