@@ -185,7 +185,10 @@ AXI4 slave port (``test-slave``)
 ``dv/unit/slave/tb_axi_slave.sv`` drives random bursts on both channels at
 once against behavioral TCMs with an arbiter stand-in, a hart that takes
 cycles and writes words, slots and injected errors, and checks every TCM
-write, read beat and error report against its own model.
+write, read beat and error report against its own model. Its beat addresses
+follow the port's rules for WRAP bursts outside AXI: a length other than 2,
+4, 8 or 16 beats runs as INCR, and an unaligned start reaches the words of
+the burst from the address aligned down. The run asks for both kinds.
 
 Cover points: every burst type, size and length class, partial, full and
 empty strobes, beats outside the TCMs, a partial beat whose held word is
@@ -244,7 +247,12 @@ AXI4 master port (``test-master``)
 ``dv/unit/master`` drives the port from a stand-in for WB with random
 accesses of every size, direction and privilege, against a slave model with
 random ready and response delays and OKAY, SLVERR and DECERR answers, and
-with hart resets in mid-transfer.
+with hart resets in mid-transfer. The slave model also answers before the
+address phase has ended and sends stray B and R responses while nothing of
+that direction is outstanding. ``bready`` and ``rready`` are compared in
+every cycle with the phase of the transfer, so a store whose AW is accepted
+first must keep ``bready`` low until the cycle after its W handshake, and a
+stray response must be neither accepted nor passed to the hart.
 
 Cover points: reads, writes, both error responses, a response held over a
 frozen cycle, a response dropped after a hart reset, and a request blocked
@@ -500,6 +508,11 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
      - ``ecc_fetch_corrected.S``, ``ecc_fetched_and_executed.S``,
        ``ecc_fetched_not_executed.S``, ``ecc_data.S``, ``irq_vector_double.S``,
        ``dma_strict.S`` and ``dma_overlap.S`` (errors seen by the slave port)
+   * - ``ecc_uncorrectable_o`` one cycle after a trap on an uncorrectable
+       word, four cycles after a take with a bad vector entry, and never for
+       a slave SLVERR or a bad packet that is not executed
+     - ``dv/tb/ams_tb_error_port.sv`` in every program, against the model's
+       traps
    * - scrub writes, the error captures and their syndrome, the counters of
        corrected errors and of slave slots
      - ``ecc_dtcm_scrub.S``, ``ecc_dtcm_scrub_slot.S``, ``ecc_itcm_data.S``,
@@ -567,6 +580,13 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        a level line high and an edge pending), ``irq_core_reset_entry.S``
        (inside an entry), ``debug_core_reset.S`` (hart halted, step set, a
        comparator armed), ``debug_havereset.S``, ``hart_id.S``
+   * - a halt request, a register read and interrupt lines held through a
+       core reset, and a read caught by it
+     - ``debug_halt_from_reset.S`` (halted in cycle 0, ``dpc`` at the boot
+       address, cause 3), ``debug_access_core_reset.S`` (a read answered just
+       before the reset, one held through it answered in cycle 1 with an
+       error), ``debug_access_dropped.S`` (no done for a read whose done
+       would fall in the reset), ``irq_core_reset_held.S``
    * - ``rst_ni`` alone in the middle of traffic
      - ``system_reset_mid_program.S``, ``system_reset_during_init.S``,
        ``dma_system_reset.S``, ``periph_system_reset_load.S`` and

@@ -27,6 +27,8 @@ file                                contents
 ``dv/tb/ams_tb_dma.sv``             DMA master on the slave port, with its own
                                     copy of both TCMs
 ``dv/tb/ams_tb_axi_responder.sv``   peripheral bus model on the AXI master port
+``dv/tb/ams_tb_error_port.sv``      ``ecc_uncorrectable_o`` against the model's
+                                    traps
 ``dv/tb/run_program.sh``            runs one program and writes its result line
 ``dv/tb/summarize.sh``              summary against the known-failure list
 ``dv/tb/known_failures.txt``        programs that fail today, with the reason
@@ -37,6 +39,22 @@ The debug ports are driven by ``ams_tb_debug``, a debug module model that
 runs the ``+dbg`` script of a program and checks the hart against the
 reference model. Without a script they are held idle. The peripheral bus
 model on the master port is described under *Peripheral bus* below.
+
+``ams_tb_error_port`` checks ``ecc_uncorrectable_o`` in every cycle of every
+program. The model predicts a pulse in the cycle after each trap that an
+uncorrectable TCM word causes (a load, a store's read or an executed packet)
+and four cycles after a take whose vector entry is uncorrectable, and the
+port must be high in exactly those cycles. A SLVERR on the slave port or a
+bad packet that is never executed must therefore give no pulse. When a core
+reset cuts a run, the comparison stops at the cycle after the one in which
+the reset was asserted.
+
+A script item ``hold`` raises the halt request during the next core reset
+and holds it through the release. No commit then comes to place cycle 0, so
+the testbench places it by the reset rule, three cycles after the release
+(see *Reset programs*). ``rr:REG`` holds a read through a core reset and
+expects the error in cycle 1, and ``rr:REG:0`` raises it in the first cycle
+that sees the reset, so that its done would fall in the reset.
 
 Start and program loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -111,7 +129,10 @@ whole schedule goes to the model before its first step, since it runs ahead of
 the design, and a change that comes too late for its cycle is an error. The
 design always has the controller, so the model has it too. ``+irq_off`` runs
 the model without it, which only makes sense for a program that never touches
-the controller.
+the controller. ``+irq_hold=S[,...]`` keeps line ``S`` high from the start
+and through every core reset, until the schedule changes it. The
+synchronizers are reset with the hart, so the model is told of the line
+from cycle 1 of each run.
 
 DMA master
 ~~~~~~~~~~
@@ -173,6 +194,8 @@ plusarg                         effect
 ``+irq_on``                     the controller in the model without a schedule,
                                 which is the default anyway
 ``+irq_off``                    the model without the controller
+``+irq_hold=S[,...]``           lines high through every core reset (see
+                                *Interrupt lines*)
 ``+dma_boot``                   load the image through the slave port
 ``+dma_early``                  offer DMA bursts from the ``rst_ni`` release on, so
                                 they must wait for the initializer
@@ -571,6 +594,9 @@ program                   what it shows
 ``irq_dma_strict``        entries and chains under DMA traffic in strict mode with errors
                           and DECERR bursts, on three seeds; every entry reads ``mcycle``
                           exactly 14 cycles after its line change
+``irq_core_reset_held``   two lines held high through a core reset are pending level
+                          sources from cycle 1, the one switched to edge mode waits for
+                          a new rise, and the rerun finds both high again
 ========================  ==================================================================
 
 PMP programs (``dv/tests/cases/pmp/``)
