@@ -3,6 +3,7 @@
 TB_FILES = dv/tb/tb.f
 TB_BUILD = $(BUILD_DIR)/tb
 TB_MODEL_C = dv/model/ams_model.c
+TB_MODEL_PARTS = $(TB_MODEL_C) $(wildcard dv/model/*.inc) dv/model/ams_model.h
 TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 
 # Extra plusargs for every run (for example +trace)
@@ -16,7 +17,7 @@ TOP_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix .result,$(TOP_PROGRAMS)))
 TB_RUN_ENV = SIM="$(SIM)" RTL_SIM_FILES="$(RTL_SIM_FILES)" TB_FILES="$(TB_FILES)" \
              MODEL_C="$(TB_MODEL_C)" TB_PLUSARGS="$(TB_PLUSARGS)" RISCV_PREFIX="$(RISCV_PREFIX)"
 
-TB_DEPS = $(TB_FILES) $(wildcard dv/tb/*.sv) $(TB_MODEL_C) dv/tb/run_program.sh
+TB_DEPS = $(TB_FILES) $(wildcard dv/tb/*.sv) $(TB_MODEL_PARTS) dv/tb/run_program.sh
 
 # One result file a program, so that make -j runs them side by side. A failed
 # run still writes its result, and the summary decides.
@@ -37,7 +38,7 @@ run-top: $(SW_BUILD)/$(PROGRAM).hex
 TB_VERILATOR_FLAGS = --binary --timing --assert --top-module ams_tb -Wno-fatal
 TB_MODEL_OBJ = $(TB_BUILD)/ams_model.o
 
-$(TB_MODEL_OBJ): $(TB_MODEL_C)
+$(TB_MODEL_OBJ): $(TB_MODEL_PARTS)
 	@mkdir -p $(@D)
 	$(HOST_CC) -O2 -c -o $@ $<
 
