@@ -2688,6 +2688,10 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       stalled = 1;
       wb_first = m->stall_start;
       wb_real = real_cycle(wb);
+
+      /* A halt due in the wait comes in the commit cycle, where it wins
+         over the access's own fault and over an interrupt */
+      halt_at = halt_take_cycle();
     }
 
     /* Otherwise a take or chain while it waits in WB holds off the slot, so
@@ -2695,7 +2699,9 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     int take_now = 0;
     slave_deferred = 0;
     if (stalled) {
-      take_now = m->stepping ? 0 : irq_take_window(wb_first, wb_real, &source);
+      take_now = m->stepping || halt_at == wb_real
+                     ? 0
+                     : irq_take_window(wb_first, wb_real, &source);
       if (m->irq_present) irq_advance(wb_real);
 
       /* A slave write while a peripheral access sits in WB does not flush
@@ -2815,6 +2821,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     execute(&in, wb_real, &out);
     if (halt_now && out.trap) {
       memcpy(m, m_backup, sizeof(*m));
+      if (out.bus) bus_record(&out.bus_access, wb_first, wb_first + m->bus_latency);
       m->slot_b = slot_b_before;
       debug_enter(wb_real, DEBUG_CAUSE_HALT);
       return report_halt(cycle, pc, instr, rd_we, rd, rd_wdata, mem_we, mem_addr, mem_strb,
