@@ -48,8 +48,10 @@ $(SW_BUILD)/%.dis: $(SW_BUILD)/%.elf
 # Random programs with traffic: each seed also draws an interrupt schedule,
 # DMA traffic, the arbiter mode, peripheral latencies and errors and debug
 # halts and steps, which go on the program's tb-args line. Seeds 38 and 40
-# are the two of a wider run over seeds 25 to 48 that failed.
-RANDOM_TRAFFIC_SEEDS = $(shell seq 1 24) 38 40
+# are the two of a wider run over seeds 25 to 48 that failed. Of a run over
+# seeds 41 to 400, seeds 125, 185, 325 and 327 failed on the design, and 159,
+# 225, 241 and 289 raise the cover counts the most.
+RANDOM_TRAFFIC_SEEDS = $(shell seq 1 24) 38 40 125 185 325 327 159 225 241 289
 RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS))
 
 $(SW_BUILD)/gen/random_traffic_%.S: dv/scripts/gen_random.py
