@@ -54,17 +54,26 @@ module ams_fetch
   localparam int unsigned CREDIT_W = $clog2(QUEUE_SLOTS + 8);
 
   // Between stages
-  logic                      lookahead_valid;
-  logic        [       31:1] lookahead_target;
-  logic        [COUNT_W-1:0] queue_count;
-  logic        [        1:0] queue_push_cnt;
-  logic        [        1:0] queue_pop_cnt;
-  logic                      queue_flush;
-  logic                      if3_hold;
-  fetch_lane_t [        1:0] if2_lane_q;
-  fetch_lane_t [        1:0] if3_lane_q;
-  logic                      advance;
-  logic                      vector_go;
+  logic                           lookahead_valid;
+  logic        [       31:1]      lookahead_target;
+  logic        [COUNT_W-1:0]      queue_count;
+  logic        [        1:0]      queue_push_cnt;
+  logic                           queue_flush;
+  logic                           if3_hold;
+  fetch_lane_t [        1:0]      if2_lane_q;
+  fetch_lane_t [        1:0]      if3_lane_q;
+  logic                           advance;
+  logic                           vector_go;
+
+  // Only the checker looks at the release count chosen
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [        1:0]      queue_pop_cnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Outcomes for each issue count
+  logic        [        2:0][1:0] queue_push_by_issue;
+  logic        [        2:0][1:0] queue_pop_by_issue;
+  logic        [        2:0]      if3_hold_by_issue;
 
   assign advance     = !freeze_i;
   assign queue_flush = redirect_i.valid;
@@ -371,8 +380,8 @@ module ams_fetch
   logic          [1:0] if3_push;
   logic          [1:0] if3_push_cnt;
   logic                if3_merge;
-  logic                if3_room;
   logic          [2:0] if3_room_by_pop;
+  logic          [2:0] if3_room_by_issue;
 
   always_comb begin
     for (int unsigned l = 0; l < 2; l++) begin
@@ -395,20 +404,21 @@ module ams_fetch
     end
     if3_push_cnt = 2'(if3_push[0]) + 2'(if3_push[1]);
     if3_merge = if3_push[0] && if3_lane_q[0].merge;
-    // Room for every release count, so that the late issue count only selects
+    // Room for every release count
     for (int unsigned p = 0; p < 3; p++) begin
       if3_room_by_pop[p] = CREDIT_W'(queue_count) + CREDIT_W'(if3_push_cnt)
                          - CREDIT_W'(if3_merge) <= CREDIT_W'(QUEUE_SLOTS + p);
     end
-    unique case (queue_pop_cnt)
-      2'd0:    if3_room = if3_room_by_pop[0];
-      2'd1:    if3_room = if3_room_by_pop[1];
-      default: if3_room = if3_room_by_pop[2];
-    endcase
+    // Both packets go in together or IF3 holds them
+    for (int unsigned c = 0; c < 3; c++) begin
+      unique case (queue_pop_by_issue[c])
+        2'd0:    if3_room_by_issue[c] = if3_room_by_pop[0];
+        2'd1:    if3_room_by_issue[c] = if3_room_by_pop[1];
+        default: if3_room_by_issue[c] = if3_room_by_pop[2];
+      endcase
+      if3_hold_by_issue[c] = if3_push_cnt != 2'd0 && !if3_room_by_issue[c] && !redirect_i.valid;
+    end
   end
-
-  // Both packets go in together or IF3 holds them
-  assign if3_hold = if3_push_cnt != 2'd0 && !if3_room && !redirect_i.valid;
 
   // Queue input: a BTIC hit's packets or what IF3 holds, never both, because
   // a lookup waits for IF3 to be empty
@@ -420,14 +430,41 @@ module ams_fetch
   always_comb begin
     queue_push_supply = btic_supply_now && !redirect_i.valid;
     if (queue_push_supply) begin
-      queue_push_cnt    = btic_supply.packet_cnt;
       queue_push_packet = btic_supply.packet;
       queue_push_merge  = 1'b0;
     end else begin
-      queue_push_cnt    = (if3_hold || redirect_i.valid) ? 2'd0 : if3_push_cnt;
       queue_push_packet = {fetch_packet_t'('0), if3_checked_packet[1], if3_checked_packet[0]};
-      queue_push_merge  = if3_merge && queue_push_cnt != 2'd0;
+      queue_push_merge  = if3_merge;
     end
+    for (int unsigned c = 0; c < 3; c++) begin
+      if (queue_push_supply) begin
+        queue_push_by_issue[c] = btic_supply.packet_cnt;
+      end else begin
+        queue_push_by_issue[c] = (if3_hold_by_issue[c] || redirect_i.valid) ? 2'd0 : if3_push_cnt;
+      end
+    end
+  end
+
+  // The late issue count picks the outcome. A count of three never comes, and
+  // it picks the same as one.
+  always_comb begin
+    unique case (id_issue_cnt_i)
+      2'd0: begin
+        if3_hold       = if3_hold_by_issue[0];
+        queue_push_cnt = queue_push_by_issue[0];
+        queue_pop_cnt  = queue_pop_by_issue[0];
+      end
+      2'd2: begin
+        if3_hold       = if3_hold_by_issue[2];
+        queue_push_cnt = queue_push_by_issue[2];
+        queue_pop_cnt  = queue_pop_by_issue[2];
+      end
+      default: begin
+        if3_hold       = if3_hold_by_issue[1];
+        queue_push_cnt = queue_push_by_issue[1];
+        queue_pop_cnt  = queue_pop_by_issue[1];
+      end
+    endcase
     for (int unsigned l = 0; l < 2; l++) begin
       if3_push_done[l] = !queue_push_supply && queue_push_cnt != 2'd0 && if3_push[l];
     end
@@ -547,12 +584,16 @@ module ams_fetch
   // Queue and aligner
   // ---------------------------------------------------------------------------
 
-  fetch_packet_t [1:0] queue_head;
-  logic          [1:0] queue_head_valid;
-  hw_mask_t      [1:0] aligner_hw_valid;
-  logic          [1:0] aligner_pop_cnt;
+  fetch_packet_t [1:0]      queue_head;
+  logic          [1:0]      queue_head_valid;
+  hw_mask_t      [2:0][1:0] aligner_hw_valid;
+  logic          [2:0][1:0] aligner_pop_cnt;
 
-  assign queue_pop_cnt = redirect_i.valid ? 2'd0 : aligner_pop_cnt;
+  always_comb begin
+    for (int unsigned c = 0; c < 3; c++) begin
+      queue_pop_by_issue[c] = redirect_i.valid ? 2'd0 : aligner_pop_cnt[c];
+    end
+  end
 
   ams_fetch_queue #(
       .DEPTH(QUEUE_SLOTS)
@@ -561,12 +602,13 @@ module ams_fetch
       .rst_ni         (rst_ni),
       .en_i           (advance),
       .flush_i        (queue_flush),
-      .push_cnt_i     (queue_push_cnt),
+      .issue_cnt_i    (id_issue_cnt_i),
+      .push_cnt_i     (queue_push_by_issue),
+      .pop_cnt_i      (queue_pop_by_issue),
+      .head_hw_valid_i(aligner_hw_valid),
       .push_packet_i  (queue_push_packet),
       .push_merge_i   (queue_push_merge),
       .push_supply_i  (queue_push_supply),
-      .pop_cnt_i      (queue_pop_cnt),
-      .head_hw_valid_i(aligner_hw_valid),
       .tail_hit_i     (btic_lookup_valid && btic_hit),
       .tail_hit_we_i  (btic_supply_now && !redirect_i.valid),
       .supply_fault_i (btic_supply_fault),
@@ -578,7 +620,6 @@ module ams_fetch
   ams_fetch_aligner u_aligner (
       .head_i         (queue_head),
       .head_valid_i   (queue_head_valid),
-      .issue_cnt_i    (id_issue_cnt_i),
       .instr_o        (id_instr_o),
       .head_hw_valid_o(aligner_hw_valid),
       .pop_cnt_o      (aligner_pop_cnt)

@@ -1,18 +1,20 @@
 // Aligner. It offers the two oldest instructions from the two head packets
-// of the queue, joining a 32-bit instruction whose halves lie in both. The
-// issue count of the back end then clears the halfwords taken and names the
-// head packets that run empty. Faults are kept per halfword, because a BTIC
-// hit and a later read may fill one packet.
+// of the queue, joining a 32-bit instruction whose halves lie in both. For
+// each issue count the back end can answer (none, one or two) it clears the
+// halfwords taken and names the head packets that run empty. The queue picks
+// among the three with the issue count, which comes late in the cycle. Faults
+// are kept per halfword, because a BTIC hit and a later read may fill one
+// packet.
 module ams_fetch_aligner
   import ams_pkg::*;
   import ams_fetch_pkg::*;
 (
-    input  fetch_packet_t [1:0] head_i,
-    input  logic          [1:0] head_valid_i,
-    input  logic          [1:0] issue_cnt_i,
-    output fetch_instr_t  [1:0] instr_o,
-    output hw_mask_t      [1:0] head_hw_valid_o,
-    output logic          [1:0] pop_cnt_o
+    input  fetch_packet_t [1:0]      head_i,
+    input  logic          [1:0]      head_valid_i,
+    output fetch_instr_t  [1:0]      instr_o,
+    // Indexed by the issue count
+    output hw_mask_t      [2:0][1:0] head_hw_valid_o,
+    output logic          [2:0][1:0] pop_cnt_o
 );
 
   localparam int unsigned ALIGN_HW = 2 * PACKET_SLOTS;
@@ -86,20 +88,24 @@ module ams_fetch_aligner
     end
   end
 
-  // Halfwords taken by the back end
-  logic [ALIGN_HW-1:0] taken_hw;
+  // Halfwords taken for each issue count
+  logic [2:0][ALIGN_HW-1:0] taken_hw;
 
   always_comb begin
     for (int unsigned k = 0; k < ALIGN_HW; k++) begin
-      taken_hw[k] = (issue_cnt_i != 2'd0 && k >= pos_start[0] && k <= pos_end[0])
-                  || (issue_cnt_i == 2'd2 && k >= pos_start[1] && k <= pos_end[1]);
+      taken_hw[0][k] = 1'b0;
+      taken_hw[1][k] = k >= pos_start[0] && k <= pos_end[0];
+      taken_hw[2][k] = taken_hw[1][k] || (k >= pos_start[1] && k <= pos_end[1]);
     end
-    head_hw_valid_o[0] = head_i[0].hw_valid & ~taken_hw[PACKET_SLOTS-1:0];
-    head_hw_valid_o[1] = head_i[1].hw_valid & ~taken_hw[ALIGN_HW-1:PACKET_SLOTS];
-    // A held packet stays until the rest of its halfwords are merged in
-    pop_cnt_o = 2'd0;
-    if (head_valid_i[0] && head_hw_valid_o[0] == '0 && !head_i[0].hold) begin
-      pop_cnt_o = (head_valid_i[1] && head_hw_valid_o[1] == '0 && !head_i[1].hold) ? 2'd2 : 2'd1;
+    for (int unsigned c = 0; c < 3; c++) begin
+      head_hw_valid_o[c][0] = head_i[0].hw_valid & ~taken_hw[c][PACKET_SLOTS-1:0];
+      head_hw_valid_o[c][1] = head_i[1].hw_valid & ~taken_hw[c][ALIGN_HW-1:PACKET_SLOTS];
+      // A held packet stays until the rest of its halfwords are merged in
+      pop_cnt_o[c] = 2'd0;
+      if (head_valid_i[0] && head_hw_valid_o[c][0] == '0 && !head_i[0].hold) begin
+        pop_cnt_o[c] = (head_valid_i[1] && head_hw_valid_o[c][1] == '0 && !head_i[1].hold) ?
+            2'd2 : 2'd1;
+      end
     end
   end
 
