@@ -146,8 +146,11 @@ is the instruction there, joined with the next packet's first halfword when
 it is a 32-bit instruction at byte 6. Slot 1 is the instruction after it.
 Slot 1 is valid only when slot 0 is valid and is not a predicted-taken
 transfer, because the transfer ends its group and what follows it belongs to
-another stream. When ID reports ``id_issue_cnt_i``, the aligner clears the
-halfwords taken in the head packets.
+another stream. The aligner also works out, for each issue count that ID can
+report (zero, one or two), which halfwords of the head packets are taken and
+which head packets run empty. The queue and IF3 build their next state for
+each of the three, and ``id_issue_cnt_i`` only picks one in front of the
+flops, because it arrives late in the cycle.
 
 ==================  ==========================================================
 field               value
