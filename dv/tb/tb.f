@@ -5,4 +5,6 @@ dv/tb/ams_tb_irq.sv
 dv/tb/ams_tb_debug.sv
 dv/tb/ams_tb_error_port.sv
 dv/tb/ams_tb.sv
+formal/sim/ams_divide_checker.sv
+formal/sim/ams_divide_bind.sv
 -f dv/cov/cover.f

@@ -1,0 +1,17 @@
+// Divider invariants checker bind
+bind ams_backend ams_divide_checker u_divide_checker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .stage_en_i       (stage_en),
+    .wb_redirect_i    (wb_redirect),
+    .div_abort_i      (div_abort),
+    .div_state_i      (u_ex_stage.u_div.state_q),
+    .div_count_i      (u_ex_stage.u_div.count_q),
+    .div_entry_valid_i(div_entry_q.valid),
+    .wfi_wait_i       (wfi_wait),
+    .halted_i         (u_wb_ctrl.dbg_halted_o),
+    .mem_div_i        (mem_div),
+    .wb_entry_i       (wb_entry),
+    .mem_entry_i      (mem_entry),
+    .ex_entry_i       (ex_entry)
+);
