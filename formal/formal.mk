@@ -7,6 +7,7 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 
 # Longest first, so that make -j2 keeps both cores busy
 FORMAL_PROOFS := \
+  core:entry_cover \
   core:entry_prove \
   fetch_order:calm_btic_bmc \
   fetch_order:miss_bmc \
