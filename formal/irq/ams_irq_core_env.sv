@@ -13,16 +13,14 @@ module ams_irq_core_env (
     input logic dtcm_data_req_i,
     input logic dtcm_data_gnt_i,
     input logic slave_write_i,
-    input logic slot_used_i,
-    input logic dbg_halt_req_i,
-    input logic dbg_resume_req_i,
-    input logic dbg_reg_req_i
+    input logic slot_used_i
 );
 
   always_comb begin
     if (rst_ni) begin
       tcm_ready : assume (tcm_ready_i);
-      // Slave slots
+      // Slave slots. ams_slot_counter keeps its slot low during the hold, so
+      // ams_top meets the first by construction.
       no_slot_in_hold : assume (!(slot_hold_i && freeze_i));
       slave_write_in_slot : assume (!slave_write_i || freeze_i);
       slot_used_in_slot : assume (!slot_used_i || freeze_i);
@@ -30,10 +28,6 @@ module ams_irq_core_env (
       itcm_data_grant : assume (freeze_i || itcm_data_gnt_i == itcm_data_req_i);
       fetch_grant : assume (freeze_i || fetch_gnt_i == (fetch_req_i && !itcm_data_req_i));
       dtcm_data_grant : assume (freeze_i || dtcm_data_gnt_i == dtcm_data_req_i);
-      // No debugger
-      no_halt_request : assume (!dbg_halt_req_i);
-      no_resume_request : assume (!dbg_resume_req_i);
-      no_register_request : assume (!dbg_reg_req_i);
     end
   end
 
