@@ -12,8 +12,8 @@ own bound checker or in a checker under ``formal/sim``.
 
 ``make formal`` runs every proof and the simulations of the extra checkers, and
 fails on any failed, undecided or unreached result and on a missing tool.
-``make -j2 formal`` runs two tasks at a time and took 15 minutes here
-(903 seconds), on a machine shared with other jobs. ``formal/formal.mk`` can also be run on its
+``make -j2 formal`` runs two tasks at a time and took 27 minutes (1614
+seconds) in its last run, on a machine shared with other jobs. ``formal/formal.mk`` can also be run on its
 own with ``make -f formal/formal.mk formal``.
 
 Sizes
@@ -132,7 +132,13 @@ counted from the reset cycle.
      - ``entry_not_frozen``, ``vector_read_in_third_cycle``,
        ``nothing_issues_during_entry``, ``handler_issues_in_seventh_cycle``
        in ``ams_irq_entry_props``
-     - ``ams_irq_entry_checker``
+     - same names in ``ams_irq_entry_checker``
+     - unbounded (k-induction, whole hart)
+     - pass
+   * - induction helpers of the hart proof: the vector read through fetch,
+       and the divider and pipeline invariants of the back end
+     - helpers in ``ams_irq_entry_props`` and ``ams_divide_props``
+     - same names in ``ams_irq_entry_checker`` and ``ams_divide_checker``
      - unbounded (k-induction, whole hart)
      - pass
 
@@ -148,14 +154,18 @@ task                           time  task                             time
 ``tcm itcm``                   3     ``tcm dtcm``                     3
 ``btic prove``                 39    ``btic cover``                   24
 ``irq prove``                  7     ``irq cover``                    4
-``core entry_prove``           122
+``core entry_prove``           214   ``core entry_cover``             676
 =============================  ====  ===============================  ====
 
-The fetch, BTIC and interrupt controller proofs each have a cover task next
-to them, and the target fails if a cover is not reached, so a proof cannot
-pass by assuming its traces away. The TCM proofs have none, because every
-grant comes after the 4096 cycles of the initializer, and neither has the
-hart's interrupt proof (see *Interrupt entry*). To see that the properties can fail,
+The two ``core`` tasks were timed in a later run than the others, on a busier
+machine (load average near 40 on 8 cores). Earlier single runs under less
+load took 127 seconds for ``core entry_prove`` and 371 for
+``core entry_cover``.
+
+The fetch, BTIC and interrupt proofs each have a cover task next to them,
+and the target fails if a cover is not reached, so a proof cannot pass by
+assuming its traces away. The TCM proofs have none, because every grant
+comes after the 4096 cycles of the initializer. To see that the properties can fail,
 we ran the TCM, BTIC and interrupt proofs once each on a scratch copy of the
 RTL with a one-line fault (an initializer that ends a cycle early, a slave
 flush that leaves the BTIC entries valid, a level compare off by one), and
@@ -165,7 +175,11 @@ The simulator forms of the TCM properties run in ``make test-tcm`` with the
 existing checkers. The others run in ``make formal``: ``tb_fetch`` and
 ``tb_fetch_small`` (the fetch unit testbench, 20000 cycles, seed 1) with
 ``formal/sim/fetch_props_sim.f``, and ``tb_irq`` and ``tb_irq_small`` with
-``formal/sim/irq_props_sim.f``. All four pass.
+``formal/sim/irq_props_sim.f``. All four pass. The simulator forms of the
+hart's interrupt proof run in every top-level program of ``make test-top``
+instead. ``ams_irq_entry_checker`` is among the RTL checkers, and the
+testbench's file list binds ``formal/sim/ams_divide_checker.sv`` into
+``ams_backend``.
 
 TCM ownership
 -------------
@@ -321,14 +335,24 @@ narrow is its surroundings, in ``formal/irq/ams_irq_core_env.sv``, to what
 * no slot freezes a cycle in which ``slot_hold_o`` is high, and a slave write
   into ITCM and a used slot come only in frozen cycles;
 * outside a frozen cycle each TCM grants the hart's data request, and ITCM
-  grants a fetch request when no data request is present;
-* the debugger sends no halt, resume or register request.
+  grants a fetch request when no data request is present.
 
-Every other input is free in every cycle, the ITCM and DTCM read data
-included, so the code and data in the TCMs are arbitrary and may change
-between reads. Each of these assumptions can be met in every state (hold
-``freeze_i`` low and answer every request), so none of them can cut a trace
-short or hide an entry.
+Every other input is free in every cycle, the ITCM and DTCM read data and the
+debugger's requests included, so the code and data in the TCMs are arbitrary
+and may change between reads. Each of these assumptions can be met in every
+state (hold ``freeze_i`` low and answer every request), so none of them can
+cut a trace short or hide an entry.
+
+The debugger needs no assumption. Halt and resume requests and register
+accesses may come in any cycle, and every entry still holds. WB does not take
+a halt while an entry is under way (``halt_ready`` in ``ams_wb_commit`` waits
+for ``irq_entry_busy_i``), and a halted or stepping hart takes no interrupt,
+so a halt never falls inside an entry. The slot hold cannot be dropped in the
+same way, because the properties themselves say that no cycle of the entry is
+frozen. Without it the induction fails on ``nothing_issues_during_entry``.
+In ``ams_top`` it holds by construction, since ``ams_slot_counter`` keeps
+``slot_o`` low while ``hold_i`` is high and moves a slot that falls due to
+the first cycle after the hold.
 
 Induction needs helpers, which are asserted and so proved as well:
 
@@ -339,20 +363,119 @@ Induction needs helpers, which are asserted and so proved as well:
   pipeline invariants around the divider and ``wfi`` listed under *Mutant
   M005*.
 
+Each helper has a simulator form of the same name, the vector read helpers in
+``ams_irq_entry_checker`` and the divider invariants in
+``formal/sim/ams_divide_checker.sv``. An equality of the prover's form
+becomes two implications there, the reverse one named ``*_needs_entry``.
+Both checkers run in every top-level program,
+and none of them fired in any program of ``make test-top``. To see that each
+new assertion can fail, we broke the RTL on a scratch copy, one fault at a
+time, and ran one program on each copy. A star stands for the three stages
+(``ex``, ``mem`` and ``wb``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - fault
+     - program
+     - assertions that fired
+   * - IF1 keeps its vector flag after the read
+     - ``irq_latency``
+     - ``vector_read_granted``
+   * - no vector flag on the entry's redirect
+     - ``irq_latency``
+     - ``vector_redirect_after_entry``, ``vector_in_if2``, ``vector_in_if3``
+   * - vector flag on every WB redirect
+     - ``irq_exception``
+     - ``vector_redirect_needs_entry``, ``vector_in_if2_needs_entry``
+   * - entry's redirect not valid
+     - ``irq_latency``
+     - ``vector_redirect_valid``
+   * - IF2 vector flag never set
+     - ``irq_latency``
+     - ``vector_in_if2``, ``vector_in_if3``
+   * - IF2 vector flag never cleared
+     - ``irq_latency``
+     - ``vector_in_if2_needs_entry``, ``vector_in_if3_needs_entry``
+   * - IF3 vector flag never set
+     - ``irq_latency``
+     - ``vector_in_if3``
+   * - IF3 vector flag never cleared
+     - ``irq_latency``
+     - ``vector_in_if3_needs_entry``
+   * - divide with an exception from ID
+     - ``muldiv``
+     - ``divide_never_traps_in_*``, ``no_redirect_while_iterating``
+   * - divider stays in its done state
+     - ``muldiv``
+     - ``iterating_has_divide``
+   * - divider counts from 1
+     - ``muldiv``
+     - ``divide_in_mem_first_step``, ``divide_in_wb_second_step``
+   * - divider done after one step
+     - ``muldiv``
+     - ``divide_in_mem_or_wb_iterates``, ``waiting_divide_busy``
+   * - issue not blocked by a divide
+     - ``muldiv``
+     - ``waiting_divide_alone``, ``divide_in_mem_alone``, ``divide_in_wb_alone``
+   * - divide in slot A does not end the group
+     - ``muldiv``
+     - ``divide_youngest_in_*``
+   * - two divides may pair
+     - ``muldiv``
+     - ``one_divide_in_mem``, ``one_divide_in_wb``
+   * - issue not blocked by a ``wfi``
+     - ``irq_wfi``
+     - ``nothing_behind_wfi_in_mem``, ``nothing_behind_wfi_in_wb``
+   * - ``wfi`` waits with no ``wfi`` in WB
+     - ``irq_wfi``
+     - ``waiting_wfi_in_wb``
+   * - a divide may pair behind a ``wfi``
+     - ``irq_divide``
+     - ``no_divide_behind_wfi``
+   * - issue not held while halted
+     - ``debug_halt``
+     - ``pipe_empty_while_halted``, ``no_divide_while_halted``
+   * - every instruction marked slot B
+     - ``irq_latency``
+     - ``one_slot_b_in_*``
+   * - lone classes routed to pipe 1
+     - ``irq_latency``
+     - ``lone_class_in_pipe0_*``
+   * - lone classes may pair
+     - ``irq_latency``
+     - ``lone_classes_alone_in_*``
+
+Three more faults went unnoticed by the program we chose, because it never
+reached the case: no divide abort on a WB redirect with the divide in MEM
+(``irq_divide``), the halt flag set on the request (``debug_halt``) and issue
+not blocked by a divide (``debug_step``). The assertions they aimed at fired
+on other faults above.
+
 The proof counts from the take, so it does not show that WB takes a request
 in the cycle it arrives. WB takes it from ``req_o`` in that same cycle
 (``take_ready`` in ``ams_wb_commit``) unless an ``mret`` or a controller CSR
 write is in WB, a debug halt is due or a peripheral access waits for its
 response.
 
-There is no cover task. A trace from reset to an entry must boot the hart,
-enable the source in the controller, set ``mstatus.MIE`` and reach WB, which
-takes over 20 cycles of the whole hart, and a cover run of the hart checked
-12 cycles in 3 minutes without reaching one. Entries are reached in
-simulation instead, where ``ams_irq_entry_checker`` checks them in every
-interrupt program. The helpers have no simulator form yet. To see that the
-proof can fail, we ended the slot hold of ``ams_irq_entry`` a cycle early on
-a scratch copy of the RTL, and the task failed on
+The ``entry_cover`` task shows that the proof is not vacuous, with a trace
+from reset in which an interrupt is taken and its handler issues. The proof's
+surroundings are narrowed further in
+``formal/irq/ams_irq_core_cover_env.sv``: ITCM returns a fixed program with
+correct check bits, source 1 is held high, and there is no slot, no
+debugger and no bus response. The program writes ``mie``, ``mirqvec``, the
+priority and the enable of source 1 and then sets ``mstatus.MIE``, and then
+loops. Each of these CSR writes refetches at WB, which makes the trace long.
+The take comes in cycle 40, and the handler, at the address in its vector
+table entry, issues in cycle 47. The task starts every flop without a reset
+from zero, which is one state that power-up may give, so that the solver
+carries no free state, and it checks its cover points from cycle 36 on only.
+It reaches ``cover_entry`` in cycle 40 and ``cover_handler_at_vector`` and
+``cover_handler_issue`` in cycle 47, in about 6 minutes.
+
+To see that the proof can fail, we ended the slot hold of ``ams_irq_entry`` a
+cycle early on a scratch copy of the RTL, and the task failed on
 ``handler_issues_in_seventh_cycle``.
 
 Mutant M005
@@ -432,7 +555,8 @@ BTIC                       the unit alone, every input free
 interrupt, controller      the controller alone at 8 sources
 interrupt, hart            ``ams_core`` whole at the small sizes, its
                            surroundings narrowed as under *Interrupt entry*,
-                           TCM read data free
+                           TCM read data free. The cover task also fixes the
+                           ITCM program and starts flops without reset at zero.
 M005                       ``ams_backend`` whole with a second divider bound
                            in, every input free
 =========================  ===================================================
