@@ -50,6 +50,10 @@ NUM_IRQ = 64
 HANDLER_FRAME = 48
 HANDLER_SCRATCH = 32
 
+# Breakpoint comparators
+MBPADDR0 = 0x7E0
+MBPCTRL = 0x7E4
+
 # Registers the debug module may overwrite: data registers that no handler,
 # trap handler or end loop uses to hold an address or a saved value
 DEBUG_WRITABLE = [r for r in POOL if r not in (5, 6, 7)]
@@ -70,7 +74,7 @@ class TrafficPlan:
     """What runs beside one random program: interrupt lines, DMA, the
     peripheral responder and the debug module, all drawn from the seed."""
 
-    def __init__(self, seed):
+    def __init__(self, seed, mixed=False):
         rng = random.Random(seed * 7919 + 17)
         self.rng = rng
         self.slot_mode = seed % 2 == 1
@@ -87,6 +91,16 @@ class TrafficPlan:
         self.itcm_writes = self.draw_itcm_writes() if rng.random() < 0.4 else []
         self.patch_labels = []
         self.dma = self.draw_dma()
+
+        # The mixed draws come from a second generator, so that the plain
+        # programs of every seed stay as they were
+        self.mixed = mixed
+        if mixed:
+            self.extra = random.Random(seed * 104729 + 31)
+            if not self.itcm_writes and self.extra.random() < 0.5:
+                self.itcm_writes = self.draw_itcm_writes(self.extra)
+            if self.debug and self.extra.random() < 0.6:
+                self.add_end_breakpoint()
 
     def draw_sources(self):
         rng = self.rng
@@ -180,8 +194,8 @@ class TrafficPlan:
     # Cycles of slave writes into ITCM while the hart runs. Each copies a word
     # of code onto itself, so the program stays the same while the write
     # flushes the BTIC and makes the hart refetch.
-    def draw_itcm_writes(self):
-        rng = self.rng
+    def draw_itcm_writes(self, rng=None):
+        rng = rng or self.rng
         cycles = []
         cycle = rng.randint(300, 600)
         while cycle < self.end_cycle - 300:
@@ -204,6 +218,38 @@ class TrafficPlan:
             args.append(f"+dma_hold={rng.randint(500, 3000)}")
         return args
 
+    # The last halt arms a comparator with the debug action on the end loop,
+    # which the thread reaches however long it runs, and waits for its halt.
+    # Some also step there, which the comparator catches again.
+    def add_end_breakpoint(self):
+        rng = self.extra
+        items = [f"w:{MBPADDR0 + 3:x}:@random_end_wait", f"w:{MBPCTRL:x}:88",
+                 "resume", "wait", "r:dpc", "r:dcsr"]
+        if rng.random() < 0.5:
+            items += ["w:dcsr:5", "resume", "wait", "r:dpc", "r:dcsr", "w:dcsr:1"]
+        items += [f"w:{MBPCTRL:x}:0", "resume"]
+        assert self.debug[-1] == "resume"
+        self.debug = self.debug[:-1] + items
+
+    # Mixed programs also write partial words, two-word bursts and words of
+    # the ITCM data, which the hart loads and stores meanwhile
+    def mixed_itcm_writes(self):
+        rng = self.extra
+        items = []
+        for cycle in self.itcm_writes:
+            if self.patch_labels and rng.random() < 0.5:
+                target = source = rng.choice(self.patch_labels)
+                words = rng.choice([1, 2])
+            else:
+                words = rng.choice([1, 1, 2, 3])
+                target = f"random_itcm_{rng.randrange(ITCM_BYTES // 8 - words + 1)}"
+                source = f"random_itcm_{rng.randrange(ITCM_BYTES // 8 - words + 1)}"
+            item = f"{cycle}:@{target}:@{source}:{words}"
+            if rng.random() < 0.5:
+                item += f":{rng.choice([0x0F, 0xF0, 0x3C, 0x01, 0x80, rng.randint(1, 254)]):02x}"
+            items.append(item)
+        return "+dma_itcm_write=" + ",".join(items)
+
     def tb_args(self):
         # The commit trace feeds the cover count of the whole set
         args = ["+trace", f"+slot_phase={self.slot_phase}"] + self.dma
@@ -214,7 +260,9 @@ class TrafficPlan:
         args.append("+irq=" + ",".join(f"{c}:{s}:{l}" for c, s, l in self.events))
         if self.debug:
             args.append("+dbg=" + ",".join(self.debug))
-        if self.itcm_writes and self.patch_labels:
+        if self.mixed and self.itcm_writes:
+            args.append(self.mixed_itcm_writes())
+        elif self.itcm_writes and self.patch_labels:
             labels = self.rng.choices(self.patch_labels, k=len(self.itcm_writes))
             args.append("+dma_itcm_write=" + ",".join(
                 f"{cycle}:@{label}:@{label}:1" for cycle, label in zip(self.itcm_writes, labels)))
@@ -233,6 +281,8 @@ class Generator:
         self.subroutines = []
         self.in_outer = False
         self.in_critical = False
+        self.mixed = bool(traffic and traffic.mixed)
+        self.breaks = 0
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -375,6 +425,9 @@ class Generator:
     # stretches with interrupts masked. In U-mode each of these traps as
     # illegal and the handler steps over it.
     def gen_irq(self):
+        if self.mixed and self.traffic.extra.random() < 0.4:
+            self.gen_controller_write()
+            return
         choice = self.rng.random()
         if choice < 0.3:
             self.emit("wfi")
@@ -392,12 +445,69 @@ class Generator:
                 self.emit("csrci mstatus, 8")
             for _ in range(self.rng.randint(1, 4)):
                 self.simple()
+            if self.mixed and self.traffic.extra.random() < 0.3:
+                # wakes on a pending enabled source without a take
+                self.emit("wfi")
             if masked_meie:
                 self.emit("li x28, 0x800")
                 self.emit("csrs mie, x28")
             else:
                 self.emit("csrsi mstatus, 8")
             self.in_critical = False
+
+    # Controller writes of the mixed programs: enables, edge pending bits,
+    # priorities and triggers. The heartbeat stays enabled at priority 0,
+    # so that every wfi still ends.
+    def gen_controller_write(self):
+        plan = self.traffic
+        rng = plan.extra
+        sources = plan.sources + [plan.heartbeat]
+        kind = rng.choice(["enable", "enable", "pending", "priority", "trigger"])
+        if kind == "priority":
+            index = rng.choice(sorted({source.number // 8 for source in plan.sources}))
+            word = 0
+            for source in sources:
+                if source.number // 8 == index and source is not plan.heartbeat:
+                    priority = source.priority if rng.random() < 0.5 else rng.randint(1, 15)
+                    word |= priority << (4 * (source.number % 8))
+            csr = MIRQPRIO0 + index
+        else:
+            index = rng.choice(sorted({source.number // 32 for source in sources}))
+            word = 0
+            for source in sources:
+                if source.number // 32 != index:
+                    continue
+                bit = 1 << (source.number % 32)
+                if kind == "enable":
+                    word |= bit if source is plan.heartbeat or rng.random() < 0.75 else 0
+                elif kind == "pending":
+                    word |= bit if rng.random() < 0.5 else 0
+                elif source is not plan.heartbeat:
+                    word |= bit if rng.random() < 0.5 else 0
+            csr = {"enable": MIRQEN0, "pending": MIRQEN0 + 2, "trigger": MIRQTRIG0}[kind] + index
+        self.emit(f"li x28, 0x{word:08x}")
+        self.emit(f"csrw 0x{csr:x}, x28")
+
+    # A comparator with the exception action on a 32-bit ALU instruction a
+    # little ahead, which the trap handler steps over. Left on, it also
+    # catches a debug resume at that instruction. The thread sets and clears
+    # only its own enable, since comparator 3 belongs to the debug script.
+    def gen_breakpoint(self):
+        rng = self.traffic.extra
+        label = f"random_break_{self.breaks}"
+        self.breaks += 1
+        index = rng.randrange(3)
+        self.emit(f"la x28, {label}")
+        self.emit(f"csrw 0x{MBPADDR0 + index:x}, x28")
+        self.emit(f"li x28, {1 << index}")
+        self.emit(f"csrs 0x{MBPCTRL:x}, x28")
+        for _ in range(rng.randint(0, 2)):
+            self.simple()
+        self.lines.append(f"{label}:")
+        self.gen_alu()
+        if rng.random() < 0.5:
+            self.emit(f"li x28, {1 << index}")
+            self.emit(f"csrc 0x{MBPCTRL:x}, x28")
 
     # Control flow
     def gen_forward_branch(self):
@@ -510,10 +620,13 @@ class Generator:
         self.emit("ecall")
 
     def block(self):
+        if self.mixed and self.traffic.extra.random() < 0.02:
+            self.gen_breakpoint()
         if self.traffic and self.traffic.itcm_writes and self.rng.random() < 0.05:
             label = f"random_patch_{len(self.traffic.patch_labels)}"
             self.traffic.patch_labels.append(label)
-            self.lines.append("  .balign 8")
+            # two-word bursts of the mixed programs stay in one page
+            self.lines.append("  .balign 16" if self.mixed else "  .balign 8")
             self.lines.append(f"{label}:")
         kind = self.rng.choices(
             ["simple", "forward", "cbranch", "loop", "jump", "jalr", "call", "user", "outer"],
@@ -683,9 +796,11 @@ class Generator:
             self.emit("ret")
         if self.traffic:
             self.handlers()
-        self.lines.append("  .align 3")
+        self.lines.append("  .balign 256" if self.mixed else "  .align 3")
         self.lines.append("random_itcm:")
-        for _ in range(ITCM_BYTES // 4):
+        for index in range(ITCM_BYTES // 4):
+            if self.mixed and index % 2 == 0:
+                self.lines.append(f"random_itcm_{index // 2}:")
             self.emit(f".word 0x{self.value():08x}")
         self.lines.append("  .data")
         self.lines.append("  .align 3")
@@ -709,10 +824,15 @@ def main():
     parser.add_argument("--traffic", action="store_true",
                         help="add an interrupt schedule, DMA traffic, peripheral accesses and "
                              "debug halts, all drawn from the seed")
+    parser.add_argument("--mixed", action="store_true",
+                        help="with --traffic, also controller writes from the thread, breakpoint "
+                             "comparators and partial, multi-word and data ITCM writes")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
+    if args.mixed and not args.traffic:
+        parser.error("--mixed needs --traffic")
     if args.traffic:
-        plan = TrafficPlan(args.seed)
+        plan = TrafficPlan(args.seed, args.mixed)
         generator = Generator(args.seed, args.blocks, plan.faults, plan.periph_latency, plan)
     else:
         latency = random.Random(args.seed).randint(1, 8) if args.periph else 0

@@ -52,11 +52,21 @@ $(SW_BUILD)/%.dis: $(SW_BUILD)/%.elf
 # seeds 41 to 400, seeds 125, 185, 325 and 327 failed on the design, and 159,
 # 225, 241 and 289 raise the cover counts the most.
 RANDOM_TRAFFIC_SEEDS = $(shell seq 1 24) 38 40 125 185 325 327 159 225 241 289
-RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS))
+
+# The mixed programs add controller writes from the thread, breakpoint
+# comparators and partial, two-word and data writes into ITCM. These seeds
+# failed on the design in a run over seeds 1 to 60.
+MIXED_TRAFFIC_SEEDS = 14 26 29 32
+RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS)) \
+                          $(addprefix mixed_traffic_,$(MIXED_TRAFFIC_SEEDS))
 
 $(SW_BUILD)/gen/random_traffic_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
 	python3 dv/scripts/gen_random.py --seed $* --traffic --output $@
+
+$(SW_BUILD)/gen/mixed_traffic_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/gen_random.py --seed $* --traffic --mixed --output $@
 
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_TRAFFIC_PROGRAMS)))
 
