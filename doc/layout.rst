@@ -2,7 +2,7 @@ Layout
 ======
 
 Amidships-MCU is placed and routed on ASAP7 with the OpenROAD flow scripts,
-from the netlist that synthesis writes. Synthesis gives 89,795 cells for the
+from the netlist that synthesis writes. Synthesis gives 88,042 cells for the
 whole chip, which is past the 40,000 cells that the specification allows for a
 layout in one piece, so we lay the chip out unit by unit. Every unit is
 synthesized on its own as the top module, with the same ``pnr/config.mk`` and
@@ -63,7 +63,7 @@ minimum stands for the fastest flop and wire on their side. Two maximum
 delays add up to more than the period, so a path from a chip input straight
 to a chip output cannot meet timing. The design has none. Such a path would
 miss by at least 550 ps, and the whole chip's worst path after synthesis
-misses by 29.3 ps.
+misses by 22.7 ps.
 
 The interrupt lines are asynchronous, and each passes through a two-flop
 synchronizer in the interrupt controller. They still carry the chip budget,
@@ -119,17 +119,20 @@ known in every cycle from the second cycle of reset on.
 Results
 -------
 
-The figures below were measured by ``make pnr`` on commit 12e4261, the fetch
-unit on commit c5380fe, which holds the same RTL, constraints and layout
-scripts. Slack is in picoseconds, at 2.5 ns, and includes the recovery and
-removal checks of the reset pins. Cells are standard cells after layout (tie
-cells and the buffers of timing repair included, fillers and taps left out),
-with their area.
+The figures below were measured by ``make pnr`` on commit 12e4261, and those
+of the fetch unit on commit 65a19a0, which holds the fetch RTL of f56af4c
+(the next state built for each issue count) and the same constraints and
+layout scripts as 12e4261. The slave port's RTL has changed since 12e4261
+(WRAP bursts of other lengths run as INCR, 7638009), and its row has not been
+measured again. Slack is in picoseconds, at 2.5 ns, and includes the
+recovery and removal checks of the reset pins. Cells are standard cells
+after layout (tie cells and the buffers of timing repair included, fillers
+and taps left out), with their area.
 
 ====================  ======  ========  ======  ======  ========  =====  ============
 unit                   cells  area um2  macros    nets  unrouted    DRC  equivalence
 ====================  ======  ========  ======  ======  ========  =====  ============
-``ams_fetch``         47,030     5,885       0  47,346         0      0  proved
+``ams_fetch``         47,383     6,002       0  47,826         0      0  proved
 ``ams_backend``       45,972     5,812       0  47,609         0      0  proved
 ``ams_irq``            5,731       751       0   5,848         0      0  proved
 ``ams_pmp``            3,339       350       0   3,982         0      0  proved
@@ -144,7 +147,7 @@ unit                   cells  area um2  macros    nets  unrouted    DRC  equival
 ====================  ==========  =========  ==========  =========
 unit                    WC setup    WC hold    BC setup    BC hold
 ====================  ==========  =========  ==========  =========
-``ams_fetch``             +129.6      +83.3      +576.7      +18.0
+``ams_fetch``             +131.3      +88.5      +570.5      +17.7
 ``ams_backend``            +79.1      +56.0      +138.5      +17.9
 ``ams_irq``               +581.1      +45.1      +772.9      +17.6
 ``ams_pmp``               +374.6     +337.9      +668.4     +269.7
@@ -164,9 +167,12 @@ therefore laid out again.
 
 The whole chip met 2.5 ns before layout with 44 ps to spare at a3a20a6, in
 the synthesis inside ``make pnr`` (the same as ``make synth``). At 66ece46
-and at 12e4261, which holds the same RTL, it misses by 29.3 ps, on a path
+and at 12e4261, which holds the same RTL, it missed by 29.3 ps, on a path
 from the fetch queue's head pointer through issue back to the queue's
-entries. The gate-level run of its netlist passes: ``muldiv.S`` writes 1 to ``tohost`` in
+entries. On 65a19a0, with the new fetch queue, that path is no longer among
+the five worst, and the chip misses by 22.7 ps on a path from the BTIC's fill
+count to the row register of both ITCM banks (``read_row_q``). The gate-level
+run of the netlist of 65a19a0 passes: ``muldiv.S`` writes 1 to ``tohost`` in
 cycle 7959, and no control output is ever unknown.
 
 As a check on the paths between units, the whole chip was also laid out once,
@@ -179,10 +185,10 @@ stopped after 12 minutes without an answer, so that layout is not proved
 equal to the RTL.
 
 The two large units need many hold buffers (7,105 in the back end and
-11,867 in the fetch unit), because the 50 ps clock uncertainty holds for hold
+12,417 in the fetch unit), because the 50 ps clock uncertainty holds for hold
 and removal checks as well as for setup. These buffers take both units past
 40,000 cells after layout, although both are under it as synthesized (34,368
-cells in the back end's netlist and 32,186 in the fetch unit's).
+cells in the back end's netlist and 31,855 in the fetch unit's).
 
 The equivalence proofs of the fetch unit and the back end treat an unknown
 value of the RTL (a constant ``'x`` or an index past the end of an array) as
