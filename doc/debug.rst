@@ -68,6 +68,19 @@ resume is taken in 101, ``dbg_halted_o`` falls and ``dbg_running_o`` rises in
 102, the instruction at ``dpc`` issues in 105 and commits in 108. A halt
 request that is still high after the resume halts the hart again.
 
+A slave write into ITCM makes the hart refetch while it is halted too, in the
+first unfrozen cycle after the write's slot, and a resume is held back in that
+refetch cycle as a halt is. A resume that would be taken there is taken in the
+next unfrozen cycle instead. This holds in slot mode and in strict mode, for
+the write slot of every beat, whether all of its strobes are set or only some.
+The read slot of a partial beat writes nothing and holds nothing back. The
+debug module must keep the request high until it sees ``dbg_running_o``, so
+that a resume held back in this way is still requested in the next cycle.
+
+For example, with the hart halted, a slave write lands in slot cycle 200 and
+the debug module raises ``dbg_resume_req_i`` in 200. Cycle 201 is the refetch
+cycle, so the resume is taken in 202 and ``dbg_halted_o`` falls in 203.
+
 Single step
 -----------
 

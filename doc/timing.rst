@@ -230,7 +230,7 @@ refetch, as when the slot is cycle 1 of an entry and the take comes in cycle
 included, those in EX and MEM are dropped, ``mepc`` is the pc after the
 commits, and the handler issues seven cycles after the take. The write and
 the flush stay as made. A debug halt due in that cycle is taken in the cycle
-after it.
+after it, and so is a resume (*Debug*, section *Resume*).
 
 An ``mret`` in WB in that cycle is dropped with the rest and does not chain,
 even when the controller offers a chain, because a chain is the commit of the
