@@ -122,12 +122,15 @@ module ams_itcm
       odd_addr   = fetch_req_i.odd_addr;
       odd_wdata  = word_req.wdata;
     end else begin
+      // Each write enable is qualified by its own bank, although the macros
+      // ignore it without their enable, so that the two late nets stay apart
+      // and each drives half the macros.
       even_en    = word_gnt && !word_odd;
-      even_we    = word_req.we;
+      even_we    = word_req.we && !word_odd;
       even_addr  = word_bank_addr;
       even_wdata = word_req.wdata;
       odd_en     = word_gnt && word_odd;
-      odd_we     = word_req.we;
+      odd_we     = word_req.we && word_odd;
       odd_addr   = word_bank_addr;
       odd_wdata  = word_req.wdata;
     end
