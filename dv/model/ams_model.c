@@ -2521,9 +2521,16 @@ int ams_model_debug_resume(unsigned cycle) {
     return -1;
   }
 
+  /* A slave write's refetch cycle holds the resume back as it does a halt.
+     Writes up to the resume cycle land while the hart is still halted. */
+  int64_t r = (int64_t)cycle + 1;
+  for (;;) {
+    slave_writes_before(r + 1);
+    if (unfrozen_from(r) == r && !slave_refetch_cycle(r)) break;
+    r++;
+  }
+
   /* The restart at dpc is a WB redirect anchored in the resume cycle */
-  slave_writes_before((int64_t)cycle + 2);
-  int64_t r = unfrozen_from((int64_t)cycle + 1);
   int64_t hart = hart_at(r);
   m->halted = 0;
   m->priv = m->dcsr & DCSR_PRV;
