@@ -382,13 +382,15 @@ runs every program below on fixed seeds, starting from a random state.
    * - debug halt, resume, step, ``ebreak``, breakpoints, register access,
        have-reset, halts held back by an entry or an ``mret``, halts against
        stores, exceptions and a waiting ``wfi``, ``dcsr.prv``, interrupts
-       during steps, slot mode
+       during steps, slot mode, resumes held back by the refetch after a
+       slave write into ITCM (full and partial beats, strict and slot mode)
+       and not by a partial beat's read slot
      - ``debug_halt.S``, ``debug_step.S``, ``debug_step_irq.S``,
        ``debug_ebreak.S``, ``debug_trigger.S``, ``debug_havereset.S``,
        ``debug_holdback.S``, ``debug_stores.S``, ``debug_exception.S``,
-       ``debug_wfi.S``, ``debug_privilege.S``, ``debug_slots.S`` in
-       ``dv/tests/cases/debug/`` with the testbench's debug module model, and
-       ``dv/unit/debug/tb_debug.sv``
+       ``debug_wfi.S``, ``debug_privilege.S``, ``debug_slots.S``,
+       ``debug_resume_itcm.S`` in ``dv/tests/cases/debug/`` with the
+       testbench's debug module model, and ``dv/unit/debug/tb_debug.sv``
      - covered
    * - peripheral loads and stores: latencies, bus errors, misaligned
        accesses, AxPROT under U-mode and MPRV, wrong paths that never reach
