@@ -55,8 +55,8 @@ RANDOM_TRAFFIC_SEEDS = $(shell seq 1 24) 38 40 125 185 325 327 159 225 241 289
 
 # The mixed programs add controller writes from the thread, breakpoint
 # comparators and partial, two-word and data writes into ITCM. These seeds
-# failed on the design in a run over seeds 1 to 60.
-MIXED_TRAFFIC_SEEDS = 14 26 29 32
+# failed on the design in a run over seeds 1 to 120.
+MIXED_TRAFFIC_SEEDS = 14 26 29 32 66
 RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS)) \
                           $(addprefix mixed_traffic_,$(MIXED_TRAFFIC_SEEDS))
 
