@@ -2,7 +2,7 @@ Layout
 ======
 
 Amidships-MCU is placed and routed on ASAP7 with the OpenROAD flow scripts,
-from the netlist that synthesis writes. Synthesis gives 88,042 cells for the
+from the netlist that synthesis writes. Synthesis gives 90,284 cells for the
 whole chip, which is past the 40,000 cells that the specification allows for a
 layout in one piece, so we lay the chip out unit by unit. Every unit is
 synthesized on its own as the top module, with the same ``pnr/config.mk`` and
@@ -63,7 +63,7 @@ minimum stands for the fastest flop and wire on their side. Two maximum
 delays add up to more than the period, so a path from a chip input straight
 to a chip output cannot meet timing. The design has none. Such a path would
 miss by at least 550 ps, and the whole chip's worst path after synthesis
-misses by 22.7 ps.
+meets timing with 198.7 ps to spare.
 
 The interrupt lines are asynchronous, and each passes through a two-flop
 synchronizer in the interrupt controller. They still carry the chip budget,
@@ -119,13 +119,14 @@ known in every cycle from the second cycle of reset on.
 Results
 -------
 
-The figures below were measured by ``make pnr`` on commit 12e4261, and those
-of the fetch unit on commit 65a19a0, which holds the fetch RTL of f56af4c
-(the next state built for each issue count) and the same constraints and
-layout scripts as 12e4261. The slave port's RTL has changed since 12e4261
-(WRAP bursts of other lengths run as INCR, 7638009), and its row has not been
-measured again. Slack is in picoseconds, at 2.5 ns, and includes the
-recovery and removal checks of the reset pins. Cells are standard cells
+The figures below were measured by ``make pnr`` on commit 12e4261, those of
+the fetch unit on commit 65a19a0, and those of the ITCM and the slave port on
+commit 0eee598. Commit 65a19a0 holds the fetch RTL of f56af4c (the next state
+built for each issue count). Commit 0eee598 holds the slave port's RTL of
+7638009 (WRAP bursts of other lengths run as INCR) and the ITCM with each
+bank's write enable qualified by its bank. Both have the same constraints and
+layout scripts as 12e4261. Slack is in picoseconds, at 2.5 ns, and includes
+the recovery and removal checks of the reset pins. Cells are standard cells
 after layout (tie cells and the buffers of timing repair included, fillers
 and taps left out), with their area.
 
@@ -136,9 +137,9 @@ unit                   cells  area um2  macros    nets  unrouted    DRC  equival
 ``ams_backend``       45,972     5,812       0  47,609         0      0  proved
 ``ams_irq``            5,731       751       0   5,848         0      0  proved
 ``ams_pmp``            3,339       350       0   3,982         0      0  proved
-``ams_itcm``           3,665       377       8   4,507         0      0  proved
+``ams_itcm``           3,824       389       8   4,666         0      0  proved
 ``ams_dtcm``           2,436       260       4   2,933         0      0  proved
-``ams_axi_slave``      6,919       863       0   7,480         0      0  proved
+``ams_axi_slave``      7,028       871       0   7,589         0      0  proved
 ``ams_axi_master``     1,093       119       0   1,209         0      0  proved
 ``ams_reset_ctrl``        31       3.7       0      34         0      0  proved
 ``ams_slot_counter``      42       4.8       0      47         0      0  proved
@@ -151,9 +152,9 @@ unit                    WC setup    WC hold    BC setup    BC hold
 ``ams_backend``            +79.1      +56.0      +138.5      +17.9
 ``ams_irq``               +581.1      +45.1      +772.9      +17.6
 ``ams_pmp``               +374.6     +337.9      +668.4     +269.7
-``ams_itcm``              +617.4      +34.0      +787.9      +20.2
+``ams_itcm``              +647.4      +56.9      +802.7      +20.5
 ``ams_dtcm``              +608.6      +46.7      +781.2      +19.1
-``ams_axi_slave``         +124.8      +39.0      +163.1      +18.5
+``ams_axi_slave``         +125.2      +32.0      +163.3      +17.8
 ``ams_axi_master``         +83.9      +40.6      +142.3      +19.9
 ``ams_reset_ctrl``       +1416.3     +102.0     +1570.8      +20.9
 ``ams_slot_counter``      +828.7      +38.6      +892.0      +21.6
@@ -170,10 +171,17 @@ the synthesis inside ``make pnr`` (the same as ``make synth``). At 66ece46
 and at 12e4261, which holds the same RTL, it missed by 29.3 ps, on a path
 from the fetch queue's head pointer through issue back to the queue's
 entries. On 65a19a0, with the new fetch queue, that path is no longer among
-the five worst, and the chip misses by 22.7 ps on a path from the BTIC's fill
-count to the row register of both ITCM banks (``read_row_q``). The gate-level
-run of the netlist of 65a19a0 passes: ``muldiv.S`` writes 1 to ``tohost`` in
-cycle 7959, and no control output is ever unknown.
+the five worst, and the chip missed by 22.7 ps on a path from the BTIC's fill
+count to the row register of both ITCM banks (``read_row_q``). On 0eee598,
+where each ITCM bank's write enable is qualified by its bank, the chip meets
+2.5 ns with 198.7 ps to spare. Its worst path runs from the BTIC's fill count
+to the data register of the ITCM's scrubber (``data_q``), and the next ones
+from ``s_axi_awvalid_i`` to the slave port's burst register (``burst_q``).
+The netlist has 2,242 more cells than on 65a19a0, and paths far from the ITCM
+came out faster too. The load-store unit's held word (``mem_held_word_q``),
+which met by 48.7 ps on 65a19a0, is no longer among the five worst. The
+gate-level run of the netlist of 0eee598 passes: ``muldiv.S`` writes 1 to
+``tohost`` in cycle 7959, and no control output is ever unknown.
 
 As a check on the paths between units, the whole chip was also laid out once,
 from the same configuration and constraints (``make pnr PNR_UNITS=ams_top``
