@@ -19,6 +19,7 @@ module ams_btic_checker
     input logic                            lookup_hit_o,
     input logic                            fill_free_o,
     input btic_notice_t                    notice_i,
+    input logic                            slave_flush_i,
     input logic                            flush_any,
     input logic                            open_now,
     input logic                            retire_write,
@@ -80,10 +81,25 @@ module ams_btic_checker
   one_source_per_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones({entry_hit, fill_hit}) <= 1);
 
-  // Fills commit in program order
+  // Fills commit in program order. The check skips the first unfrozen cycle
+  // after a slave write into ITCM, because a transfer that waited in WB across
+  // the write (behind a peripheral access, or ahead of an interrupt take)
+  // commits there after the write's flush has dropped its fill.
+  logic slave_flushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slave_flushed_q <= 1'b0;
+    end else if (slave_flush_i) begin
+      slave_flushed_q <= 1'b1;
+    end else if (en_i) begin
+      slave_flushed_q <= 1'b0;
+    end
+  end
+
   commit_finds_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    en_i && notice_i.commit |-> committed_count < fill_count_q);
+    en_i && notice_i.commit && !slave_flushed_q |-> committed_count < fill_count_q);
 
   logic committed_prefix;
 
