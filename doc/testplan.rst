@@ -682,7 +682,8 @@ any run, and later draws only add rows. The table holds its first 30 rows.
 When formatting or a split of a module moves a drawn line, its row keeps the
 same fault and is pointed at the same text in its new place (M018 was
 re-indented by the Verible format, M004 moved when IF1 left ``ams_fetch`` for
-a module of its own, M005 moved within ``ams_backend`` when its stages
+a module of its own and again when IF3's room was built for each issue count,
+M005 moved within ``ams_backend`` when its stages
 were split into modules of their own, and M006, M024, M025 and M007 moved
 with edits above them). M007's own line was rewritten when the reads of
 partial ITCM beats were made to wait for a slot, from
