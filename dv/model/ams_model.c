@@ -1064,15 +1064,20 @@ static int btic_access(uint32_t target) {
   return 0;
 }
 
+/* Put back what the entry and the pointer held before the last miss */
+static void btic_fill_drop(void) {
+  if (!m->fill_pending) return;
+  m->fill_pending = 0;
+  m->btic[m->fill_entry] = m->fill_old;
+  m->btic_pointer = m->fill_old_pointer;
+}
+
 /* A redirect that does not flush the transfer, or a slave flush, in real
    cycle `redirect` ends the stream of the last miss. Its fill counts only if
    the target issued (in hart cycle `issue`) before that cycle. */
 static void btic_fill_end(int64_t redirect, int64_t issue) {
-  if (!m->fill_pending) return;
-  m->fill_pending = 0;
-  if (redirect > real_cycle(issue)) return;
-  m->btic[m->fill_entry] = m->fill_old;
-  m->btic_pointer = m->fill_old_pointer;
+  if (m->fill_pending && redirect > real_cycle(issue)) m->fill_pending = 0;
+  btic_fill_drop();
 }
 
 /* ------------------------------------------------------------------------ */
@@ -2890,6 +2895,11 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   int btic_hit = 0;
   if (out.btic_flush) btic_flush();
   if (!out.trap && out.btic_lookup) btic_hit = btic_access(out.next_pc);
+
+  /* A transfer paired behind a peripheral access that waited through a
+     slave write commits after that write's flush, and its target issues
+     only after the refetch, so its miss leaves the table as it was */
+  if (slave_deferred || m->refetch_after_partner) btic_fill_drop();
 
   /* Counters: events of this WB cycle are seen from the next one on */
   if (!out.trap) {
