@@ -527,6 +527,10 @@ program                     what it shows
                             bursts
 ``dma_itcm_periph``         writes during peripheral waits, in strict and slot mode, whose
                             refetch leaves after the access commits
+``dma_itcm_periph_btic``    writes during the wait of a peripheral load with a missing
+                            ``jal`` paired behind it, whose fill the flush drops: the next
+                            call misses and the next fill takes the victim the ``jal``
+                            would have taken, in strict and slot mode
 ``dma_itcm_partial``        partial-strobe writes, whose read slot freezes and flushes
                             nothing, into a function the hart keeps calling and into a word
                             with a double error, which is refused after its read
