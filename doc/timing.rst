@@ -282,7 +282,13 @@ and the take still happens in cycle 2.
 MEM or WB. It waits in WB until the controller signals a source that is
 pending and enabled in ``mirqen``, whatever its priority. That signal has the
 latency of the request, so it is seen in cycle 2, and ``wfi`` commits then. If the interrupt can be taken, it is taken in that
-cycle as above. Otherwise ``wfi`` is a WB redirect to the next instruction. An ``mret`` that finds a source above both the level
+cycle as above. Otherwise ``wfi`` is a WB redirect to the next instruction.
+The take holds a slot in its own cycle as any take does, also when that slot
+belongs to a waiting slave write into ITCM. The ``wfi`` then commits in ``w``
+and the write moves to ``w+8``, where it drops the handler's first
+instruction (issued in ``w+7``). The handler then issues again in ``w+12``
+when no other cycle is frozen.
+An ``mret`` that finds a source above both the level
 it returns to and the threshold, while it would return with interrupts
 enabled, chains straight into that handler: the ``mret`` commits in WB cycle
 ``w``, ``mepc`` and the saved level stay, and the new handler issues in
