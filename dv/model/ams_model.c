@@ -2727,10 +2727,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       }
     } else if (m->irq_present && !m->stepping) {
       int64_t from = wb_first > m->irq_checked + 1 ? wb_first : m->irq_checked + 1;
-      int64_t take_last = wb_real;
-      if (slave_at >= 0 && slave_at < take_last) take_last = slave_at;
-      if (halt_at >= 0 && halt_at - 1 < take_last) take_last = halt_at - 1;
-      if (is_wfi(&in) && m->priv == PRIV_M) {
+      int wfi = is_wfi(&in) && m->priv == PRIV_M;
+      if (wfi) {
         /* A halt while the wfi waits lets it commit (a model choice) */
         wb_real = irq_wfi_commit(wb_first, halt_at);
         if (wb_real < 0) {
@@ -2738,6 +2736,14 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
           return -3;
         }
         wb = hart_at(wb_real);
+      }
+
+      /* Bound the take by the wfi's real commit, not its first WB cycle, so
+         that a take ending the wait holds a write slot in that cycle */
+      int64_t take_last = wb_real;
+      if (slave_at >= 0 && slave_at < take_last) take_last = slave_at;
+      if (halt_at >= 0 && halt_at - 1 < take_last) take_last = halt_at - 1;
+      if (wfi) {
         take_now = wb_real <= take_last && irq_take_at(wb_real, &source);
       } else if (is_mret(&in) && m->priv == PRIV_M) {
         uint32_t mpp = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
