@@ -589,6 +589,11 @@ program                   what it shows
 ``irq_wfi_slot``          ``wfi`` in slot mode: a wake in a slot cycle commits the ``wfi``
                           one cycle later, a take from a waiting ``wfi`` holds the slot
                           off, both at every phase of the slot counter
+``irq_wfi_write_slot``    a take that ends a waiting ``wfi`` in the slot of a slave write
+                          into ITCM (full beats, a partial beat's write slot and its read
+                          slot in strict mode, full beats in slot mode) commits the
+                          ``wfi`` there and moves the slot to ``w+8``, on four seeds at
+                          random phases
 ``irq_vector_double``     a double error in a vector table entry gives an instruction
                           access fault with the entry's address
 ``irq_slot_hold``         slot mode during 16 entries and 16 chains that put the take and
