@@ -49,13 +49,15 @@ $(SW_BUILD)/%.dis: $(SW_BUILD)/%.elf
 # DMA traffic, the arbiter mode, peripheral latencies and errors and debug
 # halts and steps, which go on the program's tb-args line. Seeds 38 and 40
 # are the two of a wider run over seeds 25 to 48 that failed. Of a run over
-# seeds 41 to 400, seeds 125, 185, 325 and 327 failed on the design, and 159,
-# 225, 241 and 289 raise the cover counts the most.
+# seeds 41 to 400, seeds 125, 185, 325 and 327 request a resume in the slot of
+# a slave write into ITCM, and 159, 225, 241 and 289 raise the cover counts
+# the most.
 RANDOM_TRAFFIC_SEEDS = $(shell seq 1 24) 38 40 125 185 325 327 159 225 241 289
 
 # The mixed programs add controller writes from the thread, breakpoint
 # comparators and partial, two-word and data writes into ITCM. These seeds
-# failed on the design in a run over seeds 1 to 120.
+# are the ones of a run over seeds 1 to 120 that failed at first: resumes in
+# a write slot, a BTIC fill notice after a write slot and a wfi woken in one.
 MIXED_TRAFFIC_SEEDS = 14 26 29 32 66
 RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS)) \
                           $(addprefix mixed_traffic_,$(MIXED_TRAFFIC_SEEDS))
