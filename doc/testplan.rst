@@ -415,9 +415,9 @@ runs every program below on fixed seeds, starting from a random state.
        both arbiter modes, slave writes into ITCM while the hart runs,
        peripheral latencies and errors, and debug halts, steps and resumes,
        all at once
-     - ``random_traffic_1`` to ``random_traffic_24``, ``_38`` and ``_40``
-       from ``dv/scripts/gen_random.py --traffic``, with ``make random-cover``
-       counting what the set reached
+     - the ``random_traffic_N`` and ``mixed_traffic_N`` programs from
+       ``dv/scripts/gen_random.py --traffic`` (and ``--mixed``), with
+       ``make random-cover`` counting what the set reached
      - covered
 
 Top-level cover points:

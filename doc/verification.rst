@@ -629,11 +629,12 @@ and out-of-map accesses and BTIC locks. ``test-top`` runs them in the
 testbench, ``make model-random`` on the model and ``make qemu-check-random``
 the fault-free ones on QEMU.
 
-The programs ``random_traffic_1`` to ``random_traffic_24``, ``_38`` and
-``_40`` (``RANDOM_TRAFFIC_SEEDS`` in ``dv/sw/sw.mk``) run the same kind of
-code with everything around the hart busy at once. Seeds 38 and 40 are the
-two that failed in a wider run over seeds 25 to 48, and they stay in the
-set. The generator's ``--traffic``
+The programs ``random_traffic_N`` (``RANDOM_TRAFFIC_SEEDS`` in
+``dv/sw/sw.mk``) run the same kind of code with everything around the hart
+busy at once. The set holds seeds 1 to 24 and the seeds of wider runs that
+failed at first or that raised the cover counts the most (38 and 40 of a run
+over 25 to 48, and 125, 159, 185, 225, 241, 289, 325 and 327 of a run over
+41 to 400). The generator's ``--traffic``
 option draws the following from the seed and writes it on the program's
 ``tb-args`` line, so the testbench models run it and the model is told of it
 like for any directed program:
@@ -677,6 +678,15 @@ debug                       three seeds in four halt the hart at a random cycle 
                             registers and CSRs through the port, and step one to four
                             instructions
 ==========================  ===========================================================
+
+With ``--mixed`` as well, a second draw from the seed adds writes of the
+controller's enable, pending, priority and trigger registers from the thread,
+a ``wfi`` inside stretches with interrupts masked, breakpoint comparators with
+the exception action set by the thread and one with the debug action set by
+the debug script, and partial, two-word and ITCM data writes by the slave
+port. The programs ``mixed_traffic_N`` (``MIXED_TRAFFIC_SEEDS``) are the seeds
+of a run over 1 to 120 that failed at first. The plain programs of every seed
+are the same with or without ``--mixed``.
 
 Every program ends with a loop on ``mcycle`` until the drawn end cycle, which
 lies after the last line change and after the latest the debug script can
