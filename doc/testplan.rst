@@ -368,7 +368,7 @@ runs every program below on fixed seeds, starting from a random state.
        slots held off during entries, DMA traffic during entries
      - ``irq_latency.S``, ``irq_priority.S``, ``irq_nesting.S``,
        ``irq_chain.S``, ``irq_wfi.S``, ``irq_wfi_slot.S``,
-       ``irq_edge_level.S``, ``irq_enable_write.S``, ``irq_vector_double.S``,
+       ``irq_wfi_write_slot.S``, ``irq_edge_level.S``, ``irq_enable_write.S``, ``irq_vector_double.S``,
        ``irq_divide.S``, ``irq_exception.S``, ``irq_ecall_level.S``,
        ``irq_mispredict.S``, ``irq_mip.S``, ``irq_slot_hold.S``,
        ``irq_dma_strict.S`` in ``dv/tests/cases/irq/``

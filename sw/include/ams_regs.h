@@ -2,6 +2,10 @@
 #ifndef AMS_REGS_H
 #define AMS_REGS_H
 
+/* Release of the block that this header describes */
+#define AMS_VERSION_MAJOR      1u
+#define AMS_VERSION_MINOR      0u
+
 /* Address map */
 #define AMS_ITCM_BASE          0x80000000u
 #define AMS_ITCM_SIZE          0x00010000u
