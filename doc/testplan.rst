@@ -368,10 +368,12 @@ runs every program below on fixed seeds, starting from a random state.
        slots held off during entries, DMA traffic during entries
      - ``irq_latency.S``, ``irq_priority.S``, ``irq_nesting.S``,
        ``irq_chain.S``, ``irq_wfi.S``, ``irq_wfi_slot.S``,
-       ``irq_wfi_write_slot.S``, ``irq_edge_level.S``, ``irq_enable_write.S``, ``irq_vector_double.S``,
+       ``irq_edge_level.S``, ``irq_enable_write.S``, ``irq_vector_double.S``,
        ``irq_divide.S``, ``irq_exception.S``, ``irq_ecall_level.S``,
        ``irq_mispredict.S``, ``irq_mip.S``, ``irq_slot_hold.S``,
-       ``irq_dma_strict.S`` in ``dv/tests/cases/irq/``
+       ``irq_dma_strict.S`` in ``dv/tests/cases/irq/``, and
+       ``dma_itcm_wfi.S`` in ``dv/tests/cases/dma/`` for a ``wfi`` woken in
+       the slot of a slave write into ITCM
      - covered
    * - PMP checks on fetch (IF2 and BTIC hits), loads and stores, locks and
        MPRV, misaligned accesses to refused words

@@ -534,6 +534,11 @@ program                     what it shows
 ``dma_itcm_partial``        partial-strobe writes, whose read slot freezes and flushes
                             nothing, into a function the hart keeps calling and into a word
                             with a double error, which is refused after its read
+``dma_itcm_wfi``            a take that ends a waiting ``wfi`` in the slot of a slave write
+                            into ITCM (full beats, a partial beat's write slot and its read
+                            slot in strict mode, full beats in slot mode) commits the
+                            ``wfi`` there and moves the slot to ``w+8``, on four seeds at
+                            random phases
 ``dma_itcm_irqcsr``,        a write to ``mirqthresh`` or ``mirqen`` in WB from two cycles
 ``dma_itcm_irqcsr_slot``    before a write's slot to two after it, with a higher source
                             requested from the cycle after the slot. A write that sits in WB
@@ -589,11 +594,6 @@ program                   what it shows
 ``irq_wfi_slot``          ``wfi`` in slot mode: a wake in a slot cycle commits the ``wfi``
                           one cycle later, a take from a waiting ``wfi`` holds the slot
                           off, both at every phase of the slot counter
-``irq_wfi_write_slot``    a take that ends a waiting ``wfi`` in the slot of a slave write
-                          into ITCM (full beats, a partial beat's write slot and its read
-                          slot in strict mode, full beats in slot mode) commits the
-                          ``wfi`` there and moves the slot to ``w+8``, on four seeds at
-                          random phases
 ``irq_vector_double``     a double error in a vector table entry gives an instruction
                           access fault with the entry's address
 ``irq_slot_hold``         slot mode during 16 entries and 16 chains that put the take and
