@@ -590,7 +590,7 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        address, cause 3), ``debug_access_core_reset.S`` (a read answered just
        before the reset, one held through it answered in cycle 1 with an
        error), ``debug_access_dropped.S`` (no done for a read whose done
-       would fall in the reset), ``irq_core_reset_held.S``
+       would fall in the reset), ``core_reset_irq_held.S``
    * - ``rst_ni`` alone in the middle of traffic
      - ``system_reset_mid_program.S``, ``system_reset_during_init.S``,
        ``dma_system_reset.S``, ``periph_system_reset_load.S`` and

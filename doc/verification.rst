@@ -346,6 +346,9 @@ program                         what it shows
                                 testbench cycles after the release
 ``hart_id``                     ``hart_id_i`` is sampled at the hart start and again after a
                                 core reset
+``core_reset_irq_held``         two interrupt lines held high through a core reset are
+                                pending level sources from cycle 1, the one switched to edge
+                                mode waits for a new rise, and the rerun finds both high again
 ==============================  ============================================================
 
 After a core reset the hart fetches in cycle 0, one edge after its reset is
@@ -603,9 +606,6 @@ program                   what it shows
 ``irq_dma_strict``        entries and chains under DMA traffic in strict mode with errors
                           and DECERR bursts, on three seeds; every entry reads ``mcycle``
                           exactly 14 cycles after its line change
-``irq_core_reset_held``   two lines held high through a core reset are pending level
-                          sources from cycle 1, the one switched to edge mode waits for
-                          a new rise, and the rerun finds both high again
 ========================  ==================================================================
 
 PMP programs (``dv/tests/cases/pmp/``)

@@ -6,7 +6,7 @@
 // both lines high again.
 // tb-args: +irq_hold=5,6 +irq=400:6:0,420:6:1 +core_reset_at=200
 // tb-seeds: 1 2
-#include "irq.h"
+#include "../irq/irq.h"
 
 #define LOG_COUNT 0
 #define LOG_ID 4
