@@ -750,33 +750,29 @@ not fail the target, and a listed program that passes is pointed out.
 Results
 -------
 
-Measured with the design as committed together with this page (PMP checks
-and the interrupt controller wired in).
+Measured by ``.ci/run`` in a clean clone at the commit named in the README,
+with ``make ipc`` and ``make qemu-check`` run on the same design.
 
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           157 passed, 0 failed, measured before the model predicted
-                            slave writes into ITCM, with ``random_traffic_24``,
-                            ``_38`` and ``_40`` failing then as the model took an
-                            interrupt whose level line dropped during a peripheral
-                            wait and chained a stepped ``mret``. The model now
-                            passes these three
-random programs with        with ITCM writes while the hart runs and peripheral
-traffic                     accesses in slot mode in the draw, 22 of the 26 pass.
-                            ``random_traffic_2``, ``_9``, ``_14`` and ``_19`` fail
-                            as listed in ``dv/tb/known_failures.txt``, and ``_9``
-                            stops advancing until its time limit
-``make random-cover``       every floor met over the 26 programs with traffic:
-                            1224 interrupt entries, 572 tail chains (29 to a line
-                            that rose in the last four cycles), 40 nested entries,
-                            53 entries from U-mode, 67 from a waiting ``wfi``, 104
-                            ``wfi`` that waited, 250 threshold writes, 116 debug
-                            halts and 112 steps, 5295 DMA bursts, 12 programs in
-                            slot mode, 10 with ITCM DMA in reset and 11 with ITCM
-                            writes while the hart runs, 1142 peripheral accesses
-                            and 65 error responses. The failing runs count up to
-                            their stop
+``make test-top``           213 passed, 0 failed, no known failure. Among them are
+                            the 39 random programs with traffic (34
+                            ``random_traffic_N`` and 5 ``mixed_traffic_N``). A
+                            soak over seeds 41 to 400 of ``--traffic`` and 1 to
+                            120 of ``--mixed``, run outside CI, found four model
+                            faults, which are fixed, and three disagreements
+                            that the specification now settles. The seeds of the
+                            disagreements are in the set
+``make random-cover``       every floor met over the 39 programs with traffic:
+                            1984 interrupt entries, 930 tail chains (48 to a line
+                            that rose just before), 104 nested entries, 87 entries
+                            from U-mode, 109 from a waiting ``wfi``, 176 ``wfi``
+                            that waited, 365 threshold writes, 190 debug halts
+                            and 194 steps, 8541 DMA bursts, 21 programs in slot
+                            mode, 19 with ITCM DMA in reset and 22 with ITCM
+                            writes while the hart runs, 2123 peripheral accesses
+                            and 129 error responses
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
                             misses and 19 mispredicts or ``jalr``
@@ -788,23 +784,18 @@ traffic                     accesses in slot mode in the draw, 22 of the 26 pass
 ``model-random``
 ``make qemu-check``,        every program agrees with QEMU up to its end or to
 ``qemu-check-random``       the first transfer that depends on a value QEMU
-                            implements differently, the four PMP programs in it
-                            to their end
-``make test-csr``           passes on three seeds and from a random initial state
-``make tb-verilator``       builds, and ``alu_pairs``, ``csr_rules``,
-                            ``btic_tag_read``, ``irq_ecall_level``,
-                            ``irq_slot_hold``, ``irq_wfi_slot`` and ``pmp_exec``
-                            pass in it
+                            implements differently, the PMP programs other than
+                            ``pmp_misaligned`` to their end
+unit tests                  all 12 pass (decoder, fetch, issue, load-store unit,
+                            CSR file, multiply and divide, TCM, slave, master,
+                            interrupt controller, PMP, debug)
 ==========================  ======================================================
 
-No top-level program runs debug, which ``make test-debug`` covers on its own.
-
-The model and the design disagree nowhere in these runs. The interrupt
-programs were checked against the model in both directions: a model that
-lets no take or chain happen in a slot cycle fails ``irq_slot_hold`` with a
-commit one cycle off, and a model that does not save the level on an
-exception fails ``irq_ecall_level``: it expects ``mirqlevel`` 0x05 in the
-ecall handler and 0x00 after its ``mret``, where the design reads 0x55.
+Every disagreement between the model and the design found this way was
+settled by the specification. Where the specification was silent, the rule
+was written into it first (for example a resume or a ``wfi`` wake that meets
+the slot of a slave write into ITCM), and then the model or the design was
+changed to follow it.
 
 Coverage
 --------
