@@ -281,10 +281,12 @@ Second review
 Later findings
 --------------
 
-The first row was found by the fetch unit testbench. The others come from a
-third review, of the rules for BTIC short fills and for slave writes into
+The first row was found by the fetch unit testbench. DR-19 to DR-25 come from
+a third review, of the rules for BTIC short fills and for slave writes into
 ITCM while the hart runs, by a reviewer who had only the requirements, the
-plan and the specification pages.
+plan and the specification pages. DR-26 to DR-31 come from a review of the
+interface page by a verification engineer who read only the documents, and
+from random programs with traffic run over several hundred seeds.
 
 .. list-table::
    :header-rows: 1
@@ -378,4 +380,62 @@ plan and the specification pages.
      - low
      - Both pages were corrected.
      - none needed
-
+   * - DR-26
+     - An ``mret`` or a write to a controller CSR sits in WB in the first
+       unfrozen cycle after a slave write's slot, while an interrupt
+       qualifies. The pages did not say whether the refetch drops it, whether
+       it chains and whether it still keeps a take out of that cycle.
+     - medium
+     - Both are dropped by the refetch, the ``mret`` does not chain there,
+       and both keep the take out of that cycle, as the hardware did. The
+       model took the interrupt there and was corrected.
+     - ``dma_itcm_mret_chain*.S``, ``dma_itcm_irqcsr*.S``
+   * - DR-27
+     - A debug resume is requested in the slot of a slave write into ITCM
+       while the hart is halted. The hart refetches in the next cycle, and
+       the pages said only that a resume is taken in the next unfrozen cycle.
+     - medium
+     - The refetch cycle holds the resume back as it holds a halt, and the
+       debug module keeps its request until ``dbg_running_o``. The model was
+       corrected to the hardware's rule.
+     - ``debug_resume_itcm.S``, ``random_traffic_125``, ``_185``, ``_325``,
+       ``_327``, ``mixed_traffic_14``, ``_26``, ``_29``
+   * - DR-28
+     - A take ends a waiting ``wfi`` in the cycle that a waiting slave write
+       into ITCM would use as its slot. The pages did not say which comes
+       first.
+     - medium
+     - The take holds the slot, the ``wfi`` commits in the take cycle and
+       the write lands in ``w+8``, where it drops the handler's first
+       instruction. The model took the interrupt a cycle late and was
+       corrected.
+     - ``dma_itcm_wfi.S``, ``mixed_traffic_66``
+   * - DR-29
+     - A transfer that missed the BTIC is paired behind a peripheral access
+       whose wait a slave write into ITCM interrupts. Its fill is flushed by
+       the write, yet it commits after the response. The BTIC checker
+       expected the fill at the commit and the model kept the entry.
+     - medium
+     - The fill stays dropped, the table and the round-robin pointer stay as
+       they were, and the checker skips the commit notice of that cycle.
+     - ``dma_itcm_periph_btic.S``, ``mixed_traffic_32``
+   * - DR-30
+     - A WRAP burst of a length other than 2, 4, 8 or 16 beats reaches the
+       slave port. It walked a broken address mask.
+     - medium
+     - Such a burst runs as INCR, and every beat is answered.
+     - ``dv/unit/slave`` (illegal lengths and unaligned starts)
+   * - DR-31
+     - The pages disagreed on the cycle of ``ecc_uncorrectable_o`` (the
+       trap cycle or one later, and ``w+3`` or ``w+4`` for a bad vector
+       entry), and left open what a core reset does to a held debug request,
+       a register access and an interrupt line held high.
+     - low
+     - The pulse comes one cycle after the back end's trap cycle (``w+1``,
+       ``w+4`` for a vector entry). A held halt request halts the hart in
+       cycle 0 with ``dpc`` at the boot address, a caught register access
+       gets no done, and the synchronizers of the interrupt lines reset with
+       the hart.
+     - ``dv/tb/ams_tb_error_port.sv`` in every program,
+       ``debug_halt_from_reset.S``, ``debug_access_core_reset.S``,
+       ``debug_access_dropped.S``, ``core_reset_irq_held.S``
