@@ -22,6 +22,7 @@ parameter              default  proofs  meaning
 ``FETCH_QUEUE_DEPTH``  4        2       fetch queue depth in packets
 ``NUM_IRQ``            64       8       interrupt sources, a multiple of 8
 ``S_AXI_ID_W``         4                ID width of the slave port
+``LOCKSTEP``           1                1 builds the checker hart and the lockstep unit
 =====================  =======  ======  =================================================
 
 Ports
@@ -202,6 +203,23 @@ port                      dir    width  meaning                                 
                                         TCM error causes a trap, or turns an interrupt
                                         entry into an instruction access fault
 ========================  =====  =====  =====================================================  ========
+
+Lockstep
+~~~~~~~~
+
+These ports serve the chip's safety controller, which runs on ``clk_i``. The
+section *Delayed lockstep* below gives the behaviour.
+
+=========================  =====  =====  ================================================  ========
+port                       dir    width  meaning                                           in reset
+=========================  =====  =====  ================================================  ========
+``lockstep_error_o``       out    1      the two harts have differed since the last        0
+                                         clear
+``lockstep_groups_o``      out    8      the groups that differed since the last clear     0
+``lockstep_clear_i``       in     1      clears the error and the groups
+``lockstep_test_i``        in     1      comparator self-test, a level
+``lockstep_test_fail_o``   out    1      the last self-test failed                         0
+=========================  =====  =====  ================================================  ========
 
 Clock and resets
 ----------------
@@ -1074,12 +1092,175 @@ review*). All five are built.
    redirect anchored at that slot cycle. The cost is then fixed by the slot
    counter (*Timing*, section *Slave writes into ITCM*).
 
+Delayed lockstep
+----------------
+
+With ``LOCKSTEP`` at 1 the block holds a second copy of the hart, the checker
+hart, which runs the same program two cycles behind the main hart and drives
+nothing. Every input of the main hart reaches the checker hart through a
+two-flop delay line, and the checker hart's reset is the main hart's reset
+delayed by the same two flops. Every compared output of the main hart is
+compared with the checker hart's output two cycles later. The hart keeps
+running after a difference, and the safety controller decides what to do.
+
+The comparison covers the hart: fetch, BTIC, back end, CSRs, PMP, interrupt
+controller and debug. The TCM arrays, both TCM arbiters with their
+initializers, scrubbers and captures, the slave port, the master port, the
+reset control, the slot counter, the interrupt synchronizers and the
+lockstep unit itself are outside it.
+
+Groups
+~~~~~~
+
+The compared outputs form eight groups, one bit of ``lockstep_groups_o``
+each. The names are those of the hart's ports (*Simulation model*). A bit in
+the third column is compared in every cycle. A field in the fourth column is
+compared only in a cycle in which the condition holds on the main hart's
+output of that cycle.
+
+===  ==========  ========================================  ==================================================
+bit  group       always compared                           compared when
+===  ==========  ========================================  ==================================================
+0    fetch       ``itcm_fetch_req_o``: ``req``,            ``even_addr`` when ``req`` and ``even_en``,
+                 ``even_en``, ``odd_en``                   ``odd_addr`` when ``req`` and ``odd_en``
+1    ITCM data   ``itcm_data_req_o``: ``req``, ``we``      ``addr`` when ``req``, ``wdata`` when ``req`` and
+                                                           ``we``
+2    DTCM data   ``dtcm_data_req_o``: ``req``, ``we``      as for ITCM data
+3    ECC         ``valid`` of ``itcm_fetch_even_ecc_o``,   ``uncorrectable``, ``addr``, ``syndrome`` and
+                 ``itcm_fetch_odd_ecc_o``,                 ``data`` of a report when its ``valid``
+                 ``itcm_data_ecc_o``, ``dtcm_data_ecc_o``
+4    peripheral  ``periph_req_o.valid``, ``periph_ack_o``  ``write``, ``addr``, ``size``, ``wstrb`` and
+                                                           ``priv_m`` when ``valid``, ``wdata`` when
+                                                           ``valid`` and ``write``
+5    debug       ``dbg_halted_o``, ``dbg_havereset_o``,    ``dbg_reg_rdata_o`` when ``dbg_reg_done_o``
+                 ``dbg_reg_done_o``, ``dbg_reg_error_o``
+6    status      ``sleep_o``, ``ecc_uncorrectable_o``,
+                 ``slot_hold_o``, ``arb_slot_mode_o``,
+                 ``itcm_capture_clear_o``,
+                 ``dtcm_capture_clear_o``
+7    register    ``regfile_we_o`` of both ports            ``regfile_waddr_o`` and ``regfile_wdata_o`` of a
+     file                                                  port when its ``regfile_we_o``
+===  ==========  ========================================  ==================================================
+
+The commit trace is not compared. It is a simulation model, and the
+register-file write ports carry what it would add.
+
+Detection
+~~~~~~~~~
+
+Let a compared bit of the main hart differ in cycle ``t`` from the same bit
+of the checker hart in cycle ``t + 2``. Then ``lockstep_error_o`` and the
+group's bit of ``lockstep_groups_o`` are high from cycle ``t + 4`` on. The
+main hart's output passes three flops and the checker hart's one, and the
+compare result of each group is registered into its flag. The error and the
+flags never rise without such a difference, or a self-test compare.
+
+Both stay high until a clear or ``rst_ni``. A clear sampled high at the edge
+that ends cycle ``c`` empties them in cycle ``c + 1``, except that a
+difference whose flags would rise at that edge still sets them: the error
+and the groups of that difference are then high in cycle ``c + 1``, and the
+other groups are low. A clear wins only over older differences.
+
+Resets
+~~~~~~
+
+``rst_ni`` resets both harts, both delay lines, the flags, the error and
+the self-test at once. The compare starts with the outputs of the cycle that
+begins with the release of the synchronized system reset (edge 2 in the
+example of *System reset*), so the first flag could rise in the cycle that
+begins at edge 6. The main hart is still in reset then, and no reset of
+either kind raises a flag in a fault-free block.
+
+A core reset reaches the checker hart two cycles after the main hart, like
+every other input, so the two harts stay in step through it. It leaves the
+flags, the error and a running self-test alone. After an error the safety
+controller brings the harts back in step with a core reset, and then clears
+the error.
+
+Self-test
+~~~~~~~~~
+
+While the self-test runs, one bit of every group on the checker side is
+inverted before the compare, whatever the valid conditions say, and the
+inverted bit walks through the group's bits, one a cycle. A test compare sets
+the flags and the error like any other compare, so the whole path to
+``lockstep_error_o`` is exercised.
+
+Let ``lockstep_test_i`` be high from cycle ``s`` to cycle ``e`` (sampled at
+the edges that end those cycles). The test compares are made in cycles
+``s + 1`` to ``e + 1``. In test compare ``k`` (``k`` = 0 in cycle ``s + 1``)
+the inverted bit of a group of ``W`` bits is bit ``k mod W``, counted from
+bit 0 of the group. A bit whose valid condition does not hold is compared as
+zero on both sides before the inversion, so a test compare finds every group
+different in a fault-free block. The widest group has ``W_max`` = 348 bits
+(ECC), and the walk is complete with test compare ``W_max - 1``.
+
+``lockstep_test_fail_o`` falls in cycle ``s + 1``. It rises in cycle
+``s + k + 2`` if test compare ``k`` finds a group without a difference, and
+in cycle ``e + 2`` if the test ends before its walk completed. It then stays
+high until the next rising edge of ``lockstep_test_i`` or ``rst_ni``. A
+clear does not change it.
+
+The safety controller's procedure is:
+
+#. raise ``lockstep_test_i`` for at least ``W_max + 4`` cycles, and lower it;
+#. two cycles later expect ``lockstep_error_o`` high, every bit of
+   ``lockstep_groups_o`` high and ``lockstep_test_fail_o`` low;
+#. raise ``lockstep_clear_i`` for one cycle.
+
+A genuine difference during a test is not told apart from the test's own.
+
+Requests that meet in the lockstep unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests
+     - outcome
+   * - clear and a new difference at one edge
+     - The difference wins: its groups and the error are set, the others
+       are cleared.
+   * - clear during a self-test
+     - The flags are cleared at that edge and set again by the test compare
+       of the same edge, so the clear has no lasting effect.
+   * - self-test raised or lowered in the cycle of a difference
+     - The difference sets its flags as usual. A test compare and a
+       difference in one group give one flag, and a difference that cancels
+       the inverted bit makes the test fail.
+   * - core reset during a self-test, or with the error set
+     - No effect on the test, the flags or the error.
+   * - ``rst_ni`` during a self-test, or with the error set
+     - The test stops, and the flags, the error and ``lockstep_test_fail_o``
+       are cleared. A test request still high after the release starts a new
+       test.
+
+With ``LOCKSTEP`` at 0 neither the checker hart nor the lockstep unit is
+built. ``lockstep_error_o`` and ``lockstep_groups_o`` are driven low,
+``lockstep_clear_i`` is not used, and ``lockstep_test_fail_o`` is
+``lockstep_test_i`` delayed by one flop (low in reset), so a safety
+controller's start-up test fails on a block without a checker.
+
 Simulation model
 ----------------
 
 The points below exist only in simulation. They are part of the simulation
 model that testbenches use, not of the hardware, and synthesis never sees
 them.
+
+Harts
+~~~~~
+
+The main hart is ``dut.u_core`` and the checker hart, with ``LOCKSTEP`` at
+1, is ``dut.gen_lockstep.u_checker_core``. Both are instances of
+``ams_core``. The compared outputs of *Delayed lockstep* are ports of
+``ams_core`` with the names used there, of the types ``ams_pkg::itcm_fetch_req_t``,
+``ams_pkg::tcm_req_t``, ``ams_pkg::tcm_ecc_report_t`` and
+``ams_master_pkg::periph_req_t``. The register-file write ports are
+``regfile_we_o[1:0]``, ``regfile_waddr_o[1:0][4:0]`` and
+``regfile_wdata_o[1:0][31:0]``, one index for each write port of the
+register file, and a write of ``x0`` appears on them as any other.
 
 Commit trace
 ~~~~~~~~~~~~
