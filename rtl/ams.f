@@ -34,6 +34,7 @@ rtl/core/ams_csr_counters.sv
 rtl/core/ams_csr_pmp_regs.sv
 rtl/core/ams_csr.sv
 rtl/master/ams_master_pkg.sv
+rtl/lockstep/ams_lockstep_pkg.sv
 rtl/core/ams_backend_pkg.sv
 rtl/core/ams_issue.sv
 rtl/core/ams_ex_bypass.sv
