@@ -439,3 +439,65 @@ from random programs with traffic run over several hundred seeds.
      - ``dv/tb/ams_tb_error_port.sv`` in every program,
        ``debug_halt_from_reset.S``, ``debug_access_core_reset.S``,
        ``debug_access_dropped.S``, ``core_reset_irq_held.S``
+
+Delayed lockstep
+----------------
+
+The checker hart was reviewed before its design started by a reviewer who had
+only the requirements and the plan, and who looked for faults of every kind
+across the addition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LS-1
+     - A single upset in the checker hart or the lockstep unit sets the
+       error, which held until ``rst_ni``. A core reset brings the harts back
+       in step, but the error stays set, so a later real fault shows nothing,
+       and ``rst_ni`` would run the initializer again and wipe the firmware.
+     - high
+     - ``lockstep_clear_i`` clears the error and the groups, and a core reset
+       brings the harts back in step.
+     - to be named when the tests exist
+   * - LS-2
+     - Test compares did not set the error, so a stuck error flop or a stuck
+       test mask passed the self-test. A stuck walker passed after one bit a
+       group, and a block built without the checker passed with its output
+       tied low.
+     - high
+     - Test compares set the groups and the error, and the test fails when
+       the walk does not complete. With ``LOCKSTEP`` at 0,
+       ``lockstep_test_fail_o`` follows ``lockstep_test_i``.
+     - to be named when the tests exist
+   * - LS-3
+     - The synchronized interrupt lines and the corrected-ECC events went
+       straight to the checker hart, which then took every interrupt two of
+       its cycles early and counted ECC events early. Every program with an
+       interrupt gave a false error.
+     - medium
+     - Every input of ``ams_core`` passes the delay line, built from one
+       packed struct. The synchronizers sit in ``ams_top`` ahead of the
+       split.
+     - to be named when the tests exist
+   * - LS-4
+     - The commit trace group was a simulation model with no hardware, so
+       fault runs measured a compare that silicon lacks.
+     - medium
+     - The trace is not compared. The two register-file write ports are
+       brought out of ``ams_core`` and compared instead.
+     - to be named when the tests exist
+   * - LS-5
+     - Payloads without their valid (RAM outputs after a write, idle request
+       fields) are undefined, and unknown in a run from X, so the sticky
+       error turned unknown in the gate-level run.
+     - medium
+     - Valid and handshake bits are always compared, payloads only under the
+       main hart's registered valid. No reset is added to the main hart's
+       datapath.
+     - to be named when the tests exist
