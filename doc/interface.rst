@@ -1164,8 +1164,9 @@ other groups are low. A clear wins only over older differences.
 Resets
 ~~~~~~
 
-``rst_ni`` resets both harts, both delay lines, the flags, the error and
-the self-test at once. The compare starts with the outputs of the cycle that
+``rst_ni`` resets both harts, the flags, the error and the self-test at
+once. The delay lines have no reset. The checker hart is in reset while its
+input line refills, and the compare starts with the outputs of the cycle that
 begins with the release of the synchronized system reset (edge 2 in the
 example of *System reset*), so the first flag could rise in the cycle that
 begins at edge 6. The main hart is still in reset then, and no reset of
