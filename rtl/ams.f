@@ -35,6 +35,11 @@ rtl/core/ams_csr_pmp_regs.sv
 rtl/core/ams_csr.sv
 rtl/master/ams_master_pkg.sv
 rtl/lockstep/ams_lockstep_pkg.sv
+rtl/lockstep/ams_lockstep_in_line.sv
+rtl/lockstep/ams_lockstep_out_line.sv
+rtl/lockstep/ams_lockstep_compare.sv
+rtl/lockstep/ams_lockstep_selftest.sv
+rtl/lockstep/ams_lockstep.sv
 rtl/core/ams_backend_pkg.sv
 rtl/core/ams_issue.sv
 rtl/core/ams_ex_bypass.sv

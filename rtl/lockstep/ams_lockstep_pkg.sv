@@ -103,4 +103,101 @@ package ams_lockstep_pkg;
     group_fetch_t   fetch;
   } core_out_t;
 
+  localparam int unsigned CORE_OUT_W = $bits(core_out_t);
+
+  function automatic int unsigned group_width(group_e group);
+    case (group)
+      GROUP_FETCH:     return $bits(group_fetch_t);
+      GROUP_ITCM_DATA: return $bits(group_tcm_t);
+      GROUP_DTCM_DATA: return $bits(group_tcm_t);
+      GROUP_ECC:       return $bits(group_ecc_t);
+      GROUP_PERIPH:    return $bits(group_periph_t);
+      GROUP_DEBUG:     return $bits(group_debug_t);
+      GROUP_STATUS:    return $bits(group_status_t);
+      default:         return $bits(group_regfile_t);
+    endcase
+  endfunction
+
+  // Lowest bit of a group in core_out_t
+  function automatic int unsigned group_offset(int unsigned group);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned lower = 0; lower < group; lower++) offset += group_width(group_e'(lower));
+    return offset;
+  endfunction
+
+  // One ECC report: valid always, the rest with it
+  function automatic tcm_ecc_report_t ecc_report_mask(logic valid);
+    tcm_ecc_report_t mask;
+    mask       = valid ? '1 : '0;
+    mask.valid = 1'b1;
+    return mask;
+  endfunction
+
+  // Bits of one side that take part in a compare, from the main hart's
+  // registered valids. Payloads without their valid are undefined.
+  // The status group has no valid, so its bits of main_out go unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic core_out_t compare_mask(core_out_t main_out);
+    core_out_t mask;
+    mask                   = '0;
+
+    // Fetch
+    mask.fetch.req.req     = 1'b1;
+    mask.fetch.req.even_en = 1'b1;
+    mask.fetch.req.odd_en  = 1'b1;
+    if (main_out.fetch.req.req && main_out.fetch.req.even_en) mask.fetch.req.even_addr = '1;
+    if (main_out.fetch.req.req && main_out.fetch.req.odd_en) mask.fetch.req.odd_addr = '1;
+
+    // ITCM and DTCM data
+    mask.itcm_data.req.req = 1'b1;
+    mask.itcm_data.req.we  = 1'b1;
+    if (main_out.itcm_data.req.req) mask.itcm_data.req.addr = '1;
+    if (main_out.itcm_data.req.req && main_out.itcm_data.req.we) mask.itcm_data.req.wdata = '1;
+    mask.dtcm_data.req.req = 1'b1;
+    mask.dtcm_data.req.we  = 1'b1;
+    if (main_out.dtcm_data.req.req) mask.dtcm_data.req.addr = '1;
+    if (main_out.dtcm_data.req.req && main_out.dtcm_data.req.we) mask.dtcm_data.req.wdata = '1;
+
+    // ECC reports
+    mask.ecc.itcm_fetch_even = ecc_report_mask(main_out.ecc.itcm_fetch_even.valid);
+    mask.ecc.itcm_fetch_odd  = ecc_report_mask(main_out.ecc.itcm_fetch_odd.valid);
+    mask.ecc.itcm_data       = ecc_report_mask(main_out.ecc.itcm_data.valid);
+    mask.ecc.dtcm_data       = ecc_report_mask(main_out.ecc.dtcm_data.valid);
+
+    // Peripheral
+    mask.periph.req.valid    = 1'b1;
+    mask.periph.ack          = 1'b1;
+    if (main_out.periph.req.valid) begin
+      mask.periph.req.write  = 1'b1;
+      mask.periph.req.addr   = '1;
+      mask.periph.req.size   = mem_size_e'('1);
+      mask.periph.req.wstrb  = '1;
+      mask.periph.req.priv_m = 1'b1;
+      if (main_out.periph.req.write) mask.periph.req.wdata = '1;
+    end
+
+    // Debug
+    mask.debug.halted    = 1'b1;
+    mask.debug.havereset = 1'b1;
+    mask.debug.reg_done  = 1'b1;
+    mask.debug.reg_error = 1'b1;
+    if (main_out.debug.reg_done) mask.debug.reg_rdata = '1;
+
+    // Status
+    mask.status = '1;
+
+    // Register file write ports
+    mask.regfile.we = '1;
+    for (int port = 0; port < 2; port++) begin
+      if (main_out.regfile.we[port]) begin
+        mask.regfile.waddr[port] = '1;
+        mask.regfile.wdata[port] = '1;
+      end
+    end
+
+    return mask;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage
