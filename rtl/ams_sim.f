@@ -1,4 +1,6 @@
 -f rtl/ams.f
+rtl/lockstep/ams_lockstep_checker.sv
+rtl/lockstep/ams_lockstep_bind.sv
 rtl/pmp/ams_pmp_checker.sv
 rtl/pmp/ams_pmp_bind.sv
 rtl/fetch/ams_fetch_bind.sv
