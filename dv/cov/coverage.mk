@@ -64,7 +64,8 @@ COV_BENCHES = tb_decoder:dv/unit/decoder/files.f \
               tb_axi_master:dv/unit/master/files.f \
               tb_tcm:dv/unit/tcm/tcm_sim.f \
               tb_ram72:dv/unit/tcm/ram72_sim.f \
-              tb_debug:dv/unit/debug/files.f
+              tb_debug:dv/unit/debug/files.f \
+              tb_lockstep:dv/unit/lockstep/files.f
 
 define COV_BENCH_RULE
 $(COV_BUILD)/unit/$(1)/V$(1): cov-force
@@ -112,6 +113,8 @@ $(eval $(call COV_UNIT_RUN,tb_axi_master,7,1,passed,+cycles=$(MASTER_CYCLES)))
 $(foreach seed,$(TCM_SEEDS),$(eval $(call COV_UNIT_RUN,tb_tcm,$(seed),0,exit)))
 $(foreach seed,1 2,$(eval $(call COV_UNIT_RUN,tb_ram72,$(seed),0,exit)))
 $(foreach seed,$(DEBUG_SEEDS),$(eval $(call COV_UNIT_RUN,tb_debug,$(seed),0,debug,+seed=$(seed))))
+$(foreach seed,$(LOCKSTEP_SEEDS),$(eval $(call COV_UNIT_RUN,tb_lockstep,$(seed),0,passed,+seed=$(seed) +cycles=$(LOCKSTEP_CYCLES))))
+$(eval $(call COV_UNIT_RUN,tb_lockstep,11,1,passed,+seed=11 +cycles=$(LOCKSTEP_CYCLES)))
 
 # Every unit folder must have a bench here, so a new unit test is not left out
 COV_UNIT_FOLDERS = $(sort $(foreach bench,$(COV_BENCHES),$(word 3,$(subst /, ,$(bench)))))
