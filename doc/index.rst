@@ -21,6 +21,7 @@ pages describe the units to their designers and verifiers.
    pmp
    irq
    debug
+   lockstep
    master
    slave
    layout
