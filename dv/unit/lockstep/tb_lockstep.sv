@@ -328,7 +328,7 @@ module tb_lockstep;
   // ---------------------------------------------------------------------------
 
   // What was driven in the last cycles, newest first
-  core_out_t main_driven     [3];
+  core_out_t main_driven     [2];
   int        released_cycles;  // cycles since the release of rst_n, -1 in reset
 
   // Knobs of the next cycle
@@ -351,7 +351,7 @@ module tb_lockstep;
   int        clears_in_test;
   int        core_resets;
   int        system_resets;
-  int        compares_early;
+  int        cycles_unmatched;
 
   int unsigned handshake_index[$];
   int unsigned payload_index[$];
@@ -387,7 +387,7 @@ module tb_lockstep;
     end else begin
       // Nothing before the release may be compared, so these never match
       next_checker = chance(50) ? core_out_t'(random_bits_out()) : 'x;
-      compares_early++;
+      cycles_unmatched++;
     end
 
     main_out    = next_main;
@@ -398,7 +398,6 @@ module tb_lockstep;
     if (clear) clears++;
     if (clear && test_level) clears_in_test++;
 
-    main_driven[2] = main_driven[1];
     main_driven[1] = main_driven[0];
     main_driven[0] = next_main;
     if (rst_n) released_cycles++;
@@ -408,10 +407,10 @@ module tb_lockstep;
   // Reference model, advanced at every rising edge
   // ---------------------------------------------------------------------------
 
-  // Histories, index 0 the cycle that ends at this edge
-  core_out_t         model_main_history   [4];
-  core_out_t         model_checker_history[2];
-  core_in_t          model_in_history     [3];
+  // Earlier cycles, newest first
+  core_out_t         model_main_history   [3];
+  core_out_t         model_checker_previous;
+  core_in_t          model_in_history     [2];
   int                model_in_known;
 
   logic              model_error;
@@ -476,7 +475,7 @@ module tb_lockstep;
 
       // Compare of this cycle: main(c - 3) against checker(c - 1)
       main_sample    = model_main_history[2];
-      checker_sample = model_checker_history[0];
+      checker_sample = model_checker_previous;
       for (int unsigned group = 0; group < GROUPS; group++) begin
         logic armed;
         armed = model_age >= 3;
@@ -524,13 +523,12 @@ module tb_lockstep;
     end
 
     // Histories
-    for (int index = 3; index > 0; index--) model_main_history[index] = model_main_history[index-1];
-    model_main_history[0]    = main_out;
-    model_checker_history[1] = model_checker_history[0];
-    model_checker_history[0] = checker_out;
-    model_in_history[2]      = model_in_history[1];
-    model_in_history[1]      = model_in_history[0];
-    model_in_history[0]      = main_in;
+    model_main_history[2]  = model_main_history[1];
+    model_main_history[1]  = model_main_history[0];
+    model_main_history[0]  = main_out;
+    model_checker_previous = checker_out;
+    model_in_history[1]    = model_in_history[0];
+    model_in_history[0]    = main_in;
     if (model_in_known < 2) model_in_known++;
   end
 
@@ -759,8 +757,8 @@ module tb_lockstep;
     $display("clears %0d (at a difference's edge %0d), tests full %0d short %0d", clears,
              clears_with_difference, tests_full, tests_short);
     $display("tests failed %0d, clears during tests %0d", tests_failed, clears_in_test);
-    $display("core resets %0d, system resets %0d, early compares %0d", core_resets, system_resets,
-             compares_early);
+    $display("core resets %0d, system resets %0d, checker cycles unmatched %0d", core_resets, system_resets,
+             cycles_unmatched);
 
     coverage_ok = flips_counted >= 200 && flips_masked >= 50 && clears_with_difference >= 50
                   && tests_full >= 10 && tests_short >= 10 && tests_failed >= 10
