@@ -201,11 +201,13 @@ that it must ignore, runs about 50 full and 350 short tests, and has about
 1,100 core resets and 180 system resets. The bench fails when it reaches less
 than its minimum of these.
 
-The bench was checked against planted faults on a copy of the RTL: a payload
-masked always, the arm one cycle early, a clear that wins over a new
-difference, a fail flag that a new test does not clear, a walk that does not
-wrap, a main line of two flops and a checker reset of one flop. Every one
-failed both the testbench's model and the bound checker.
+The bench was checked against planted faults on a copy of the RTL: a
+peripheral address masked always, the ECC reports' payloads masked always,
+the arm one cycle early, no arm at all, a clear that wins over a new
+difference, a fail flag that a new test does not clear, a short test that
+passes, a walk that does not wrap, a main line of two flops and a checker
+reset of one flop. Every one failed both the testbench's model and the bound
+checker.
 
 Not run yet: the proof at small sizes, the top-level runs with both harts
 and fault injection, the gate-level run from X, and the layout of the unit.
