@@ -1,8 +1,7 @@
 // Group compare of the registered outputs into the sticky flags and error.
-// Both sides are masked with the main hart's valids, the self-test's walking
-// bit is inverted on the checker side, and the XOR of each group is reduced
-// and registered into its flag. A clear empties the flags at the same edge at
-// which the compare of that cycle can set them again, so the compare wins.
+// Both sides are masked with the main hart's valids, and the self-test's
+// walking bit is inverted on the checker side. The XOR of each group is
+// reduced and registered into its flag, and a clear at the same edge loses.
 module ams_lockstep_compare
   import ams_lockstep_pkg::*;
 (
