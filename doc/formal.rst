@@ -120,9 +120,9 @@ counted from the reset cycle.
      - none (see below)
      - bounded
      - pass
-   * - interrupt request on flops in cycle 2, synchronizer of two cycles
-     - ``request_in_cycle_two``, ``sync_two_cycles``,
-       ``level_pending_follows_pin``, ``request_above_level``
+   * - interrupt request on flops in cycle 2
+     - ``request_in_cycle_two``, ``level_pending_follows_line``,
+       ``request_above_level``
      - same names in ``ams_irq_latency_checker``
      - unbounded
      - pass
@@ -300,9 +300,9 @@ instruction with the current image, which catches a stale hit directly.
 Interrupt entry
 ---------------
 
-The interrupt controller is proved alone at 8 sources. We record the input
-pins two cycles back and prove that the synchronizer output equals them, that
-a level source's pending bit follows it, and that the best enabled pending
+The interrupt controller is proved alone at 8 sources, on the synchronized
+lines, since the synchronizers sit in ``ams_top``. We prove that a level
+source's pending bit follows its line, and that the best enabled pending
 priority above the threshold and the level in cycle 0 is on ``req_o`` and
 ``req_prio_o`` in cycle 2, unless an entry, an ``mret``, an exception or a
 controller CSR write empties the tree in cycle 0 or 1.

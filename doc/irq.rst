@@ -1,7 +1,7 @@
 Interrupt controller
 ====================
 
-``ams_irq`` takes up to 64 asynchronous interrupt lines, keeps a pending bit,
+``ams_irq`` takes up to 64 synchronized interrupt lines, keeps a pending bit,
 an enable, a trigger mode and a 4-bit priority for each of them, and offers the
 back end one request at a time: the highest-priority enabled pending source
 that lies above both the threshold and the current level. The back end takes
@@ -58,13 +58,17 @@ rising edge.
 Sources and pending
 -------------------
 
-Every line passes the synchronizer wrapper ``ams_sync`` (two flops). We call
-*cycle 0* of a request the first cycle in which the synchronizer's output flop
-(the second flop, ``u_sync.sync_q``) holds the new value. The pending logic
-reads that flop directly, so cycle 0 is also the first cycle in which the
-request is pending.
+Every line passes the synchronizer wrapper ``ams_sync`` (two flops) before it
+reaches ``ams_irq``. The synchronizers sit in ``ams_top`` (``u_irq_sync``),
+outside the hart, so that with the delayed lockstep both harts see the same
+synchronized lines and a line that changes near a clock edge cannot resolve in
+different cycles for each of them. ``ams_irq`` and ``ams_core`` take the
+synchronized lines on ``irq_i``. We call *cycle 0* of a request the first
+cycle in which the synchronizer's output flop (the second flop,
+``u_irq_sync.sync_q``) holds the new value. The pending logic reads that flop
+directly, so cycle 0 is also the first cycle in which the request is pending.
 
-The synchronizers run on the hart reset, like the rest of ``ams_irq``, so a
+The synchronizers run on the hart reset, like ``ams_irq`` itself, so a
 line that is already high when the hart leaves reset is seen as if it rose
 at that moment. Its cycle 0 comes two edges after the release of the hart's
 own reset, which is cycle 1 of the hart when the initializer has finished.
@@ -108,7 +112,7 @@ The latency is the same for every source and every mix of other requests.
 cycle          what happens
 =============  ============================================================
 before         the line changes somewhere inside a clock cycle
-edge 1         the first synchronizer flop samples it
+edge 1         the first synchronizer flop in ``ams_top`` samples it
 cycle 0        the output flop holds it, the source is pending and can be
                read in ``mirqpend``
 cycle 1        the group winners are compared
@@ -338,7 +342,7 @@ Ports
 ==================  ======  =====  ===============================================
 port                dir     width  meaning
 ==================  ======  =====  ===============================================
-``irq_i``           in      N      interrupt lines, asynchronous
+``irq_i``           in      N      interrupt lines, synchronized in ``ams_top``
 ``csr_valid_i``     in      1      a CSR instruction in WB accesses 0xBC0 to 0xBDF
 ``csr_addr_i``      in      12     its CSR number
 ``csr_write_i``     in      1      it writes
@@ -365,7 +369,8 @@ Verification
 
 The unit test (``make test-irq``) runs the controller at 64 and at 8 sources
 against a cycle model in the testbench that follows the rules on this page,
-and compares every output and the CSR read data in every cycle. Directed parts
+with an ``ams_sync`` on the hart reset in front of it as in ``ams_top``, and
+compares every output and the CSR read data in every cycle. Directed parts
 measure the latency from the pin in cycles 0, 1 and 2 at several arrival times
 within the cycle, order ties, and step the threshold, the level and the saved
 level around a source's priority. The random part toggles the lines (pulses

@@ -37,8 +37,9 @@ back end, and the ten on the fetch side sit in ``ams_core`` and are copies of
 ``ams_pmp``, so its layout stands for them. Only the wiring of ``ams_core``
 and ``ams_top`` is left out, with the few gates that sit there. In
 ``ams_top`` these are the ready terms of the TCMs, the slot-use flag, the sum
-of corrected errors, ``dbg_running_o`` and the flop of
-``ecc_uncorrectable_o``. In ``ams_core`` they are the OR that freezes the hart
+of corrected errors, ``dbg_running_o``, the flop of ``ecc_uncorrectable_o``
+and the interrupt synchronizers (two flops a line), which left ``ams_irq``
+after its layout figures below were taken. In ``ams_core`` they are the OR that freezes the hart
 and the inverter after each PMP check. The whole chip's synthesis times them.
 
 Constraints
@@ -66,8 +67,8 @@ miss by at least 550 ps, and the whole chip's worst path after synthesis
 meets timing with 198.7 ps to spare.
 
 The interrupt lines are asynchronous, and each passes through a two-flop
-synchronizer in the interrupt controller. They still carry the chip budget,
-which bounds the wire from the pin to the first flop. We tried a false path
+synchronizer in ``ams_top``. They still carry the chip budget, which bounds
+the wire from the pin to the first flop. We tried a false path
 on them instead, and the whole chip came out of synthesis 172 ps slower at the
 same RTL (-201.1 ps against -29.3 ps), so they keep the budget.
 

@@ -25,9 +25,10 @@ Hierarchy
                                scheduler, ITCM write slots
       ams_axi_master           AXI4 master: one single-beat peripheral
                                access at a time
+      ams_sync                 interrupt synchronizers, on the hart reset
       ams_core                 the hart
-        ams_irq                interrupt controller: synchronizers (ams_sync),
-                               two-stage priority tree (ams_irq_tree), CSRs
+        ams_irq                interrupt controller: two-stage priority tree
+                               (ams_irq_tree), CSRs
         ams_pmp (x4)           execute check of the packets in IF2
         ams_pmp (x6)           execute check of the packets of a BTIC hit
         ams_fetch              IF1 to IF3, vector read, fetch queue, aligner
@@ -122,7 +123,8 @@ port                        dir    meaning
 ``freeze_i``                in     slot cycle, every pipeline register holds
 ``boot_addr_i``             in     first fetch address
 ``hart_id_i``               in     ``mhartid``
-``irq_i``                   in     interrupt lines, to ``ams_irq``
+``irq_i``                   in     interrupt lines from the synchronizers in
+                                   ``ams_top``, to ``ams_irq``
 ``arb_slot_mode_o``         out    ``mtcmarb`` bit 0
 ``slot_count_i``            in     slot counter, read as ``mslotcnt``
 ``itcm_capture_i``,         in     error capture registers

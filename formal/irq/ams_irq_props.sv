@@ -1,6 +1,7 @@
 // Interrupt controller latency in the form the prover reads. A source seen
-// by the synchronizer in cycle 0 is requested from flops in cycle 2, unless
-// an entry, mret, exception or controller CSR write empties the tree first.
+// on the synchronized lines in cycle 0 is requested from flops in cycle 2,
+// unless an entry, mret, exception or controller CSR write empties the tree
+// first.
 module ams_irq_props
   import ams_pkg::*;
   import ams_irq_pkg::*;
@@ -10,7 +11,6 @@ module ams_irq_props
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input logic [   NUM_IRQ-1:0]                 irq_i,
-    input logic [   NUM_IRQ-1:0]                 irq_sync_c0,
     input logic [   NUM_IRQ-1:0]                 pend_c0,
     input logic [   NUM_IRQ-1:0]                 enable_q,
     input logic [   NUM_IRQ-1:0]                 trig_q,
@@ -33,20 +33,6 @@ module ams_irq_props
   // Reset once, at the start
   always_comb begin
     if (started) assume (rst_ni);
-  end
-
-  // Pin history: the input two edges ago
-  logic [NUM_IRQ-1:0] pin_q1;
-  logic [NUM_IRQ-1:0] pin_q2;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pin_q1 <= '0;
-      pin_q2 <= '0;
-    end else begin
-      pin_q1 <= irq_i;
-      pin_q2 <= pin_q1;
-    end
   end
 
   // Cycle 0 candidates and their best priority, one and two cycles back
@@ -87,8 +73,7 @@ module ams_irq_props
 
   always_comb begin
     if (started && rst_ni) begin
-      sync_two_cycles : assert (irq_sync_c0 == pin_q2);
-      level_pending_follows_pin : assert ((pend_c0 & ~trig_q) == (pin_q2 & ~trig_q));
+      level_pending_follows_line : assert ((pend_c0 & ~trig_q) == (irq_i & ~trig_q));
       request_in_cycle_two :
       assert (!(live_q2 && above_level_q2) || (req_o && req_prio_o == best_q2));
       request_above_level : assert (!req_o || req_prio_o > level_q);

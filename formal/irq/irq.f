@@ -1,5 +1,4 @@
 rtl/pkg/ams_pkg.sv
-rtl/lib/ams_sync.sv
 rtl/irq/ams_irq_pkg.sv
 rtl/irq/ams_irq_tree.sv
 rtl/irq/ams_irq.sv

@@ -1,5 +1,5 @@
-// Interrupt controller latency: the synchronizer takes two edges, and a
-// request seen in cycle 0 shows on req_o in cycle 2 unless the tree is emptied
+// Interrupt controller latency: a request seen on the synchronized lines in
+// cycle 0 shows on req_o in cycle 2 unless the tree is emptied
 module ams_irq_latency_checker
   import ams_irq_pkg::*;
 #(
@@ -7,7 +7,6 @@ module ams_irq_latency_checker
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
-    input logic [   NUM_IRQ-1:0]                 irq_i,
     input logic [   NUM_IRQ-1:0]                 irq_sync_c0,
     input logic [   NUM_IRQ-1:0]                 pend_c0,
     input logic [   NUM_IRQ-1:0]                 enable_q,
@@ -32,11 +31,7 @@ module ams_irq_latency_checker
     end
   end
 
-  sync_two_cycles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ##2 irq_sync_c0 == $past(irq_i, 2));
-
-  level_pending_follows_sync :
+  level_pending_follows_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pend_c0 & ~trig_q) == (irq_sync_c0 & ~trig_q));
 

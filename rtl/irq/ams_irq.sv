@@ -1,12 +1,11 @@
 // Interrupt controller
-// Every source passes a two-flop synchronizer and its pending bit then follows
-// the synchronized level or is set by a rising edge. Enabled pending sources
-// above the threshold enter a priority tree that picks eight-source group
-// winners in cycle 0 and the overall winner in cycle 1, so req_o and chain_o
-// come from flops in cycle 2 after comparing the winner with the current and
-// the saved level. A take, an mret, an exception entry or a write to any
-// controller CSR empties the tree, so a request computed from older state is
-// never shown.
+// Each source arrives synchronized and its pending bit follows the level or is
+// set by a rising edge. Enabled pending sources above the threshold enter a
+// priority tree that picks eight-source group winners in cycle 0 and the
+// overall winner in cycle 1, so req_o and chain_o come from flops in cycle 2
+// after comparing the winner with the current and the saved level. A take, an
+// mret, an exception entry or a write to any controller CSR empties the tree,
+// so a request computed from older state is never shown.
 module ams_irq
   import ams_pkg::*;
   import ams_irq_pkg::*;
@@ -59,11 +58,12 @@ module ams_irq
   logic [  IRQ_ID_W-1:0]                 last_id_q;
 
   // ---------------------------------------------------------------------------
-  // Synchronizers and pending bits
+  // Pending bits
   // ---------------------------------------------------------------------------
 
-  // Cycle 0 of a request is the first cycle in which u_sync's output flop
-  // holds it. Level pending bits and edge detection both use that flop.
+  // The lines come synchronized from ams_top, so cycle 0 of a request is the
+  // first cycle in which irq_i holds it. Level pending bits and edge
+  // detection both use it.
   logic [   NUM_IRQ-1:0]                 irq_sync_c0;
   logic [   NUM_IRQ-1:0]                 irq_prev_q;
   logic [   NUM_IRQ-1:0]                 irq_rise_c0;
@@ -72,14 +72,7 @@ module ams_irq
   logic [   NUM_IRQ-1:0]                 edge_clear;
   logic [   NUM_IRQ-1:0]                 pend_c0;
 
-  ams_sync #(
-      .WIDTH(NUM_IRQ)
-  ) u_sync (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .async_i(irq_i),
-      .sync_o (irq_sync_c0)
-  );
+  assign irq_sync_c0 = irq_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

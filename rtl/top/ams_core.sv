@@ -16,6 +16,7 @@ module ams_core #(
     input logic               freeze_i,
     input logic [       31:0] boot_addr_i,
     input logic [       31:0] hart_id_i,
+    // Interrupt lines, already synchronized in ams_top
     input logic [NUM_IRQ-1:0] irq_i,
 
     // ITCM

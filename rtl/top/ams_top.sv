@@ -288,6 +288,19 @@ module ams_top #(
       .dtcm_ecc_o          (dtcm_slave_ecc)
   );
 
+  // Interrupt synchronizers, on the hart reset so that they sample nothing
+  // while the hart is held in reset
+  logic [NUM_IRQ-1:0] irq_sync;
+
+  ams_sync #(
+      .WIDTH(NUM_IRQ)
+  ) u_irq_sync (
+      .clk_i  (clk_i),
+      .rst_ni (hart_rst_n),
+      .async_i(irq_i),
+      .sync_o (irq_sync)
+  );
+
   // Hart
   logic                              core_ecc_uncorrectable;
   logic                              tcm_ready;
@@ -316,7 +329,7 @@ module ams_top #(
       .freeze_i             (slot_now),
       .boot_addr_i          (boot_addr_i),
       .hart_id_i            (hart_id_i),
-      .irq_i                (irq_i),
+      .irq_i                (irq_sync),
       .itcm_fetch_req_o     (itcm_fetch_req),
       .itcm_fetch_gnt_i     (itcm_fetch_gnt),
       .itcm_data_req_o      (itcm_data_req),

@@ -23,6 +23,7 @@ module tb_irq_bench #(
   logic               clk;
   logic               rst_n;
   logic [NUM_IRQ-1:0] irq;
+  logic [NUM_IRQ-1:0] irq_sync;
   logic               csr_valid;
   logic [       11:0] csr_addr;
   logic               csr_write;
@@ -43,12 +44,22 @@ module tb_irq_bench #(
   logic [        3:0] level;
   logic               wake;
 
+  // The synchronizers sit in ams_top, on the hart reset like the controller
+  ams_sync #(
+      .WIDTH(NUM_IRQ)
+  ) u_sync (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .async_i(irq),
+      .sync_o (irq_sync)
+  );
+
   ams_irq #(
       .NUM_IRQ(NUM_IRQ)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .irq_i         (irq),
+      .irq_i         (irq_sync),
       .csr_valid_i   (csr_valid),
       .csr_addr_i    (csr_addr),
       .csr_write_i   (csr_write),
@@ -830,10 +841,10 @@ module tb_irq_bench #(
     pins_directed[source] = 1'b1;
     @(posedge clk);
     #1ns;
-    if (u_dut.irq_sync_c0[source] !== 1'b0) fail("synchronizer output rose one cycle early");
+    if (irq_sync[source] !== 1'b0) fail("synchronizer output rose one cycle early");
     @(posedge clk);
     #1ns;
-    if (u_dut.irq_sync_c0[source] !== 1'b1) fail("synchronizer output not set in cycle 0");
+    if (irq_sync[source] !== 1'b1) fail("synchronizer output not set in cycle 0");
     if (req !== 1'b0) fail("req_o in cycle 0");
     @(posedge clk);
     #1ns;
