@@ -46,10 +46,10 @@ module ams_core #(
     output logic                            itcm_capture_clear_o,
     output logic                            dtcm_capture_clear_o,
     input  logic                      [1:0] ecc_corrected_i,
-    input  logic                            slot_used_i = 1'b0,
+    input  logic                            slot_used_i,
 
-    // Slave write into ITCM, until the slave port drives it
-    input logic itcm_slave_write_i = 1'b0,
+    // Slave write into ITCM
+    input logic itcm_slave_write_i,
 
     // Slots held off during an interrupt entry
     output logic slot_hold_o,
