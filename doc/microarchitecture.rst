@@ -150,6 +150,9 @@ port                        dir    meaning
                                    uncorrectable error, registered by
                                    ``ams_top`` onto its port
 ``commit_trace_o``          out    commit trace for the testbench
+``regfile_we_o``,           out    the two write ports of the register file
+``regfile_waddr_o``,               (index 0 for pipe 0), a write of ``x0``
+``regfile_wdata_o``                included
 ==========================  =====  ================================================
 
 Inside ``ams_core`` the back end drives the privilege and the PMP settings

@@ -43,6 +43,10 @@ module ams_backend
     output logic                                      sleep_o,
     output logic                                      ecc_uncorrectable_o,
     output commit_trace_t                             commit_trace_o,
+    // Register-file write ports, for the lockstep compare
+    output logic             [             1:0]       regfile_we_o,
+    output logic             [             1:0][ 4:0] regfile_waddr_o,
+    output logic             [             1:0][31:0] regfile_wdata_o,
     // BTIC notices, CSRs and the slave write hook
     output logic                                      btic_commit_o,
     output logic                                      btic_discard_o,
@@ -273,6 +277,10 @@ module ams_backend
   );
 
   assign fetch_issue_cnt_o = 2'(id_issue[0]) + 2'(id_issue[1]);
+
+  assign regfile_we_o    = regfile_we;
+  assign regfile_waddr_o = regfile_waddr;
+  assign regfile_wdata_o = regfile_wdata;
 
   ams_regfile u_regfile (
       .clk_i  (clk_i),

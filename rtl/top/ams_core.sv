@@ -76,7 +76,12 @@ module ams_core #(
     // Status and trace
     output logic                   sleep_o,
     output logic                   ecc_uncorrectable_o,
-    output ams_pkg::commit_trace_t commit_trace_o
+    output ams_pkg::commit_trace_t commit_trace_o,
+
+    // Register-file write ports
+    output logic [1:0]                      regfile_we_o,
+    output logic [1:0][ams_pkg::REG_AW-1:0] regfile_waddr_o,
+    output logic [1:0][  ams_pkg::XLEN-1:0] regfile_wdata_o
 );
 
   import ams_pkg::*;
@@ -287,6 +292,9 @@ module ams_core #(
       .sleep_o             (sleep_o),
       .ecc_uncorrectable_o (ecc_uncorrectable_o),
       .commit_trace_o      (commit_trace_o),
+      .regfile_we_o        (regfile_we_o),
+      .regfile_waddr_o     (regfile_waddr_o),
+      .regfile_wdata_o     (regfile_wdata_o),
       .btic_commit_o       (backend_fetch_btic_notice.commit),
       .btic_discard_o      (backend_fetch_btic_notice.discard),
       .btic_flush_o        (backend_fetch_btic_notice.flush),

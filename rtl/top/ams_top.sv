@@ -302,15 +302,22 @@ module ams_top #(
   );
 
   // Hart
-  logic                              core_ecc_uncorrectable;
-  logic                              tcm_ready;
-  logic                              dbg_halted;
-  logic                              slot_used;
-  logic                        [1:0] ecc_corrected_count;
-  commit_trace_t                     commit_trace;
-  ams_master_pkg::periph_req_t       core_master_req;
-  ams_master_pkg::periph_rsp_t       master_core_rsp;
-  logic                              core_master_ack;
+  logic                                          core_ecc_uncorrectable;
+  logic                                          tcm_ready;
+  logic                                          dbg_halted;
+  logic                                          slot_used;
+  logic                        [1:0]             ecc_corrected_count;
+  commit_trace_t                                 commit_trace;
+  ams_master_pkg::periph_req_t                   core_master_req;
+  ams_master_pkg::periph_rsp_t                   master_core_rsp;
+  logic                                          core_master_ack;
+
+  // Register-file write ports, for the lockstep compare
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        [1:0]             core_regfile_we;
+  logic                        [1:0][REG_AW-1:0] core_regfile_waddr;
+  logic                        [1:0][  XLEN-1:0] core_regfile_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign tcm_ready           = itcm_init_done && dtcm_init_done && !hart_block;
   assign ecc_corrected_count = 2'(itcm_corrected) + 2'(dtcm_corrected);
@@ -372,7 +379,10 @@ module ams_top #(
       .periph_ack_o         (core_master_ack),
       .sleep_o              (sleep_o),
       .ecc_uncorrectable_o  (core_ecc_uncorrectable),
-      .commit_trace_o       (commit_trace)
+      .commit_trace_o       (commit_trace),
+      .regfile_we_o         (core_regfile_we),
+      .regfile_waddr_o      (core_regfile_waddr),
+      .regfile_wdata_o      (core_regfile_wdata)
   );
 
   // Peripheral bus master, on the system reset so that a transfer in flight
