@@ -1,8 +1,10 @@
 # Amidships-MCU: lint, test and elaboration
 #
-#   make lint    Verilator -Wall and slang on the full-size and the small build
+#   make lint    Verilator -Wall and slang on the full-size and the small build,
+#                each with and without the checker hart
 #   make test    unit tests and top-level programs against the reference model
-#   make elab    synthesis front end reads the whole design (latches, loops, drivers)
+#   make elab    synthesis front end reads the whole design (latches, loops, drivers),
+#                with and without the checker hart
 #   make ipc     IPC of the field-oriented-control step
 #   make synth   synthesis of the full-size design at the slow corner, with timing
 #   make formal  proofs at small sizes
@@ -20,6 +22,9 @@ TOP            := ams_top
 
 # Small sizes used by the formal proofs
 SMALL_PARAMS   := -GBTIC_ENTRIES=4 -GFETCH_QUEUE_DEPTH=2 -GNUM_IRQ=8
+
+# Build without the checker hart and the lockstep unit
+NO_LOCKSTEP    := -GLOCKSTEP=0
 
 UNIT_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -39,10 +44,14 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_FILES) rtl/lint/waivers.vlt
 	verilator --lint-only -Wall --top-module $(TOP) $(SMALL_PARAMS) -f $(RTL_FILES) rtl/lint/waivers.vlt
+	verilator --lint-only -Wall --top-module $(TOP) $(NO_LOCKSTEP) -f $(RTL_FILES) rtl/lint/waivers.vlt
+	verilator --lint-only -Wall --top-module $(TOP) $(SMALL_PARAMS) $(NO_LOCKSTEP) -f $(RTL_FILES) rtl/lint/waivers.vlt
 
 lint-slang:
 	slang --quiet --top $(TOP) -f $(RTL_FILES)
 	slang --quiet --top $(TOP) $(SMALL_PARAMS) -f $(RTL_FILES)
+	slang --quiet --top $(TOP) $(NO_LOCKSTEP) -f $(RTL_FILES)
+	slang --quiet --top $(TOP) $(SMALL_PARAMS) $(NO_LOCKSTEP) -f $(RTL_FILES)
 
 # Every RTL and checker file must already be in Verible's format
 VERIBLE_FLAGS := rtl/lint/verible_format.flags
@@ -61,6 +70,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 # Elaboration check by the synthesis front end
 elab:
 	$(ELAB) $(TOP) $(RTL_FILES)
+	$(ELAB) $(TOP) $(RTL_FILES) $(NO_LOCKSTEP)
 
 # Full-size synthesis and timing estimate at the slow corner
 synth:

@@ -60,6 +60,9 @@ Hierarchy
             ams_debug          halt and step state, dcsr, dpc, dscratch0,
                                have-reset, register access port
               ams_debug_breakpoint  four comparators, mbpaddr and mbpctrl
+      ams_lockstep             delay lines, compare and self-test (with
+                               LOCKSTEP, in gen_lockstep)
+      ams_core                 checker hart (with LOCKSTEP, in gen_lockstep)
 
 Every pipeline register of the hart holds while its freeze is high. The slot
 counter's ``slot_o`` drives ``freeze_i`` of ``ams_core``, and ``ams_core``
@@ -159,6 +162,25 @@ Inside ``ams_core`` the back end drives the privilege and the PMP settings
 (``priv_o``, ``pmp_cfg_o``, ``pmp_addr_o``) to the ten copies of ``ams_pmp``
 that check fetch, and it connects ``ams_irq`` to the back end's interrupt
 ports.
+
+Checker hart
+------------
+
+``ams_top`` gathers every input of the main hart ``u_core`` into one
+``ams_lockstep_pkg::core_in_t`` (``main_in``) and drives each input port of
+``u_core`` from a field of it. An input added later therefore cannot reach the
+main hart without passing the lockstep unit as well. Interrupt lines above
+``NUM_IRQ`` are zero in ``main_in``. The compared outputs of ``u_core`` are
+gathered into a ``core_out_t`` (``main_out``) beside their usual connections.
+
+With ``LOCKSTEP`` at 1, ``gen_lockstep`` holds ``u_lockstep`` and the checker
+hart ``u_checker_core``. The lockstep unit delays ``main_in`` by two flops into
+``checker_in``, which drives every input of the checker hart, and delays the
+hart reset by the same two flops into the checker hart's reset. The checker
+hart's compared outputs form ``checker_out`` and go nowhere but the compare.
+Its commit trace is left open. With ``LOCKSTEP`` at 0, ``gen_no_lockstep``
+ties the error and the groups low and passes ``lockstep_test_i`` through one
+flop on the system reset to ``lockstep_test_fail_o``.
 
 Front end to back end
 ---------------------

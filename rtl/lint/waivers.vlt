@@ -9,3 +9,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ams_pkg.sv" -match "*'addr'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*BTIC_ENTRIES*"
 // The commit trace is a simulation-visible point that the testbench reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'commit_trace'*"
+// The lockstep unit delays the hart reset through two flops as the checker
+// hart's reset, so the hart reset is also sampled as data
+lint_off -rule SYNCASYNCNET -file "*rtl/top/ams_reset_ctrl.sv" -match "*hart_rst_n_q*"
+// Without the checker hart (LOCKSTEP=0) nothing reads the clear or the
+// compared outputs of the main hart
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'lockstep_clear_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'main_out'*"

@@ -3,12 +3,15 @@
 // TCM. The TCMs, their arbiters, the slot counter and the slave port run on
 // rst_ni alone, so a DMA master can load firmware while core_rst_ni holds the
 // hart in reset. So does the peripheral bus master, so that a transfer in
-// flight when the hart's reset asserts still completes on the bus.
+// flight when the hart's reset asserts still completes on the bus. With
+// LOCKSTEP a checker hart runs two cycles behind the main hart on a delayed
+// copy of every hart input, and the lockstep unit compares their outputs.
 module ams_top #(
     parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
     parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
     parameter int unsigned NUM_IRQ           = ams_pkg::NUM_IRQ_DEFAULT,
-    parameter int unsigned S_AXI_ID_W        = 4
+    parameter int unsigned S_AXI_ID_W        = 4,
+    parameter bit          LOCKSTEP          = 1'b1
 ) (
     // Clock and resets
     input logic clk_i,
@@ -113,7 +116,14 @@ module ams_top #(
 
     // Status
     output logic sleep_o,
-    output logic ecc_uncorrectable_o
+    output logic ecc_uncorrectable_o,
+
+    // Lockstep, to the safety controller
+    output logic                                lockstep_error_o,
+    output logic [ams_lockstep_pkg::GROUPS-1:0] lockstep_groups_o,
+    input  logic                                lockstep_clear_i,
+    input  logic                                lockstep_test_i,
+    output logic                                lockstep_test_fail_o
 );
 
   import ams_pkg::*;
@@ -313,17 +323,48 @@ module ams_top #(
   logic                                          core_master_ack;
 
   // Register-file write ports, for the lockstep compare
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                        [1:0]             core_regfile_we;
   logic                        [1:0][REG_AW-1:0] core_regfile_waddr;
   logic                        [1:0][  XLEN-1:0] core_regfile_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign tcm_ready           = itcm_init_done && dtcm_init_done && !hart_block;
   assign ecc_corrected_count = 2'(itcm_corrected) + 2'(dtcm_corrected);
 
   // A slot counts as used when the slave port was granted either TCM in it
   assign slot_used           = slot_now && (itcm_slave_gnt || dtcm_slave_gnt);
+
+  // Every hart input passes through main_in, which the checker hart sees
+  // delayed, so no input can reach one hart without the other
+  ams_lockstep_pkg::core_in_t  main_in;
+  ams_lockstep_pkg::core_out_t main_out;
+
+  assign main_in.tcm_ready        = tcm_ready;
+  assign main_in.freeze           = slot_now;
+  assign main_in.boot_addr        = boot_addr_i;
+  assign main_in.hart_id          = hart_id_i;
+  assign main_in.irq              = ams_lockstep_pkg::NUM_IRQ_MAX'(irq_sync);
+  assign main_in.itcm_fetch_gnt   = itcm_fetch_gnt;
+  assign main_in.itcm_data_gnt    = itcm_data_gnt;
+  assign main_in.itcm_even_rdata  = itcm_even_rdata;
+  assign main_in.itcm_odd_rdata   = itcm_odd_rdata;
+  assign main_in.itcm_snoop       = itcm_snoop;
+  assign main_in.dtcm_data_gnt    = dtcm_data_gnt;
+  assign main_in.dtcm_rdata       = dtcm_rdata;
+  assign main_in.dtcm_snoop       = dtcm_snoop;
+  assign main_in.slot_count       = slot_count;
+  assign main_in.itcm_capture     = itcm_capture;
+  assign main_in.dtcm_capture     = dtcm_capture;
+  assign main_in.ecc_corrected    = ecc_corrected_count;
+  assign main_in.slot_used        = slot_used;
+  assign main_in.itcm_slave_write = itcm_slave_write_done;
+  assign main_in.dbg_halt_req     = dbg_halt_req_i;
+  assign main_in.dbg_resume_req   = dbg_resume_req_i;
+  assign main_in.dbg_ackhavereset = dbg_ackhavereset_i;
+  assign main_in.dbg_reg_req      = dbg_reg_req_i;
+  assign main_in.dbg_reg_we       = dbg_reg_we_i;
+  assign main_in.dbg_reg_regno    = dbg_reg_regno_i;
+  assign main_in.dbg_reg_wdata    = dbg_reg_wdata_i;
+  assign main_in.periph_rsp       = master_core_rsp;
 
   ams_core #(
       .BTIC_ENTRIES     (BTIC_ENTRIES),
@@ -332,50 +373,50 @@ module ams_top #(
   ) u_core (
       .clk_i                (clk_i),
       .rst_ni               (hart_rst_n),
-      .tcm_ready_i          (tcm_ready),
-      .freeze_i             (slot_now),
-      .boot_addr_i          (boot_addr_i),
-      .hart_id_i            (hart_id_i),
-      .irq_i                (irq_sync),
+      .tcm_ready_i          (main_in.tcm_ready),
+      .freeze_i             (main_in.freeze),
+      .boot_addr_i          (main_in.boot_addr),
+      .hart_id_i            (main_in.hart_id),
+      .irq_i                (main_in.irq[NUM_IRQ-1:0]),
       .itcm_fetch_req_o     (itcm_fetch_req),
-      .itcm_fetch_gnt_i     (itcm_fetch_gnt),
+      .itcm_fetch_gnt_i     (main_in.itcm_fetch_gnt),
       .itcm_data_req_o      (itcm_data_req),
-      .itcm_data_gnt_i      (itcm_data_gnt),
-      .itcm_even_rdata_i    (itcm_even_rdata),
-      .itcm_odd_rdata_i     (itcm_odd_rdata),
-      .itcm_snoop_i         (itcm_snoop),
+      .itcm_data_gnt_i      (main_in.itcm_data_gnt),
+      .itcm_even_rdata_i    (main_in.itcm_even_rdata),
+      .itcm_odd_rdata_i     (main_in.itcm_odd_rdata),
+      .itcm_snoop_i         (main_in.itcm_snoop),
       .itcm_fetch_even_ecc_o(itcm_fetch_even_ecc),
       .itcm_fetch_odd_ecc_o (itcm_fetch_odd_ecc),
       .itcm_data_ecc_o      (itcm_data_ecc),
       .dtcm_data_req_o      (dtcm_data_req),
-      .dtcm_data_gnt_i      (dtcm_data_gnt),
-      .dtcm_rdata_i         (dtcm_rdata),
-      .dtcm_snoop_i         (dtcm_snoop),
+      .dtcm_data_gnt_i      (main_in.dtcm_data_gnt),
+      .dtcm_rdata_i         (main_in.dtcm_rdata),
+      .dtcm_snoop_i         (main_in.dtcm_snoop),
       .dtcm_data_ecc_o      (dtcm_data_ecc),
       .arb_slot_mode_o      (arb_slot_mode),
-      .slot_count_i         (slot_count),
-      .itcm_capture_i       (itcm_capture),
-      .dtcm_capture_i       (dtcm_capture),
+      .slot_count_i         (main_in.slot_count),
+      .itcm_capture_i       (main_in.itcm_capture),
+      .dtcm_capture_i       (main_in.dtcm_capture),
       .itcm_capture_clear_o (itcm_capture_clear),
       .dtcm_capture_clear_o (dtcm_capture_clear),
-      .ecc_corrected_i      (ecc_corrected_count),
-      .slot_used_i          (slot_used),
-      .itcm_slave_write_i   (itcm_slave_write_done),
+      .ecc_corrected_i      (main_in.ecc_corrected),
+      .slot_used_i          (main_in.slot_used),
+      .itcm_slave_write_i   (main_in.itcm_slave_write),
       .slot_hold_o          (core_slot_hold),
-      .dbg_halt_req_i       (dbg_halt_req_i),
-      .dbg_resume_req_i     (dbg_resume_req_i),
+      .dbg_halt_req_i       (main_in.dbg_halt_req),
+      .dbg_resume_req_i     (main_in.dbg_resume_req),
       .dbg_halted_o         (dbg_halted),
       .dbg_havereset_o      (dbg_havereset_o),
-      .dbg_ackhavereset_i   (dbg_ackhavereset_i),
-      .dbg_reg_req_i        (dbg_reg_req_i),
-      .dbg_reg_we_i         (dbg_reg_we_i),
-      .dbg_reg_regno_i      (dbg_reg_regno_i),
-      .dbg_reg_wdata_i      (dbg_reg_wdata_i),
+      .dbg_ackhavereset_i   (main_in.dbg_ackhavereset),
+      .dbg_reg_req_i        (main_in.dbg_reg_req),
+      .dbg_reg_we_i         (main_in.dbg_reg_we),
+      .dbg_reg_regno_i      (main_in.dbg_reg_regno),
+      .dbg_reg_wdata_i      (main_in.dbg_reg_wdata),
       .dbg_reg_rdata_o      (dbg_reg_rdata_o),
       .dbg_reg_done_o       (dbg_reg_done_o),
       .dbg_reg_error_o      (dbg_reg_error_o),
       .periph_req_o         (core_master_req),
-      .periph_rsp_i         (master_core_rsp),
+      .periph_rsp_i         (main_in.periph_rsp),
       .periph_ack_o         (core_master_ack),
       .sleep_o              (sleep_o),
       .ecc_uncorrectable_o  (core_ecc_uncorrectable),
@@ -384,6 +425,134 @@ module ams_top #(
       .regfile_waddr_o      (core_regfile_waddr),
       .regfile_wdata_o      (core_regfile_wdata)
   );
+
+  // Compared outputs of the main hart
+  assign main_out.fetch.req                 = itcm_fetch_req;
+  assign main_out.itcm_data.req             = itcm_data_req;
+  assign main_out.dtcm_data.req             = dtcm_data_req;
+  assign main_out.ecc.itcm_fetch_even       = itcm_fetch_even_ecc;
+  assign main_out.ecc.itcm_fetch_odd        = itcm_fetch_odd_ecc;
+  assign main_out.ecc.itcm_data             = itcm_data_ecc;
+  assign main_out.ecc.dtcm_data             = dtcm_data_ecc;
+  assign main_out.periph.req                = core_master_req;
+  assign main_out.periph.ack                = core_master_ack;
+  assign main_out.debug.halted              = dbg_halted;
+  assign main_out.debug.havereset           = dbg_havereset_o;
+  assign main_out.debug.reg_done            = dbg_reg_done_o;
+  assign main_out.debug.reg_error           = dbg_reg_error_o;
+  assign main_out.debug.reg_rdata           = dbg_reg_rdata_o;
+  assign main_out.status.sleep              = sleep_o;
+  assign main_out.status.ecc_uncorrectable  = core_ecc_uncorrectable;
+  assign main_out.status.slot_hold          = core_slot_hold;
+  assign main_out.status.arb_slot_mode      = arb_slot_mode;
+  assign main_out.status.itcm_capture_clear = itcm_capture_clear;
+  assign main_out.status.dtcm_capture_clear = dtcm_capture_clear;
+  assign main_out.regfile.we                = core_regfile_we;
+  assign main_out.regfile.waddr             = core_regfile_waddr;
+  assign main_out.regfile.wdata             = core_regfile_wdata;
+
+  // Checker hart and compare
+  if (LOCKSTEP) begin : gen_lockstep
+    logic                        checker_rst_n;
+    ams_lockstep_pkg::core_in_t  checker_in;
+    ams_lockstep_pkg::core_out_t checker_out;
+
+    ams_lockstep u_lockstep (
+        .clk_i         (clk_i),
+        .rst_ni        (sys_rst_n),
+        .hart_rst_ni   (hart_rst_n),
+        .checker_rst_no(checker_rst_n),
+        .main_in_i     (main_in),
+        .checker_in_o  (checker_in),
+        .main_out_i    (main_out),
+        .checker_out_i (checker_out),
+        .clear_i       (lockstep_clear_i),
+        .test_i        (lockstep_test_i),
+        .error_o       (lockstep_error_o),
+        .groups_o      (lockstep_groups_o),
+        .test_fail_o   (lockstep_test_fail_o)
+    );
+
+    // The checker hart drives nothing but the compare, and its commit trace
+    // stays open because the compare uses the register-file ports instead
+    ams_core #(
+        .BTIC_ENTRIES     (BTIC_ENTRIES),
+        .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
+        .NUM_IRQ          (NUM_IRQ)
+    ) u_checker_core (
+        .clk_i                (clk_i),
+        .rst_ni               (checker_rst_n),
+        .tcm_ready_i          (checker_in.tcm_ready),
+        .freeze_i             (checker_in.freeze),
+        .boot_addr_i          (checker_in.boot_addr),
+        .hart_id_i            (checker_in.hart_id),
+        .irq_i                (checker_in.irq[NUM_IRQ-1:0]),
+        .itcm_fetch_req_o     (checker_out.fetch.req),
+        .itcm_fetch_gnt_i     (checker_in.itcm_fetch_gnt),
+        .itcm_data_req_o      (checker_out.itcm_data.req),
+        .itcm_data_gnt_i      (checker_in.itcm_data_gnt),
+        .itcm_even_rdata_i    (checker_in.itcm_even_rdata),
+        .itcm_odd_rdata_i     (checker_in.itcm_odd_rdata),
+        .itcm_snoop_i         (checker_in.itcm_snoop),
+        .itcm_fetch_even_ecc_o(checker_out.ecc.itcm_fetch_even),
+        .itcm_fetch_odd_ecc_o (checker_out.ecc.itcm_fetch_odd),
+        .itcm_data_ecc_o      (checker_out.ecc.itcm_data),
+        .dtcm_data_req_o      (checker_out.dtcm_data.req),
+        .dtcm_data_gnt_i      (checker_in.dtcm_data_gnt),
+        .dtcm_rdata_i         (checker_in.dtcm_rdata),
+        .dtcm_snoop_i         (checker_in.dtcm_snoop),
+        .dtcm_data_ecc_o      (checker_out.ecc.dtcm_data),
+        .arb_slot_mode_o      (checker_out.status.arb_slot_mode),
+        .slot_count_i         (checker_in.slot_count),
+        .itcm_capture_i       (checker_in.itcm_capture),
+        .dtcm_capture_i       (checker_in.dtcm_capture),
+        .itcm_capture_clear_o (checker_out.status.itcm_capture_clear),
+        .dtcm_capture_clear_o (checker_out.status.dtcm_capture_clear),
+        .ecc_corrected_i      (checker_in.ecc_corrected),
+        .slot_used_i          (checker_in.slot_used),
+        .itcm_slave_write_i   (checker_in.itcm_slave_write),
+        .slot_hold_o          (checker_out.status.slot_hold),
+        .dbg_halt_req_i       (checker_in.dbg_halt_req),
+        .dbg_resume_req_i     (checker_in.dbg_resume_req),
+        .dbg_halted_o         (checker_out.debug.halted),
+        .dbg_havereset_o      (checker_out.debug.havereset),
+        .dbg_ackhavereset_i   (checker_in.dbg_ackhavereset),
+        .dbg_reg_req_i        (checker_in.dbg_reg_req),
+        .dbg_reg_we_i         (checker_in.dbg_reg_we),
+        .dbg_reg_regno_i      (checker_in.dbg_reg_regno),
+        .dbg_reg_wdata_i      (checker_in.dbg_reg_wdata),
+        .dbg_reg_rdata_o      (checker_out.debug.reg_rdata),
+        .dbg_reg_done_o       (checker_out.debug.reg_done),
+        .dbg_reg_error_o      (checker_out.debug.reg_error),
+        .periph_req_o         (checker_out.periph.req),
+        .periph_rsp_i         (checker_in.periph_rsp),
+        .periph_ack_o         (checker_out.periph.ack),
+        .sleep_o              (checker_out.status.sleep),
+        .ecc_uncorrectable_o  (checker_out.status.ecc_uncorrectable),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .commit_trace_o       (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .regfile_we_o         (checker_out.regfile.we),
+        .regfile_waddr_o      (checker_out.regfile.waddr),
+        .regfile_wdata_o      (checker_out.regfile.wdata)
+    );
+  end else begin : gen_no_lockstep
+    // Without a checker the self-test must fail, so the request comes back
+    // one cycle later as a failure
+    logic test_fail_q;
+
+    always_ff @(posedge clk_i or negedge sys_rst_n) begin
+      if (!sys_rst_n) begin
+        test_fail_q <= 1'b0;
+      end else begin
+        test_fail_q <= lockstep_test_i;
+      end
+    end
+
+    assign lockstep_error_o     = 1'b0;
+    assign lockstep_groups_o    = '0;
+    assign lockstep_test_fail_o = test_fail_q;
+  end
 
   // Peripheral bus master, on the system reset so that a transfer in flight
   // completes across a hart reset
