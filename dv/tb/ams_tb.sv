@@ -121,6 +121,16 @@ module ams_tb;
   logic                  ecc_uncorrectable;
   logic [   NUM_IRQ-1:0] irq;
 
+  // Lockstep: clear and self-test stay low for now
+  logic                  lockstep_error;
+  logic [           7:0] lockstep_groups;
+  logic                  lockstep_clear;
+  logic                  lockstep_test;
+  logic                  lockstep_test_fail;
+
+  assign lockstep_clear = 1'b0;
+  assign lockstep_test  = 1'b0;
+
   ams_top #(
       .NUM_IRQ   (NUM_IRQ),
       .S_AXI_ID_W(S_AXI_ID_W)
@@ -215,7 +225,12 @@ module ams_tb;
       .dbg_reg_done_o     (dbg_reg_done),
       .dbg_reg_error_o    (dbg_reg_error),
       .sleep_o            (sleep),
-      .ecc_uncorrectable_o(ecc_uncorrectable)
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .lockstep_error_o    (lockstep_error),
+      .lockstep_groups_o   (lockstep_groups),
+      .lockstep_clear_i    (lockstep_clear),
+      .lockstep_test_i     (lockstep_test),
+      .lockstep_test_fail_o(lockstep_test_fail)
   );
 
   // DMA master on the slave port

@@ -92,6 +92,8 @@ module ams_gates_tb;
   logic [31:0] dbg_reg_rdata;
   logic dbg_reg_done, dbg_reg_error;
   logic sleep, ecc_uncorrectable;
+  logic lockstep_error, lockstep_test_fail;
+  logic [7:0] lockstep_groups;
 
   ams_top dut (
       .clk_i                 (clk),
@@ -184,7 +186,12 @@ module ams_gates_tb;
       .dbg_reg_done_o        (dbg_reg_done),
       .dbg_reg_error_o       (dbg_reg_error),
       .sleep_o               (sleep),
-      .ecc_uncorrectable_o   (ecc_uncorrectable)
+      .ecc_uncorrectable_o   (ecc_uncorrectable),
+      .lockstep_error_o      (lockstep_error),
+      .lockstep_groups_o     (lockstep_groups),
+      .lockstep_clear_i      (1'b0),
+      .lockstep_test_i       (1'b0),
+      .lockstep_test_fail_o  (lockstep_test_fail)
   );
 
   // Peripheral bus: every access is answered OKAY with zero data

@@ -133,7 +133,12 @@ module tb_debug;
       .dbg_reg_done_o     (reg_done),
       .dbg_reg_error_o    (reg_error),
       .sleep_o            (),
-      .ecc_uncorrectable_o()
+      .ecc_uncorrectable_o(),
+      .lockstep_error_o    (),
+      .lockstep_groups_o   (),
+      .lockstep_clear_i    (1'b0),
+      .lockstep_test_i     (1'b0),
+      .lockstep_test_fail_o()
   );
 
   initial begin
