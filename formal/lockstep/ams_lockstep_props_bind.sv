@@ -1,0 +1,5 @@
+// Lockstep proof properties bind
+bind ams_lockstep ams_lockstep_props #(
+    .SELF_TEST  (`LOCKSTEP_SELF_TEST),
+    .WALK_RESULT(`LOCKSTEP_WALK_RESULT)
+) u_lockstep_props (.*);
