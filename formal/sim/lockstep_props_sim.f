@@ -1,0 +1,13 @@
+rtl/pkg/ams_pkg.sv
+rtl/master/ams_master_pkg.sv
+rtl/lockstep/ams_lockstep_pkg.sv
+rtl/lockstep/ams_lockstep_in_line.sv
+rtl/lockstep/ams_lockstep_out_line.sv
+rtl/lockstep/ams_lockstep_compare.sv
+rtl/lockstep/ams_lockstep_selftest.sv
+rtl/lockstep/ams_lockstep.sv
+formal/lockstep/ams_lockstep_ref_pkg.sv
+formal/lockstep/ams_lockstep_shadow.sv
+formal/sim/ams_lockstep_compare_checker.sv
+formal/sim/ams_lockstep_compare_bind.sv
+formal/sim/tb_lockstep_sva.sv
