@@ -1,0 +1,2 @@
+-f formal/lockstep/lockstep.f
+formal/lockstep/ams_lockstep_fault.sv

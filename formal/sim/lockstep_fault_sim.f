@@ -1,0 +1,2 @@
+-f formal/sim/lockstep_props_sim.f
+formal/lockstep/ams_lockstep_fault.sv
