@@ -9,6 +9,10 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 FORMAL_PROOFS := \
   core:entry_cover \
   core:entry_prove \
+  lockstep:walk_bmc \
+  lockstep:detect \
+  lockstep:selftest \
+  lockstep:narrow_bmc \
   fetch_order:calm_btic_bmc \
   fetch_order:miss_bmc \
   fetch_order:btic_bmc \
@@ -38,10 +42,18 @@ FORMAL_SVA_RUNS := \
   formal/sim/fetch_props_sim.f:tb_fetch:1 \
   formal/sim/fetch_props_sim.f:tb_fetch_small:1 \
   formal/sim/irq_props_sim.f:tb_irq:1 \
-  formal/sim/irq_props_sim.f:tb_irq_small:1
+  formal/sim/irq_props_sim.f:tb_irq_small:1 \
+  formal/sim/lockstep_props_sim.f:tb_lockstep_sva:1 \
+  formal/sim/lockstep_props_sim.f:tb_lockstep_sva:2 \
+  formal/sim/lockstep_props_sim.f:tb_lockstep_sva:3
 FORMAL_SVA_CYCLES := 20000
 
-.PHONY: formal formal-tools formal-sva formal-mutant-m005 $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
+# Faults planted in a copy of the lockstep unit: each must fail its proof
+# task and the simulator run of the same properties
+LOCKSTEP_FAULTS := late pairing unmasked clear_wins inputs_early reset_early test_pass
+
+.PHONY: formal formal-tools formal-sva formal-mutant-m005 formal-lockstep-faults \
+  $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
 
 formal: $(FORMAL_TARGETS) formal-sva
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
@@ -80,3 +92,29 @@ $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%: formal-tools
 	  grep -E "summary|ERROR" $$log | tail -n 20; \
 	  echo "FAIL $$file $$task ($$log)"; exit 1; \
 	fi
+
+# A fault counts as caught only when the proof ends in FAIL with a failed
+# assertion and the simulator run stops on an assertion of the checker
+formal-lockstep-faults: formal-tools
+	@mkdir -p $(FORMAL_DIR)
+	@set -e; for fault in $(LOCKSTEP_FAULTS); do \
+	  log=$(FORMAL_DIR)/lockstep_fault_$$fault.log; \
+	  sby -f formal/lockstep/lockstep_fault.sby -d $(FORMAL_DIR)/lockstep_fault_$$fault $$fault \
+	    > $$log 2>&1 || true; \
+	  if grep -q 'DONE (FAIL' $$log && grep -q 'failed assertion' $$log; then \
+	    echo "CAUGHT proof $$fault: $$(grep -o 'u_lockstep_props\.[a-z_.]*' $$log | sort -u | tr '\n' ' ')"; \
+	  else \
+	    grep -E "summary|ERROR" $$log | tail -n 10; echo "MISSED proof $$fault ($$log)"; exit 1; \
+	  fi; \
+	  copy=$(FORMAL_DIR)/lockstep_sva_fault_$$fault; rm -rf $$copy; mkdir -p $$copy; cp -r rtl formal $$copy/; \
+	  status=0; \
+	  (cd $$copy && bash formal/lockstep/plant_fault.sh $$fault \
+	    && $(CURDIR)/$(SIM) -f formal/sim/lockstep_fault_sim.f --top tb_lockstep_sva --seed 1 \
+	         +seed=1 +cycles=$(FORMAL_SVA_CYCLES)) > $$copy/sim.log 2>&1 || status=$$?; \
+	  if [ $$status -ne 0 ] && grep -q 'u_lockstep_compare_checker\.' $$copy/sim.log; then \
+	    echo "CAUGHT sva $$fault"; \
+	  else \
+	    tail -n 20 $$copy/sim.log; echo "MISSED sva $$fault ($$copy/sim.log)"; exit 1; \
+	  fi; \
+	done
+	@echo "lockstep: $(words $(LOCKSTEP_FAULTS)) planted faults caught by proof and simulation"
