@@ -92,6 +92,7 @@ module tb_lockstep_sva;
   int unsigned full_tests;
   int unsigned short_tests;
   int unsigned failed_tests;
+  int unsigned passed_tests;
   int unsigned system_resets;
   int unsigned hart_resets;
   int unsigned error_rises;
@@ -171,6 +172,9 @@ module tb_lockstep_sva;
   always @(posedge clk) begin
     if (rst_n && u_dut.error_o && !$past(u_dut.error_o)) error_rises++;
     if (rst_n && test_fail && !$past(test_fail)) failed_tests++;
+    if (rst_n && $past(rst_n) && $past(test, 2) && !$past(test) && !test_fail && &groups) begin
+      passed_tests++;
+    end
     if (rst_n && u_dut.u_lockstep_compare_checker.compare_armed
         && |u_dut.u_lockstep_compare_checker.compare_diff) begin
       compared_pairs++;
@@ -223,8 +227,8 @@ module tb_lockstep_sva;
 
     $display("flips: %0d handshake, %0d payload, %0d masked payload; %0d compared differences",
              handshake_flips, payload_flips, masked_flips, compared_pairs);
-    $display("clears at a difference %0d, tests %0d full and %0d short, %0d failed",
-             clears_at_difference, full_tests, short_tests, failed_tests);
+    $display("clears at a difference %0d, tests %0d full and %0d short, %0d failed, %0d passed",
+             clears_at_difference, full_tests, short_tests, failed_tests, passed_tests);
     $display("system resets %0d, core resets %0d, error rises %0d", system_resets, hart_resets,
              error_rises);
 
@@ -233,7 +237,8 @@ module tb_lockstep_sva;
     if (wanted == 0) wanted = 1;
     enough = handshake_flips >= wanted && payload_flips >= wanted && masked_flips >= wanted
           && clears_at_difference >= wanted && full_tests >= wanted && short_tests >= wanted
-          && failed_tests >= wanted && system_resets >= wanted && hart_resets >= wanted;
+          && failed_tests >= wanted && passed_tests >= wanted && system_resets >= wanted
+          && hart_resets >= wanted;
     if (enough) begin
       $display("1 passed, 0 failed");
     end else begin
