@@ -4,10 +4,13 @@ module ams_lockstep_props
   import ams_lockstep_ref_pkg::*;
 #(
     // 0 holds the self-test request low
-    parameter bit SELF_TEST   = 1'b1,
+    parameter bit SELF_TEST = 1'b1,
     // 0 leaves out the test result rules that follow the walk's position
     // and length
-    parameter bit WALK_RESULT = 1'b1
+    parameter bit WALK_RESULT = 1'b1,
+    // Above 0, one test of exactly this many cycles from the first cycle
+    // after the only reset, and no clear
+    parameter int unsigned TEST_CYCLES = 0
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -67,8 +70,23 @@ module ams_lockstep_props
       .test_fail_o        (expect_test_fail)
   );
 
+  logic [15:0] test_cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_cycle_q <= '0;
+    end else if (test_cycle_q != '1) begin
+      test_cycle_q <= test_cycle_q + 1'b1;
+    end
+  end
+
   always_comb begin
     if (!SELF_TEST) assume (!test_i);
+    if (TEST_CYCLES != 0 && started) begin
+      assume (rst_ni);
+      assume (!clear_i);
+      assume (test_i == (test_cycle_q < 16'(TEST_CYCLES)));
+    end
   end
 
   // Delay lines. The checker hart stays in reset until the input line

@@ -25,9 +25,9 @@ clear_wins: ! bash formal/lockstep/plant_fault.sh clear_wins
 inputs_early: ! bash formal/lockstep/plant_fault.sh inputs_early
 reset_early: ! bash formal/lockstep/plant_fault.sh reset_early
 test_pass: ! bash formal/lockstep/plant_fault.sh test_pass
-detect: read_slang -f formal/lockstep/lockstep_fault.f -DLOCKSTEP_SELF_TEST=0 -DLOCKSTEP_WALK_RESULT=1 --top ams_lockstep
+detect: read_slang -f formal/lockstep/lockstep_fault.f -DLOCKSTEP_SELF_TEST=0 -DLOCKSTEP_WALK_RESULT=1 -DLOCKSTEP_TEST_CYCLES=0 --top ams_lockstep
 detect: prep -top ams_lockstep
-selftest: read_slang -f formal/lockstep/lockstep_fault.f -DLOCKSTEP_SELF_TEST=1 -DLOCKSTEP_WALK_RESULT=1 --top ams_lockstep_narrow -G FREE=0
+selftest: read_slang -f formal/lockstep/lockstep_fault.f -DLOCKSTEP_SELF_TEST=1 -DLOCKSTEP_WALK_RESULT=1 -DLOCKSTEP_TEST_CYCLES=0 --top ams_lockstep_narrow -G FREE=0
 selftest: prep -top ams_lockstep_narrow
 selftest: opt -full
 
