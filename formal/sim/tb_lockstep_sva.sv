@@ -90,6 +90,7 @@ module tb_lockstep_sva;
   int unsigned compared_pairs;
   int unsigned clears_at_difference;
   int unsigned full_tests;
+  int unsigned edge_tests;
   int unsigned short_tests;
   int unsigned failed_tests;
   int unsigned passed_tests;
@@ -145,13 +146,18 @@ module tb_lockstep_sva;
       end
     end
 
-    // Self-test: full walks and short ones
+    // Self-test: full walks, walks of one compare less to one more than
+    // complete, and short ones
     if (test_left != 0) begin
       test_left--;
     end else if (next_random(1500) == 0) begin
-      if (next_random(2) == 0) begin
+      pick = next_random(3);
+      if (pick == 0) begin
         test_left = WALK_MAX + 4 + next_random(8);
         full_tests++;
+      end else if (pick == 1) begin
+        test_left = WALK_MAX - 1 + edge_tests % 3;
+        edge_tests++;
       end else begin
         test_left = 1 + next_random(WALK_MAX + 2);
         short_tests++;
@@ -227,8 +233,9 @@ module tb_lockstep_sva;
 
     $display("flips: %0d handshake, %0d payload, %0d masked payload; %0d compared differences",
              handshake_flips, payload_flips, masked_flips, compared_pairs);
-    $display("clears at a difference %0d, tests %0d full and %0d short, %0d failed, %0d passed",
-             clears_at_difference, full_tests, short_tests, failed_tests, passed_tests);
+    $display("clears at a difference %0d, tests %0d full, %0d at the walk's end, %0d short",
+             clears_at_difference, full_tests, edge_tests, short_tests);
+    $display("tests failed %0d, passed %0d", failed_tests, passed_tests);
     $display("system resets %0d, core resets %0d, error rises %0d", system_resets, hart_resets,
              error_rises);
 
@@ -236,7 +243,8 @@ module tb_lockstep_sva;
     wanted = cycles / 20000;
     if (wanted == 0) wanted = 1;
     enough = handshake_flips >= wanted && payload_flips >= wanted && masked_flips >= wanted
-          && clears_at_difference >= wanted && full_tests >= wanted && short_tests >= wanted
+          && clears_at_difference >= wanted && full_tests >= wanted && edge_tests >= wanted
+          && short_tests >= wanted
           && failed_tests >= wanted && passed_tests >= wanted && system_resets >= wanted
           && hart_resets >= wanted;
     if (enough) begin
