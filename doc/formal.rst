@@ -3,8 +3,9 @@ Formal proofs
 
 We prove a few properties of the design with SymbiYosys at small sizes, where
 simulation finds bugs least easily: exclusive ownership of the TCMs, program
-order through the fetch unit, freshness of the BTIC after a flush and the
-latency of an interrupt request, in the controller and in the whole hart.
+order through the fetch unit, freshness of the BTIC after a flush, the
+latency of an interrupt request, in the controller and in the whole hart, and
+the compare of the lockstep unit.
 Every property exists twice. The prover reads
 immediate assertions in a property module bound into the unit, and the
 simulator reads the same rule as a concurrent assertion, either in the unit's
@@ -44,7 +45,11 @@ The SystemVerilog reader of the prover does not know ``$onehot`` and
 ``$onehot0``, which ``ams_secded_correct`` and ``ams_tcm_capture`` use. We do
 not change the RTL for it. ``formal/common/slang_compat.sh`` rewrites each call
 on a plain name into the same test with ``$countones`` in the proof's own copy
-of the sources, and it fails if a call is left that it cannot rewrite.
+of the sources, and it fails if a call is left that it cannot rewrite. The
+reader also takes ``'1`` inside a cast to a named type as a single bit, so
+``mem_size_e'('1)`` in the lockstep package read as ``2'b01``, where the
+simulator and synthesis read ``2'b11``. The script spells such a cast out as a
+fill of the type's width (``mem_size_e'({$bits(mem_size_e){1'b1}})``).
 
 Nets left undriven in a proof are free inputs, and a flop with neither reset
 nor initial value starts from any value. We use the first for free RAM data and
@@ -141,6 +146,27 @@ counted from the reset cycle.
      - same names in ``ams_irq_entry_checker`` and ``ams_divide_checker``
      - unbounded (k-induction, whole hart)
      - pass
+   * - lockstep flags and error exactly four cycles after a compared
+       difference and never without one, clear against a new difference,
+       stickiness, nothing before the compare is armed
+     - ``*_four_after_difference``, ``*_need*_cause``, ``*_sticky``,
+       ``*_cleared``, ``quiet_until_armed``, ``groups_exact``,
+       ``error_exact`` in ``ams_lockstep_props``
+     - same names in ``ams_lockstep_compare_checker``, with
+       ``clear_loses_to_difference`` and ``error_is_any_group``
+     - unbounded (full width, no self-test; narrowed, with self-test)
+     - pass
+   * - checker hart reset and inputs two cycles behind the main hart
+     - ``checker_reset_two_late``, ``checker_inputs_two_late``
+     - same names
+     - unbounded
+     - pass
+   * - self-test result: cleared at a start, set by a group without a
+       difference or by a walk cut short, sticky
+     - ``test_fail_*`` in ``ams_lockstep_props``
+     - ``test_fail_*`` and ``procedure_passes``
+     - unbounded for the start and stickiness, bounded for the rest
+     - pass
 
 Times of one ``make -j2 formal`` run, in seconds of wall clock:
 
@@ -155,8 +181,12 @@ task                           time  task                             time
 ``btic prove``                 39    ``btic cover``                   24
 ``irq prove``                  7     ``irq cover``                    4
 ``core entry_prove``           214   ``core entry_cover``             676
+``lockstep detect``            29    ``lockstep selftest``            30
+``lockstep walk_bmc``          44    ``lockstep narrow_bmc``          19
 =============================  ====  ===============================  ====
 
+The ``lockstep`` tasks were timed on their own with ``make -j2``, after the
+rest of the table.
 The two ``core`` tasks were timed in a later run than the others, on a busier
 machine (load average near 40 on 8 cores). Earlier single runs under less
 load took 127 seconds for ``core entry_prove`` and 371 for
@@ -175,7 +205,8 @@ The simulator forms of the TCM properties run in ``make test-tcm`` with the
 existing checkers. The others run in ``make formal``: ``tb_fetch`` and
 ``tb_fetch_small`` (the fetch unit testbench, 20000 cycles, seed 1) with
 ``formal/sim/fetch_props_sim.f``, and ``tb_irq`` and ``tb_irq_small`` with
-``formal/sim/irq_props_sim.f``. All four pass. The simulator forms of the
+``formal/sim/irq_props_sim.f``, and ``tb_lockstep_sva`` at seeds 1 to 3 with
+``formal/sim/lockstep_props_sim.f``. All of them pass. The simulator forms of the
 hart's interrupt proof run in every top-level program of ``make test-top``
 instead. ``ams_irq_entry_checker`` is among the RTL checkers, and the
 testbench's file list binds ``formal/sim/ams_divide_checker.sv`` into
@@ -478,6 +509,229 @@ To see that the proof can fail, we ended the slot hold of ``ams_irq_entry`` a
 cycle early on a scratch copy of the RTL, and the task failed on
 ``handler_issues_in_seventh_cycle``.
 
+Delayed lockstep
+----------------
+
+``ams_lockstep_props`` is bound into ``ams_lockstep`` and sees only the unit's
+ports. Its reference compare, ``formal/lockstep/ams_lockstep_shadow.sv``, is
+written from *Delayed lockstep* in the interface specification and shares no
+code with the unit. The valid conditions of the groups are written again in
+``ams_lockstep_ref_pkg``. The shadow keeps the main hart's output of two cycles
+before, pairs it with the checker hart's output of the current cycle, masks
+both with the main side's valid conditions and registers one bit per group.
+That is the compare of the next cycle, which sets the flags one cycle later, so
+a difference between the main output of cycle ``t`` and the checker output of
+cycle ``t + 2`` is expected in the flags from cycle ``t + 4``. A clear empties
+the expected flags except for the groups of the compare at its own edge. The
+shadow also walks the inverted bit of the self-test through every group and
+predicts ``test_fail_o``.
+
+A pair counts only when its main output comes from the first cycle out of
+reset or later, so the first flag can rise four cycles after that cycle (the
+cycle that begins at edge 6 in the example of *System reset*). A test compare
+sets the flags from the first cycle of a test whether or not the compare is
+armed yet, because the test inverts a bit on top of data that the compare
+takes as equal.
+
+The properties come in two kinds. The exact ones (``groups_exact``,
+``error_exact`` and ``test_fail_exact``) compare an output with the shadow in
+every cycle. The
+others each state one rule of the specification against last cycle's compare,
+so that a failing trace names the rule:
+
+==============================  ================================================
+assertion                       rule
+==============================  ================================================
+``groups_four_after_``          a compared difference outside a test sets its
+``difference`` (and error)      group and the error in cycle ``t + 4``
+``groups_need_cause`` (and      a flag is high only if it was high without a
+``error_needs_cause``)          clear, or last cycle's compare found a
+                                difference or was a test compare
+``groups_sticky``,              a flag stays high until a clear
+``error_sticky``
+``groups_cleared``,             a clear empties every group that its own
+``error_cleared``               compare does not set
+``quiet_until_armed``           no flag in the first four cycles out of reset
+                                unless a test compare came first
+``checker_reset_two_late``      ``checker_rst_no`` is ``hart_rst_ni`` of two
+                                cycles before, low in reset and in the two
+                                cycles after it
+``checker_inputs_two_late``     ``checker_in_o`` is ``main_in_i`` of two cycles
+                                before, from the third cycle after the release
+``test_fail_cleared_at_start``  ``test_fail_o`` is low in the cycle after a
+                                rising edge of ``test_i``
+``test_fail_sticky``            it stays high until the next start or reset
+``test_fail_set``               a test compare with a group that found no
+                                difference, or the last compare of a test with
+                                its walk incomplete, sets it
+``test_fail_needs_cause``       it rises only for one of these
+``test_fail_exact``             it equals the shadow's prediction
+==============================  ================================================
+
+The last three depend on the walk's position and length and can be switched
+off by the parameter ``WALK_RESULT`` of the property module.
+
+Tasks and results
+~~~~~~~~~~~~~~~~~
+
+``formal/lockstep/lockstep.sby`` has six tasks, and ``make formal`` runs the
+first four. Reset may come back in any cycle after the first in those four.
+The unit's 741 compared output bits and 666 input bits are all free in
+``detect``. The self-test tasks read the unit
+through ``ams_lockstep_narrow``, which ties every output bit on both sides
+low except a chosen set and leaves the input delay line idle. The tied flops
+are removed before the proof, which leaves 197 flops, the property module's
+included, with equal streams.
+
+==============  ===========================  ===============  ===============  ======
+task            compared output bits free    self-test        method           result
+==============  ===========================  ===============  ===============  ======
+``detect``      all 741                      held low         k-induction,     pass
+                                                              depth 6
+``selftest``    none (equal streams)         free             abc ``pdr``      pass
+``walk_bmc``    none (equal streams)         free             24 cycles        pass
+``narrow_bmc``  38: the 25 always-compared   free             12 cycles        pass
+                bits and bits 0 and 1 of
+                every group
+``walk_347``    none (equal streams)         347 cycles from  352 cycles       pass
+                                             cycle 1
+``walk_348``    none (equal streams)         348 cycles from  353 cycles       pass
+                                             cycle 1
+==============  ===========================  ===============  ===============  ======
+
+``detect`` proves every assertion at full width from every reachable state
+while the self-test is held low, ``test_fail_exact`` included, so the
+test result never rises without a test. ``selftest`` proves all assertions
+but the three walk rules with the self-test free, also unbounded: a test
+compare sets every group and the error, a clear during a test has no lasting
+effect, a reset stops a test, and ``test_fail_o`` is cleared at a start and
+held until the next one. The walk rules need the shadow's walk count tied to
+the unit's own, which the prover did not find. abc ``pdr`` proved the other
+assertions of the task and had not closed these three after 15 minutes, so
+they are checked to a bound. ``walk_bmc``
+covers tests of up to about 20 cycles from reset, which must fail because
+they end before the 348 compares of a complete walk. ``narrow_bmc`` lets a
+genuine difference cancel the inverted bit at positions 0 and 1 of every
+group and at every position of the status group, and checks that the test
+then fails in cycle ``s + k + 2``.
+
+A complete walk is far beyond those bounds. ``walk_347`` and ``walk_348`` fix
+one test that starts in the first cycle out of reset and lasts one cycle less
+than a complete walk or exactly a complete walk, with no clear and no second
+reset, and check every assertion to two cycles past its end. The first test
+must fail and the second must pass, with every flag set. Both pass, but they
+took 320 and 317 seconds on a shared machine, over the limit for a task
+of ``make formal``, so they are run by hand. The simulator form checks these
+lengths too, among tests of every length.
+
+Simulator form
+~~~~~~~~~~~~~~
+
+``formal/sim/ams_lockstep_compare_checker.sv`` states the same rules as
+concurrent assertions, with ``$past`` and ``##2`` in place of the registered
+history, and uses the same shadow for the valid masks and the walk. It adds
+``clear_loses_to_difference``, ``error_is_any_group`` and
+``procedure_passes``: after at least 352 cycles of test with no cancelled
+inversion, the error and every group are high and ``test_fail_o`` is low two
+cycles after the last cycle of the test.
+
+``tb_lockstep_sva`` drives random outputs on the main side and gives the
+checker side the same outputs two cycles later. Under a low valid the payload
+is replaced by random bits. In 3 cycles of 100 one always-compared bit is
+flipped on the checker side, and in 5 more one payload bit, which the main
+side's valid may or may not mask. A third of the compared flips get a clear
+at the edge that takes them into the flags. A test starts about once in 1500
+cycles. It lasts at least 352 cycles, or 347, 348 or 349 in turn (around the
+end of the walk), or a random shorter time, each in a third of the tests. A
+core reset comes about once in 400 cycles and a system reset, asserted inside
+a cycle, about once in 3000. The run fails
+if any assertion fails or if any kind of event, a full test that passes
+included, did not happen at least once in 20000 cycles.
+
+=====================================  ==========  ==========  ==========
+count in 20000 cycles                  seed 1      seed 2      seed 3
+=====================================  ==========  ==========  ==========
+always-compared bits flipped           613         612         573
+payload flips compared                 394         431         435
+payload flips masked by a low valid    542         541         591
+clears at a difference's edge          341         348         321
+tests full, at the walk's end, short   7, 3, 3     3, 6, 4     1, 7, 3
+tests failed, tests passed             9, 4        8, 2        7, 3
+system and core resets                 6, 55       6, 52       3, 63
+rises of the error                     226         248         233
+=====================================  ==========  ==========  ==========
+
+Each seed runs in about a second, and all three pass.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``make formal-lockstep-faults`` shows that the properties can fail. For each
+fault it copies the tree into the build folder, where
+``formal/lockstep/plant_fault.sh`` renames the unit and lets
+``formal/lockstep/ams_lockstep_fault.sv`` take its name. The wrapper breaks
+the unit at its ports. Each fault must end the matching task of
+``formal/lockstep/lockstep_fault.sby`` (a bounded check to 8 cycles) in a
+failed assertion and stop the simulator run on an assertion of the checker.
+All seven are caught by both, in 68 seconds for the whole target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 25 25
+
+   * - fault
+     - what the wrapper does
+     - failed in the proof
+     - failed most often in the simulator
+   * - ``late``
+     - flags and error one flop later (``t + 5``)
+     - ``*_four_after_difference``, ``*_exact``
+     - ``group_needs_cause``, ``outputs_exact``
+   * - ``pairing``
+     - checker output one flop later, so the compare pairs it with the
+       wrong main output
+     - ``*_four_after_difference``, ``*_exact``
+     - ``outputs_exact``, ``group_needs_cause``
+   * - ``unmasked``
+     - peripheral valid forced high on both sides, so its payload is
+       compared without it
+     - ``*_four_after_difference``, ``*_exact``
+     - ``outputs_exact``, ``group_needs_cause``
+   * - ``clear_wins``
+     - a clear also empties the flags that the compare at its edge sets
+     - ``*_four_after_difference``, ``*_exact``
+     - ``outputs_exact``, ``*_four_after_difference``,
+       ``clear_loses_to_difference``
+   * - ``test_pass``
+     - ``test_fail_o`` tied low
+     - ``test_fail_set``, ``test_fail_exact``
+     - ``outputs_exact``, ``test_fail_on_missed_group``,
+       ``test_fail_on_short_walk``
+   * - ``inputs_early``
+     - input delay line one flop short
+     - ``checker_inputs_two_late``
+     - ``checker_inputs_two_late``
+   * - ``reset_early``
+     - checker hart reset one flop short
+     - ``checker_reset_two_late``
+     - ``checker_reset_two_late``
+
+The faults sit outside the unit because the properties are written from the
+specification without reading the unit's body. A wrapper cannot make the
+flags rise earlier than the unit does, so there is no fault with flags at
+``t + 3``. Such a fault would meet ``groups_need_cause`` and
+``quiet_until_armed`` first, and ``pairing`` shows the former failing.
+
+Open points
+~~~~~~~~~~~
+
+The interface specification says that ``rst_ni`` resets both delay lines.
+The unit's input delay line is not cleared by it, and ``checker_in_o`` can
+differ from zero during the reset and in the two cycles after it. The checker hart is held in
+reset over those cycles, so nothing it does depends on them, and
+``checker_inputs_two_late`` checks the line only from the third cycle after
+the release. Either the page or the unit should change so that they agree.
+
 Mutant M005
 -----------
 
@@ -559,6 +813,10 @@ interrupt, hart            ``ams_core`` whole at the small sizes, its
                            ITCM program and starts flops without reset at zero.
 M005                       ``ams_backend`` whole with a second divider bound
                            in, every input free
+lockstep, ``detect``       the unit alone at full width, self-test held low
+lockstep, self-test tasks  ``formal/lockstep/ams_lockstep_narrow.sv``: compared
+                           outputs tied low but for none or 38 bits, inputs
+                           tied low
 =========================  ===================================================
 
 Files
@@ -578,5 +836,9 @@ file                              contents
                                   surroundings, binds, file lists, tasks
 ``formal/mutant/``                shadow divider of mutant M005, its bind, row
                                   check, file lists and tasks
-``formal/sim/``                   simulator checkers, binds and file lists
+``formal/lockstep/``              lockstep reference compare, property module,
+                                  bind, narrowing wrapper, planted faults,
+                                  file lists and tasks
+``formal/sim/``                   simulator checkers, binds, file lists and
+                                  the lockstep testbench
 ================================  ==============================================
