@@ -9,10 +9,6 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 FORMAL_PROOFS := \
   core:entry_cover \
   core:entry_prove \
-  lockstep:walk_bmc \
-  lockstep:detect \
-  lockstep:selftest \
-  lockstep:narrow_bmc \
   fetch_order:calm_btic_bmc \
   fetch_order:miss_bmc \
   fetch_order:btic_bmc \
@@ -21,6 +17,10 @@ FORMAL_PROOFS := \
   fetch_order:btic_cover \
   fetch_order:calm_cover \
   fetch_order:calm_btic_cover \
+  lockstep:walk_bmc \
+  lockstep:detect \
+  lockstep:selftest \
+  lockstep:narrow_bmc \
   tcm:itcm \
   tcm:dtcm \
   btic:prove \
