@@ -152,8 +152,9 @@ counted from the reset cycle.
      - ``*_four_after_difference``, ``*_need*_cause``, ``*_sticky``,
        ``*_cleared``, ``quiet_until_armed``, ``groups_exact``,
        ``error_exact`` in ``ams_lockstep_props``
-     - same names in ``ams_lockstep_compare_checker``, with
-       ``clear_loses_to_difference`` and ``error_is_any_group``
+     - the same rules in ``ams_lockstep_compare_checker``, one
+       ``group_*`` assertion per group and ``outputs_exact`` for both exact
+       ones, with ``clear_loses_to_difference`` and ``error_is_any_group``
      - unbounded (full width, no self-test; narrowed, with self-test)
      - pass
    * - checker hart reset and inputs two cycles behind the main hart
