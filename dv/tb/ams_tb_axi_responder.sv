@@ -78,6 +78,8 @@ module ams_tb_axi_responder #(
   int unsigned remaining;
   int unsigned error_count;
   int unsigned access_count;
+  int unsigned reset_count;
+  logic in_reset;
 
   function automatic void parse_range(string name, ref logic [31:0] base, ref logic [31:0] last);
     string text;
@@ -98,6 +100,8 @@ module ams_tb_axi_responder #(
     parse_range("periph_decerr", decerr_base, decerr_last);
     error_count  = 0;
     access_count = 0;
+    reset_count  = 0;
+    in_reset     = 1'b0;
   end
 
   function automatic bit in_range(logic [31:0] addr, logic [31:0] base, logic [31:0] last);
@@ -153,6 +157,22 @@ module ams_tb_axi_responder #(
     if (hart_blocked_i)
       protocol_error($sformatf("%s address %08h while the core reset blocks requests", channel, addr
                      ));
+  endfunction
+
+  // Master valids under rst_ni. An unknown valid fails too, because the port
+  // must hold each one low for as long as rst_ni is asserted.
+  function automatic void check_reset_quiet();
+    if (!in_reset) reset_count++;
+    in_reset = 1'b1;
+    if (awvalid_i !== 1'b0)
+      protocol_error($sformatf(
+                     "awvalid %b while rst_ni is asserted (reset %0d)", awvalid_i, reset_count));
+    if (wvalid_i !== 1'b0)
+      protocol_error($sformatf(
+                     "wvalid %b while rst_ni is asserted (reset %0d)", wvalid_i, reset_count));
+    if (arvalid_i !== 1'b0)
+      protocol_error($sformatf(
+                     "arvalid %b while rst_ni is asserted (reset %0d)", arvalid_i, reset_count));
   endfunction
 
   function automatic logic [STRB_W-1:0] lanes(logic [31:0] addr, logic [2:0] size);
@@ -237,12 +257,14 @@ module ams_tb_axi_responder #(
 
       @(posedge clk_i);
       if (!rst_ni) begin
+        check_reset_quiet();
         #1 go_idle();
         continue;
       end
-      ar_fire = arvalid_i && arready_o;
-      aw_fire = awvalid_i && awready_o;
-      w_fire  = wvalid_i && wready_o;
+      in_reset = 1'b0;
+      ar_fire  = arvalid_i && arready_o;
+      aw_fire  = awvalid_i && awready_o;
+      w_fire   = wvalid_i && wready_o;
 
       case (state)
         BUS_IDLE: begin
