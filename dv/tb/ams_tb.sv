@@ -1032,6 +1032,27 @@ module ams_tb;
       .rlast_o       (m_rlast)
   );
 
+  // Only to show that the bus model's reset check can fail: in every period
+  // of rst_ni, awvalid, wvalid and arvalid are forced high for one cycle each
+  initial begin
+    if ($test$plusargs("force_valid_in_reset")) begin
+      forever begin
+        wait (rst_n === 1'b0);
+        @(negedge clk);
+        #1 force m_awvalid = 1'b1;
+        @(negedge clk);
+        #1 release m_awvalid;
+        force m_wvalid = 1'b1;
+        @(negedge clk);
+        #1 release m_wvalid;
+        force m_arvalid = 1'b1;
+        @(negedge clk);
+        #1 release m_arvalid;
+        wait (rst_n === 1'b1);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Reset and load sequence
   // ---------------------------------------------------------------------------

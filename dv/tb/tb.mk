@@ -175,6 +175,29 @@ $(TB_BUILD)/run/tb_catches_bus_latency.result: $(SW_BUILD)/periph_lat3.hex $(TB_
 
 TOP_RESULTS += $(TB_BUILD)/run/tb_catches_bus_latency.result
 
+# The reset check of the bus model must be able to fail: each master valid
+# forced high for a cycle while rst_ni is asserted, at the start and at the
+# reset in the middle of the program, must be reported six times in all
+$(TB_BUILD)/run/tb_catches_valid_in_reset.result: $(SW_BUILD)/system_reset_mid_program.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@log=$(@D)/tb_catches_valid_in_reset.log; \
+	$(SIM) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$< +sys_reset_at=900 +force_valid_in_reset > $$log 2>&1 || true; \
+	missing=""; \
+	for reset in 1 2; do \
+	  for valid in awvalid wvalid arvalid; do \
+	    grep -q "^ERROR.*axi responder: $$valid 1 while rst_ni is asserted (reset $$reset)" $$log || \
+	      missing="$$missing $$valid@$$reset"; \
+	  done; \
+	done; \
+	if [ -z "$$missing" ] && ! grep -q "^ams_tb: PASS" $$log; then \
+	  echo "PASS tb_catches_valid_in_reset" > $@; \
+	else \
+	  echo "FAIL tb_catches_valid_in_reset (not reported:$${missing:- none, but the run passed})" > $@; \
+	fi
+
+TOP_RESULTS += $(TB_BUILD)/run/tb_catches_valid_in_reset.result
+
 # The slot check must be able to fail: a model told that a scheduled ITCM
 # write is pending one slot period late must see the refetch come early
 $(TB_BUILD)/run/tb_catches_itcm_write_slot.result: $(SW_BUILD)/dma_itcm_patch.hex $(TB_DEPS)
