@@ -240,7 +240,8 @@ does. The TCM contents are not cleared by the reset itself.
 A burst that the slave port has open when ``rst_ni`` is asserted is dropped
 without a response, and a write burst cut this way may have written some of
 its beats. A transfer on the master port is abandoned, since every valid and
-ready of the port falls with the reset.
+ready of the port falls with the reset and stays low while ``rst_ni`` is
+asserted.
 
 After release the TCM initializer writes zero data with valid check bits into
 every word of both TCMs (the word ``72'h0``). Its exact duration is given in
