@@ -236,6 +236,9 @@ plusarg                         effect
 ``+periph_slverr=B:L``          addresses that answer SLVERR
 ``+periph_decerr=B:L``          addresses that answer DECERR inside the memory
 ``+periph_off``                 the model leaves the master port out
+``+force_valid_in_reset``       force ``awvalid``, ``wvalid`` and ``arvalid`` high for
+                                a cycle each early in every ``rst_ni`` period; only
+                                the check ``tb_catches_valid_in_reset`` uses it
 ``+dump=A:N[,...]``             print ``N`` words from address ``A`` at the end
 ``+trace``                      print every commit
 ==============================  ===================================================
@@ -381,6 +384,10 @@ ID 0, a single beat of INCR, a size of at most 4 bytes aligned to the address,
 ``lock`` and ``cache`` 0, ``prot`` bits 2 and 1 clear, strobes that match the
 size and address, ``wlast`` set, an address in peripheral space, at most one
 access open and none taken while the core reset blocks the hart's requests.
+It also requires ``awvalid``, ``wvalid`` and ``arvalid`` to be 0 at every
+clock edge that sees ``rst_ni`` asserted, so every run checks them at its
+start, and every program with ``+sys_reset_at`` checks them again in the
+middle.
 An access that a core reset cut off completes on the bus, and its response
 is dropped: it is left out of the compare with a note. At the end no access
 may be open, and every prediction must have met its access.
@@ -426,7 +433,9 @@ peripheral loads and stores into the random code, with a latency of 1 to 8
 cycles from the seed, and ``random_periph_fault_5`` and ``_10`` add SLVERR,
 DECERR and misaligned ones. ``tb_catches_bus_latency`` tells the model one
 cycle more than the responder's latency and must see the responses come
-early.
+early. ``tb_catches_valid_in_reset`` runs ``system_reset_mid_program`` with
+each master valid forced high for one cycle in both of its ``rst_ni``
+periods, and must see all six reported.
 
 FOC step (``dv/tests/cases/foc/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,6 +543,12 @@ program                     what it shows
                             ``jal`` paired behind it, whose fill the flush drops: the next
                             call misses and the next fill takes the victim the ``jal``
                             would have taken, in strict and slot mode
+``dma_itcm_periph_hit``     a ``jal`` behind a peripheral load and a backward branch behind
+                            a peripheral store, both paired and both hitting the BTIC,
+                            with a write whose slot falls in the access's wait after the
+                            hit. The pair commits after the response, no entry is valid
+                            after it and the next call misses, in strict and slot mode on
+                            four seeds at random phases, listed as a known failure
 ``dma_itcm_partial``        partial-strobe writes, whose read slot freezes and flushes
                             nothing, into a function the hart keeps calling and into a word
                             with a double error, which is refused after its read
@@ -548,6 +563,20 @@ program                     what it shows
                             in the slot is dropped by the refetch and keeps the take out of
                             the next cycle, in strict and in slot mode
 ==========================  ================================================================
+
+``dma_itcm_periph_hit`` fails on one value. Its transfer hit the BTIC at the
+lookup, but *Timing* looks the target up at the commit, which comes after
+the write's flush, so the model counts a miss in ``mhpmcounter3`` and the
+design does not. Every seed gives exactly 12 errors, one for each pass with
+a write: the ``mhpmcounter3`` read after the pair, expected 1 and seen 0 for
+the ``jal``, 2 and 1 for the loop. Every commit cycle, every ``mbtictag``
+read and the program's own sums agree with the model. That the case is
+reached was checked once, with a trace of the issue slots offered by fetch
+with their ``btic_hit`` bit, of the BTIC's slave flush and of the master
+port's valids. On all four seeds, in each of the 12 passes, the transfer
+issued paired behind the access with ``btic_hit`` set, the flush fell
+between the access going out and its response, and both instructions
+committed together after it.
 
 Three runs check that the checks themselves can fail: ``tb_catches_hidden_error``
 (two bits flipped behind the model's back must give a mismatch),
