@@ -363,6 +363,11 @@ runs every program below on fixed seeds, starting from a random state.
        the model, and
        ``dv/unit/fetch/tb_fetch.sv`` for the flush
      - covered
+   * - a ``jal`` and a backward branch that hit the BTIC, paired behind a
+       peripheral load or store, with a slave write into ITCM whose slot falls
+       in the access's wait after the hit, in strict and slot mode
+     - ``dma_itcm_periph_hit.S`` in ``dv/tests/cases/dma/``
+     - reached, fails on ``mhpmcounter3`` (known failure)
    * - interrupt entry, priority, nesting, tail chains, ``wfi``, vector
        errors, abandoned divides, ``mip.MEIP``, levels saved by exceptions,
        slots held off during entries, DMA traffic during entries
@@ -503,7 +508,10 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        and by slave writes
      - ``btic_loops.S``, ``btic_replace.S``, ``btic_lock.S``,
        ``btic_flush.S``, ``btic_tag_read.S``, ``btic_short_fill*.S``,
-       ``dma_itcm_patch.S``, ``dma_itcm_btic_lock.S``
+       ``dma_itcm_patch.S``, ``dma_itcm_btic_lock.S``,
+       ``dma_itcm_periph_btic.S`` (misses) and ``dma_itcm_periph_hit.S``
+       (hits, a known failure) paired behind peripheral accesses whose wait
+       a slave write flushes
    * - full range of both TCMs, byte enables, misaligned accesses
      - ``dtcm_first_store.S``, ``loadstore.S``, ``misaligned.S``,
        ``access_fault.S``
@@ -591,11 +599,13 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        before the reset, one held through it answered in cycle 1 with an
        error), ``debug_access_dropped.S`` (no done for a read whose done
        would fall in the reset), ``core_reset_irq_held.S``
-   * - ``rst_ni`` alone in the middle of traffic
+   * - ``rst_ni`` alone in the middle of traffic, with no master valid
+       raised while it is asserted
      - ``system_reset_mid_program.S``, ``system_reset_during_init.S``,
        ``dma_system_reset.S``, ``periph_system_reset_load.S`` and
        ``periph_system_reset_store.S`` (an access waiting for its response),
-       ``irq_system_reset.S``, ``debug_system_reset.S``
+       ``irq_system_reset.S``, ``debug_system_reset.S``, with the bus model's
+       check of the valids in every run and ``tb_catches_valid_in_reset``
    * - an access right behind each reset
      - fetch in cycle 0 (``system_reset_first_fetch.S``,
        ``core_reset_early.S``, ``hart_start_offset.S``), slave bursts taken
@@ -610,13 +620,11 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        ``make qemu-check``, which covers the ISA, BTIC and PMP programs and
        the random programs without faults
 
-Three parts cannot be checked at the top level as the testbench stands.
+Two parts cannot be checked at the top level as the testbench stands.
 Errors that fetch reads, and the timing of an ITCM scrub, leave the capture
-and the corrected count unknown to the model, as above. The master port's valids during ``rst_ni`` are not
-watched by the bus model, which drops its access at the reset, so a rerun
-only shows that the port starts clean. The debug model can raise a halt only
-once the cycle count is known at the first commit, so no halt request falls
-in cycle 0 of a restart.
+and the corrected count unknown to the model, as above. The debug model can
+raise a halt only once the cycle count is known at the first commit, so no
+halt request falls in cycle 0 of a restart.
 
 Formal properties
 -----------------
