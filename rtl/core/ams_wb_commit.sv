@@ -122,6 +122,7 @@ module ams_wb_commit
   logic                      store_refetch;
   logic                      store_older;
   logic         [ 1:0]       taken_miss;
+  logic         [ 1:0]       counted_miss;
   logic                      exc_trap;
   logic                      mret_in_wb;
   logic                      wfi_in_wb;
@@ -400,6 +401,14 @@ module ams_wb_commit
                             && !wb_i[pipe].ex_redirect && !wb_btic_hit_i[pipe];
   end
 
+  // A hit that waited in WB through a slave write's flush counts as a miss,
+  // as the table is empty by its commit. No fill notice goes out for it.
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_counted_miss
+    assign counted_miss[pipe] = pipe_retire[pipe] && wb_i[pipe].pred_taken
+                              && !wb_i[pipe].ex_redirect
+                              && (!wb_btic_hit_i[pipe] || refetch_after_i);
+  end
+
   assign btic_commit_o = |taken_miss;
   assign btic_flush_o  = store_refetch || (pipe_retire[0] && (wb_i[0].dec.cls == CLASS_FENCE_I));
 
@@ -436,7 +445,7 @@ module ams_wb_commit
 
   always_comb begin
     events_o               = '0;
-    events_o.btic_miss     = |taken_miss;
+    events_o.btic_miss     = |counted_miss;
     events_o.ex_redirect   = ex_redirect_count;
     events_o.ecc_corrected = hold_i ? 2'd0 : ecc_corrected_i;
   end
