@@ -417,8 +417,11 @@ from random programs with traffic run over several hundred seeds.
        expected the fill at the commit and the model kept the entry.
      - medium
      - The fill stays dropped, the table and the round-robin pointer stay as
-       they were, and the checker skips the commit notice of that cycle.
-     - ``dma_itcm_periph_btic.S``, ``mixed_traffic_32``
+       they were, and the checker skips the commit notice of that cycle. A
+       transfer in the same place that hit the BTIC at its lookup counts as a
+       miss in ``mhpmcounter3`` and leaves the table as it was too.
+     - ``dma_itcm_periph_btic.S``, ``dma_itcm_periph_hit.S``,
+       ``mixed_traffic_32``
    * - DR-30
      - A WRAP burst of a length other than 2, 4, 8 or 16 beats reaches the
        slave port. It walked a broken address mask.

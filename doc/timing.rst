@@ -164,6 +164,10 @@ example, a ``jal`` that misses, issues in cycle ``c`` and commits in ``c+3``
 leaves no entry when an interrupt is taken in ``c+3``, because its target
 can issue in ``c+3`` at the earliest.
 
+A transfer that the hardware found in the BTIC but that commits after the
+flush of a slave-port write into ITCM (paired behind a peripheral access
+whose wait the write fell in) counts as a miss and leaves the table as it was.
+
 A predicted-taken branch that resolves not taken (a mispredict) neither hits
 nor misses and leaves the table alone. ``mbtictag`` writes set the selected
 entry's tag and lock bit and clear its valid bit. A flush clears every valid
