@@ -389,7 +389,8 @@ Counters and trace
 output              source
 ==================  ===========================================================
 ``retire_cnt``      committed lanes, plus a finishing divide
-``btic_miss``       the same condition as ``btic_commit_o``
+``btic_miss``       the same condition as ``btic_commit_o``, and also a
+                    transfer that hit and commits with ``refetch_after_i``
 ``ex_redirect``     committed mispredicts and ``jalr``
 ``ecc_corrected``   ``ecc_corrected_i`` as it comes
 ``slot_used``       ``slot_used_i`` from ``ams_top``: a slot cycle in which the

@@ -367,7 +367,7 @@ runs every program below on fixed seeds, starting from a random state.
        peripheral load or store, with a slave write into ITCM whose slot falls
        in the access's wait after the hit, in strict and slot mode
      - ``dma_itcm_periph_hit.S`` in ``dv/tests/cases/dma/``
-     - reached, fails on ``mhpmcounter3`` (known failure)
+     - covered
    * - interrupt entry, priority, nesting, tail chains, ``wfi``, vector
        errors, abandoned divides, ``mip.MEIP``, levels saved by exceptions,
        slots held off during entries, DMA traffic during entries
@@ -510,8 +510,8 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        ``btic_flush.S``, ``btic_tag_read.S``, ``btic_short_fill*.S``,
        ``dma_itcm_patch.S``, ``dma_itcm_btic_lock.S``,
        ``dma_itcm_periph_btic.S`` (misses) and ``dma_itcm_periph_hit.S``
-       (hits, a known failure) paired behind peripheral accesses whose wait
-       a slave write flushes
+       (hits) paired behind peripheral accesses whose wait a slave write
+       flushes
    * - full range of both TCMs, byte enables, misaligned accesses
      - ``dtcm_first_store.S``, ``loadstore.S``, ``misaligned.S``,
        ``access_fault.S``

@@ -546,9 +546,9 @@ program                     what it shows
 ``dma_itcm_periph_hit``     a ``jal`` behind a peripheral load and a backward branch behind
                             a peripheral store, both paired and both hitting the BTIC,
                             with a write whose slot falls in the access's wait after the
-                            hit. The pair commits after the response, no entry is valid
-                            after it and the next call misses, in strict and slot mode on
-                            four seeds at random phases, listed as a known failure
+                            hit. The pair commits after the response and counts a miss in
+                            ``mhpmcounter3``, no entry is valid after it and the next call
+                            misses, in strict and slot mode on four seeds at random phases
 ``dma_itcm_partial``        partial-strobe writes, whose read slot freezes and flushes
                             nothing, into a function the hart keeps calling and into a word
                             with a double error, which is refused after its read
@@ -564,13 +564,10 @@ program                     what it shows
                             the next cycle, in strict and in slot mode
 ==========================  ================================================================
 
-``dma_itcm_periph_hit`` fails on one value. Its transfer hit the BTIC at the
-lookup, but *Timing* looks the target up at the commit, which comes after
-the write's flush, so the model counts a miss in ``mhpmcounter3`` and the
-design does not. Every seed gives exactly 12 errors, one for each pass with
-a write: the ``mhpmcounter3`` read after the pair, expected 1 and seen 0 for
-the ``jal``, 2 and 1 for the loop. Every commit cycle, every ``mbtictag``
-read and the program's own sums agree with the model. That the case is
+In ``dma_itcm_periph_hit`` the transfer hit the BTIC at the lookup, but
+*Timing* looks the target up at the commit, which comes after the write's
+flush, so the model counts a miss in ``mhpmcounter3`` and the design counts
+one too (a hit that commits with ``refetch_after_i``). That the case is
 reached was checked once, with a trace of the issue slots offered by fetch
 with their ``btic_hit`` bit, of the BTIC's slave flush and of the master
 port's valids. On all four seeds, in each of the 12 passes, the transfer
