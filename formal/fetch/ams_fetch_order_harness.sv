@@ -13,7 +13,9 @@ module ams_fetch_order_harness
     parameter bit          COVER_HIT         = 1'b0,
     parameter bit          CALM              = 1'b0,
     parameter bit          CHECK_FRESH       = 1'b0,
-    parameter bit          COVER_SEQUENCE    = 1'b0
+    parameter bit          COVER_SEQUENCE    = 1'b0,
+    parameter bit          WARM_BTIC         = 1'b0,
+    parameter bit          CHECK_BYTES       = 1'b1
 ) (
     input logic                                         clk_i,
     input logic                                         rst_ni,
@@ -271,7 +273,7 @@ module ams_fetch_order_harness
   // Each slot's own bytes
   for (genvar s = 0; s < 2; s++) begin : gen_slot
     always_comb begin
-      if (started && rst_ni && id_instr[s].valid && !id_instr[s].fault) begin
+      if (CHECK_BYTES && started && rst_ni && id_instr[s].valid && !id_instr[s].fault) begin
         length_matches_encoding :
         assert (id_instr[s].compressed == (id_instr[s].instr[1:0] != 2'b11));
         compressed_upper_zero :
@@ -390,6 +392,109 @@ module ams_fetch_order_harness
         cover_entry_hit : cover (entry_hit_q);
         cover_hit_target_taken : cover (hit_stream_taken_q);
         cover_redirect_after_hit : cover (hit_stream_taken_q && redirect.valid);
+      end
+    end
+  end
+
+  // Warm BTIC start. The task's script makes the entries' valid, tag and lock
+  // bits and the round-robin pointer free out of reset, and the lines have no
+  // reset. In cycle 1 every valid entry must hold a line as a fill would have
+  // collected it from its tag, with this proof's ITCM data, and valid tags
+  // must differ. Fills start empty.
+  if (WARM_BTIC) begin : gen_warm
+    localparam int unsigned ENTRIES = BTIC_ENTRIES;
+
+    logic                           warm_start_q;
+    logic       [ENTRIES-1:0]       entry_sound;
+    logic       [ENTRIES-1:0]       entry_valid;
+    logic       [ENTRIES-1:0][31:1] entry_tag;
+    btic_line_t [ENTRIES-1:0]       entry_line;
+
+    assign entry_valid = u_fetch.u_btic.entry_valid_q;
+    assign entry_tag   = u_fetch.u_btic.entry_tag_q;
+    assign entry_line  = u_fetch.u_btic.entry_line_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        warm_start_q <= 1'b1;
+      end else begin
+        warm_start_q <= 1'b0;
+      end
+    end
+
+    for (genvar e = 0; e < ENTRIES; e++) begin : gen_entry
+      always_comb begin
+        logic       [31:1] address;
+        logic              in_alphabet;
+        btic_line_t        line;
+
+        line = entry_line[e];
+        entry_sound[e] = ams_btic_line_pkg::btic_line_sound(entry_tag[e], line);
+
+        // Data as this proof's ITCM returns it
+        for (int unsigned i = 0; i < BTIC_HW; i++) begin
+          address     = entry_tag[e] + 31'(i);
+          in_alphabet = 1'b0;
+          for (int unsigned k = 0; k < ALPHABET_SIZE; k++) begin
+            if (line.hw[i] == ALPHABET[k]) in_alphabet = 1'b1;
+          end
+          if (SMALL_DATA && 32'(line.count) > i && address[31:16] == ITCM_BASE[31:16]) begin
+            entry_sound[e] &= in_alphabet;
+          end
+          if (32'(line.count) > i && tracked_in_itcm && address[31:3] == tracked_packet) begin
+            entry_sound[e] &= !line.fault[i] && line.hw[i] == tracked_data[16*address[2:1]+:16];
+          end
+        end
+      end
+    end
+
+    logic tags_distinct;
+
+    always_comb begin
+      tags_distinct = 1'b1;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        for (int unsigned f = e + 1; f < ENTRIES; f++) begin
+          if (entry_valid[e] && entry_valid[f] && entry_tag[e] == entry_tag[f]) begin
+            tags_distinct = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (warm_start_q && started) begin
+        warm_entries_sound : assume ((entry_valid & ~entry_sound) == '0);
+        warm_tags_distinct : assume (tags_distinct);
+      end
+    end
+
+    // A hit on an entry of the start state, then ID taking its target, a back
+    // end redirect or a miss that opens a fill
+    logic        start_hit;
+    logic        start_hit_q;
+    logic [31:1] start_hit_target_q;
+
+    assign start_hit = u_fetch.btic_supply_now && !redirect.valid && |u_fetch.u_btic.entry_hit;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_hit_q        <= 1'b0;
+        start_hit_target_q <= '0;
+      end else if (start_hit) begin
+        start_hit_q        <= 1'b1;
+        start_hit_target_q <= u_fetch.btic_lookup_target;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (started && rst_ni) begin
+        cover_start_entry_hit : cover (start_hit);
+        cover_start_target_taken :
+        cover (start_hit_q && !freeze_i && !redirect.valid && id_issue_cnt_i != 2'd0
+               && id_instr[0].pc[31:1] == start_hit_target_q);
+        cover_redirect_after_start_hit : cover (start_hit_q && redirect.valid);
+        cover_miss_opens_fill : cover (u_fetch.u_btic.open_now);
+        cover_miss_after_start_hit : cover (start_hit_q && u_fetch.u_btic.open_now);
       end
     end
   end

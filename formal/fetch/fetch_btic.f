@@ -9,5 +9,6 @@ rtl/fetch/ams_fetch_aligner.sv
 rtl/fetch/ams_fetch_if1.sv
 rtl/fetch/ams_btic.sv
 rtl/fetch/ams_fetch.sv
+formal/common/ams_btic_line_pkg.sv
 formal/common/ams_formal_reset.sv
 formal/fetch/ams_fetch_order_harness.sv
