@@ -13,10 +13,12 @@ FORMAL_PROOFS := \
   fetch_order:miss_bmc \
   fetch_order:btic_bmc \
   fetch_order:calm_bmc \
+  fetch_order:warm_bmc \
   fetch_order:miss_cover \
   fetch_order:btic_cover \
   fetch_order:calm_cover \
   fetch_order:calm_btic_cover \
+  fetch_order:warm_cover \
   tcm:itcm \
   tcm:dtcm \
   btic:prove \
