@@ -120,6 +120,14 @@ counted from the reset cycle.
      - none (see below)
      - bounded
      - pass
+   * - every valid BTIC entry holds a line as a fill collects it, and valid
+       tags differ
+     - ``warm_entries_sound``, ``warm_tags_distinct`` in the fetch harness,
+       assumed at the start of the ``warm`` tasks
+     - ``valid_entry_line_sound``, ``valid_tags_distinct`` in
+       ``ams_btic_line_checker``
+     - not proved, simulation only
+     - simulation passes
    * - interrupt request on flops in cycle 2, synchronizer of two cycles
      - ``request_in_cycle_two``, ``sync_two_cycles``,
        ``level_pending_follows_pin``, ``request_above_level``
@@ -174,7 +182,8 @@ each run failed.
 The simulator forms of the TCM properties run in ``make test-tcm`` with the
 existing checkers. The others run in ``make formal``: ``tb_fetch`` and
 ``tb_fetch_small`` (the fetch unit testbench, 20000 cycles, seed 1) with
-``formal/sim/fetch_props_sim.f``, and ``tb_irq`` and ``tb_irq_small`` with
+``formal/sim/fetch_props_sim.f``, which also binds ``ams_btic_line_checker``
+into the BTIC, and ``tb_irq`` and ``tb_irq_small`` with
 ``formal/sim/irq_props_sim.f``. All four pass. The simulator forms of the
 hart's interrupt proof run in every top-level program of ``make test-top``
 instead. ``ams_irq_entry_checker`` is among the RTL checkers, and the
@@ -248,6 +257,8 @@ configuration   BTIC          back end and ITCM          bound
 ``btic``        ``ams_btic``  free                       7
 ``calm``        never hits    calm                       9
 ``calm_btic``   ``ams_btic``  calm                       9
+``warm``        ``ams_btic``  calm, order checks only    7
+                warm start
 ==============  ============  =========================  ======
 
 The bound counts cycles from the reset cycle (cycle 0). A redirect in cycle 1
@@ -267,11 +278,139 @@ and a back end redirect after it (cycle 12). A bounded proof would need a
 bound of 13 cycles to hold over that sequence. ``calm_btic`` at 10 cycles
 took 12 minutes. A narrower run (clean words, no PMP refusal, no BTIC CSR
 write or flush) solved 8 cycles in 2 minutes, each cycle about four times
-dearer than the one before, which puts 13 cycles at many hours. Ordering across a completed fill, its hit and a
-redirect from the hit's stream is therefore checked by simulation only.
+dearer than the one before, which puts 13 cycles at many hours. A completed
+fill, its hit and a redirect from the hit's stream in one trace are therefore
+checked by simulation only. The warm start below proves the order of the
+instructions around a hit on any entry that a fill could have written.
 
 Outside ``make formal`` we ran the two ``calm`` configurations once at a bound
 of 10 cycles, and both passed, in 8 and 12 minutes on a shared machine.
+
+Warm BTIC start
+~~~~~~~~~~~~~~~
+
+A hit need not wait for a round trip if the BTIC already holds entries when
+the trace starts. The ``warm`` configuration resets the fetch unit as the
+others do, except for the BTIC entries. The task's script frees their valid,
+tag and lock bits and the round-robin pointer in the reset cycle (with the
+prover's ``abstract`` pass), and the entry lines have no reset, so the entries
+come out of reset holding anything. In cycle 1 the harness assumes that no two
+valid entries share a tag and that every valid entry holds a line as a fill
+would have collected it from its tag:
+
+* the stream from the tag as IF3 predecodes it (boundaries, 32-bit and taken
+  flags), 16 bytes of it or exactly up to the end of its first
+  predicted-taken transfer, with that transfer's target;
+* zeros with a fault for a halfword outside ITCM, and inside ITCM a fault only
+  for an uncorrectable error, shared by the halfwords of one packet;
+* zeros in every field past the count;
+* the words this proof's ITCM returns, which are the symbolic packet's own
+  data where the line covers it and halfwords of the alphabet elsewhere.
+
+For example, an entry tagged 0x8000_0010 may hold ``c.nop`` and ``c.j -4``.
+Its count is 2, the taken flag is on the second halfword and the transfer's
+target is 0x8000_000E. The first three rules are ``btic_line_sound`` in
+``formal/common/ams_btic_line_pkg.sv``, and the last is in the harness. The
+fills start empty.
+
+A redirect in cycle 1 puts a transfer in IF3 in cycle 3, and the earliest hit
+on a start entry is supplied in cycle 4. The ``warm_cover`` task reaches,
+within the 7 cycles of the bound, that hit (cycle 4), and ID taking its
+target, a back end redirect after the hit and a miss that opens a fill after
+it (all in cycle 5). Its log gives each of these a cycle later, because the
+cover points sit in clocked blocks and see the values before the edge.
+
+The warm start makes the whole hit path live from cycle 1, and every cycle
+from 5 on costs far more than in the tasks from reset. The byte and encoding
+checks are the dear part. With the order properties alone, cycle 5 was solved
+in 11 seconds, and with every property it was still open after 8 minutes of
+CPU time. The ``warm`` tasks therefore check the five order properties only
+(``CHECK_BYTES`` off and no freshness check), with the calm back end.
+
+Every run below used 4 BTIC entries and a queue depth of 2, on a shared
+machine under a load average of about 25 on 8 cores, so the CPU time of the
+prover stands for the time on one free core. Only the first two are in
+``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 16 8 18 14
+
+   * - task
+     - back end and narrowing
+     - checks
+     - bound
+     - result
+     - wall (CPU) s
+   * - ``warm_bmc``
+     - calm
+     - order
+     - 7
+     - pass
+     - 311 (165)
+   * - ``warm_cover``
+     - calm
+     - cover points
+     - 7
+     - all reached
+     - 91 (44)
+   * - one run
+     - free
+     - order
+     - 7
+     - pass
+     - 594 (386)
+   * - one run
+     - calm, clean words, no PMP refusal, no BTIC CSR write or flush, at
+       most one valid entry
+     - order
+     - 8
+     - pass
+     - 500 (295)
+   * - one run
+     - calm
+     - every property
+     - 7
+     - cycle 5 open, stopped
+     - 865 (526)
+   * - one run
+     - calm, at most one valid entry, no faults in the lines
+     - every property
+     - 7
+     - cycle 5 solved after 238 s, stopped in cycle 6
+     - not kept
+   * - one run
+     - calm
+     - order and encoding, no symbolic packet
+     - 7
+     - cycle 5 solved after 97 s, stopped in cycle 6
+     - not kept
+
+To see that the ``warm_bmc`` task can fail, we offset the address of the second
+packet a hit supplies by one packet on a scratch copy of the RTL, and the task
+failed on ``slot1_follows_slot0`` in cycle 5.
+
+A bounded result from this start holds for every start state that meets the
+assumption, whatever ran before it, so it covers hits on entries written at
+any earlier time, which no bound from reset reaches. It covers misses, fills
+that open and collect, and redirects before and after a hit. It does not cover:
+
+* states with instructions in flight at the start, since the queue, the
+  stages and the fills start empty, so a fill opened in the trace never
+  writes its entry within the bound;
+* the bytes and encodings of what a hit supplies, and the freshness check of
+  collected lanes, which only the tasks from reset check;
+* the new stream of a redirect after a hit, which reaches ID three cycles
+  later, past the bound.
+
+The assumption itself is not proved. Its simulator form,
+``ams_btic_line_checker`` in ``formal/sim`` (``valid_entry_line_sound`` and
+``valid_tags_distinct``), checks every valid entry in every cycle of
+``tb_fetch`` and ``tb_fetch_small``, and both pass. With the entries written
+with bit 0 of the transfer target set, on a scratch copy of the RTL, it fired
+in ``tb_fetch_small``. That an entry holds the current ITCM words is checked
+in simulation only, by the testbench's order checker, which compares every
+offered instruction with the program image.
 
 BTIC freshness
 --------------
@@ -551,6 +690,10 @@ fetch, ``miss``, ``calm``  ``ams_btic`` replaced by ``formal/common/
                            ams_btic_miss.sv``, which never hits
 fetch, ``calm*``           every read granted, no freeze, ID takes every
                            offered instruction
+fetch, ``warm``            the calm back end, BTIC entries and round-robin
+                           pointer free out of reset under the line
+                           assumption, fills empty, byte, encoding and
+                           freshness checks off
 BTIC                       the unit alone, every input free
 interrupt, controller      the controller alone at 8 sources
 interrupt, hart            ``ams_core`` whole at the small sizes, its
@@ -570,7 +713,7 @@ file                              contents
 ``formal/formal.mk``              ``make formal`` and one target per proof task
 ``formal/common/``                reset start, free RAM, SECDED and BTIC stand-ins,
                                   reader workaround, divider invariants of the
-                                  back end
+                                  back end, rule of a BTIC line
 ``formal/tcm/``                   TCM property modules, binds, file list, tasks
 ``formal/fetch/``                 fetch harness, file lists, tasks
 ``formal/btic/``                  BTIC property module, bind, file list, tasks
