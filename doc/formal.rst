@@ -12,7 +12,7 @@ own bound checker or in a checker under ``formal/sim``.
 
 ``make formal`` runs every proof and the simulations of the extra checkers, and
 fails on any failed, undecided or unreached result and on a missing tool.
-``make -j2 formal`` runs two tasks at a time and took 27 minutes (1614
+``make -j2 formal`` runs two tasks at a time and took 25 minutes (1509
 seconds) in its last run, on a machine shared with other jobs. ``formal/formal.mk`` can also be run on its
 own with ``make -f formal/formal.mk formal``.
 
@@ -150,25 +150,27 @@ counted from the reset cycle.
      - unbounded (k-induction, whole hart)
      - pass
 
-Times of one ``make -j2 formal`` run, in seconds of wall clock:
+Times of one ``make -j2 formal`` run, in seconds of wall clock, with the CPU
+time of the task in parentheses:
 
-=============================  ====  ===============================  ====
-task                           time  task                             time
-=============================  ====  ===============================  ====
-``fetch_order miss_bmc``       286   ``fetch_order miss_cover``       33
-``fetch_order btic_bmc``       208   ``fetch_order btic_cover``       192
-``fetch_order calm_bmc``       406   ``fetch_order calm_cover``       38
-``fetch_order calm_btic_bmc``  207   ``fetch_order calm_btic_cover``  200
-``tcm itcm``                   3     ``tcm dtcm``                     3
-``btic prove``                 39    ``btic cover``                   24
-``irq prove``                  7     ``irq cover``                    4
-``core entry_prove``           214   ``core entry_cover``             676
-=============================  ====  ===============================  ====
+=============================  =========  ===============================  =========
+task                           time       task                             time
+=============================  =========  ===============================  =========
+``fetch_order miss_bmc``       803 (595)  ``fetch_order miss_cover``       25 (24)
+``fetch_order btic_bmc``       244 (169)  ``fetch_order btic_cover``       72 (70)
+``fetch_order calm_bmc``       238 (186)  ``fetch_order calm_cover``       25 (25)
+``fetch_order calm_btic_bmc``  414 (249)  ``fetch_order calm_btic_cover``  136 (131)
+``fetch_order warm_bmc``       276 (247)  ``fetch_order warm_cover``       85 (82)
+``tcm itcm``                   2 (1)      ``tcm dtcm``                     1 (1)
+``btic prove``                 12 (11)    ``btic cover``                   11 (10)
+``irq prove``                  2 (1)      ``irq cover``                    1 (1)
+``core entry_prove``           164 (84)   ``core entry_cover``             467 (293)
+=============================  =========  ===============================  =========
 
-The two ``core`` tasks were timed in a later run than the others, on a busier
-machine (load average near 40 on 8 cores). Earlier single runs under less
-load took 127 seconds for ``core entry_prove`` and 371 for
-``core entry_cover``.
+The machine was shared with other jobs, under a load average of about 25 on
+8 cores, and the times of a task vary from run to run by up to a factor of
+three. Earlier single runs under less load took 127 seconds for
+``core entry_prove`` and 371 for ``core entry_cover``.
 
 The fetch, BTIC and interrupt proofs each have a cover task next to them,
 and the target fails if a cover is not reached, so a proof cannot pass by
@@ -330,7 +332,8 @@ CPU time. The ``warm`` tasks therefore check the five order properties only
 Every run below used 4 BTIC entries and a queue depth of 2, on a shared
 machine under a load average of about 25 on 8 cores, so the CPU time of the
 prover stands for the time on one free core. Only the first two are in
-``make formal``.
+``make formal``, with the times of its last run. ``warm_bmc`` took 165 to 262
+seconds of CPU time in three runs.
 
 .. list-table::
    :header-rows: 1
@@ -347,13 +350,13 @@ prover stands for the time on one free core. Only the first two are in
      - order
      - 7
      - pass
-     - 311 (165)
+     - 276 (247)
    * - ``warm_cover``
      - calm
      - cover points
      - 7
      - all reached
-     - 91 (44)
+     - 85 (82)
    * - one run
      - free
      - order
