@@ -13,6 +13,7 @@ FORMAL_PROOFS := \
   fetch_order:miss_bmc \
   fetch_order:btic_bmc \
   fetch_order:calm_bmc \
+  fetch_order:warm_bmc \
   fetch_order:miss_cover \
   fetch_order:btic_cover \
   fetch_order:calm_cover \
@@ -21,6 +22,7 @@ FORMAL_PROOFS := \
   lockstep:detect \
   lockstep:selftest \
   lockstep:narrow_bmc \
+  fetch_order:warm_cover \
   tcm:itcm \
   tcm:dtcm \
   btic:prove \
