@@ -668,7 +668,7 @@ their results.
 Mutants
 -------
 
-Thirty one-line faults are drawn once with ``dv/mutants/draw.sh`` across the
+Thirty one-line faults were drawn with ``dv/mutants/draw.sh`` across the
 units, half of them in control logic, into ``dv/mutants/mutants.tsv``. Each
 row names the line, its old and new text, and the test that must catch it.
 ``dv/mutants/run.sh`` applies a row to a copy of the repository and runs that
@@ -679,16 +679,30 @@ waived, each with its reason in the test column. A row whose test column
 reads ``equivalent:`` names a proof target that applies the row to its own
 copy of the design, and ``run.sh`` counts the row as equivalent when that
 target passes. M005, the divider abort widened to every WB redirect, is such
-a row (``make formal-mutant-m005``, see *Formal proofs*). The table is committed before
-any run, and later draws only add rows. The table holds its first 30 rows.
-When formatting or a split of a module moves a drawn line, its row keeps the
-same fault and is pointed at the same text in its new place (M018 was
-re-indented by the Verible format, M004 moved when IF1 left ``ams_fetch`` for
-a module of its own and again when IF3's room was built for each issue count,
-M005 moved within ``ams_backend`` when its stages
-were split into modules of their own, and M006, M024, M025 and M007 moved
-with edits above them). M007's own line was rewritten when the reads of
-partial ITCM beats were made to wait for a slot, from
-``want_read || (want_write && slot_ok)`` to
-``(want_read || want_write) && slot_ok``. The row keeps its fault, the same
-``&&`` turned into ``||``, on the new text.
+a row (``make formal-mutant-m005``, see *Formal proofs*).
+
+The table is committed before any run, and later draws only add rows. When
+formatting or a split of a module moves a drawn line, its row keeps the same
+fault and is pointed at the same text in its new place (M018 was re-indented
+by the Verible format, M004 moved when IF1 left ``ams_fetch`` for a module of
+its own and again when IF3's room was built for each issue count, M005 moved
+within ``ams_backend`` when its stages were split into modules of their own,
+and M006, M024 and M025 moved with edits above them). A row leaves the table
+only when its mutant does not build or its line is gone, and the reason is
+recorded here.
+
+=====  ==================================================================
+row    reason it left
+=====  ==================================================================
+M007   Its line in ``ams_axi_slave_write`` was rewritten when the reads of
+       partial ITCM beats were made to wait for a slot, from
+       ``want_read || (want_write && slot_ok)`` to
+       ``(want_read || want_write) && slot_ok``, so the text it was drawn
+       on is gone.
+=====  ==================================================================
+
+A row that leaves is replaced by a new draw of one row in the same unit and
+of the same kind, so that the table keeps its spread. M031 replaces M007. It
+was drawn with ``dv/mutants/draw.sh -n 1 slave``, which takes the slave
+port's control lines first and leaves out every line already in the table,
+and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``.
