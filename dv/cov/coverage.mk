@@ -6,16 +6,17 @@ COV_DATA = $(COV_BUILD)/data
 COV_MIN_PERCENT = 90
 COV_EXCLUSIONS = dv/cov/exclusions.txt
 COV_COVER_FILES = dv/cov/cover.f
-# Also the number of C++ files Verilator writes, so a large testbench such as
-# tb_tcm compiles on all cores
+# The number of C++ files Verilator writes, so a large testbench such as
+# tb_tcm compiles on several cores
 COV_BUILD_JOBS ?= 8
 
-COV_VERILATOR_FLAGS = --cc --exe --build --timing --assert --coverage-line --coverage-user -Wno-fatal \
+COV_VERILATOR_FLAGS = --cc --exe --timing --assert --coverage-line --coverage-user -Wno-fatal \
                       -j $(COV_BUILD_JOBS)
 
 # Verilator runs its own dependency check and skips work when nothing changed,
-# so the builds are always started. The "+" hands make's job slots on to the
-# C++ build, which otherwise compiles one file at a time.
+# so the builds are always started. The C++ build is a sub-make of ours rather
+# than Verilator's --build, which forces its own -j and so would ignore the job
+# slots of make -j. The "+" hands the slots on to Verilator as well.
 .PHONY: cov-force
 cov-force:
 
@@ -27,7 +28,9 @@ $(COV_TOP_BINARY): cov-force $(TB_MODEL_OBJ)
 	+verilator $(COV_VERILATOR_FLAGS) --top-module ams_tb -Mdir $(@D) \
 	  -CFLAGS "-DVM_PREFIX=Vams_tb -DVM_PREFIX_INCLUDE='<Vams_tb.h>'" \
 	  dv/cov/coverage_main.cpp -f $(RTL_SIM_FILES) -f $(TB_FILES) $(abspath $(TB_MODEL_OBJ)) \
-	  > $(COV_BUILD)/top/build.log 2>&1 || { tail -n 40 $(COV_BUILD)/top/build.log; exit 1; }
+	  > $(COV_BUILD)/top/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $(@D) -f Vams_tb.mk >> $(COV_BUILD)/top/build.log 2>&1 || \
+	  { tail -n 40 $(COV_BUILD)/top/build.log; exit 1; }
 
 # Every program of test-top with its own plusargs and seeds, except the checks
 # that must fail
@@ -72,7 +75,9 @@ $(COV_BUILD)/unit/$(1)/V$(1): cov-force
 	+verilator $$(COV_VERILATOR_FLAGS) --top-module $(1) -Mdir $$(@D) \
 	  -CFLAGS "-DVM_PREFIX=V$(1) -DVM_PREFIX_INCLUDE='<V$(1).h>'" \
 	  dv/cov/coverage_main.cpp -f $(2) \
-	  > $(COV_BUILD)/unit/$(1).build.log 2>&1 || { tail -n 40 $(COV_BUILD)/unit/$(1).build.log; exit 1; }
+	  > $(COV_BUILD)/unit/$(1).build.log 2>&1 && \
+	  $$(MAKE) --no-print-directory -C $$(@D) -f V$(1).mk >> $(COV_BUILD)/unit/$(1).build.log 2>&1 || \
+	  { tail -n 40 $(COV_BUILD)/unit/$(1).build.log; exit 1; }
 endef
 $(foreach bench,$(COV_BENCHES),$(eval $(call COV_BENCH_RULE,$(word 1,$(subst :, ,$(bench))),$(word 2,$(subst :, ,$(bench))))))
 
@@ -117,10 +122,16 @@ $(foreach seed,$(DEBUG_SEEDS),$(eval $(call COV_UNIT_RUN,tb_debug,$(seed),0,debu
 COV_UNIT_FOLDERS = $(sort $(foreach bench,$(COV_BENCHES),$(word 3,$(subst /, ,$(bench)))))
 COV_MISSING_UNITS = $(filter-out $(COV_UNIT_FOLDERS),$(notdir $(wildcard dv/unit/*)))
 
+# Programs and decoder vectors that the test targets build as well. The runs
+# go in a sub-make, so these are built here first, to avoid two makes writing
+# the same file when CI runs coverage and the tests side by side.
+COV_PROGRAMS = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(sort $(patsubst %_dma_boot,%,\
+                 $(basename $(notdir $(COV_TOP_RESULTS)))))))
+
 # Fresh data on every call: the runs go in a sub-make so that make -j runs
 # them side by side, then the report merges what they wrote
 .PHONY: coverage coverage-runs
-coverage:
+coverage: $(COV_PROGRAMS) $(DECODER_HEX)
 	@test -z "$(COV_MISSING_UNITS)" || \
 	  { echo "coverage: no coverage run for dv/unit/ $(COV_MISSING_UNITS)"; exit 1; }
 	@rm -rf $(COV_DATA) $(COV_BUILD)/top/run $(COV_BUILD)/unit/run $(COV_BUILD)/annotated
