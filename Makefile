@@ -6,6 +6,7 @@
 #   make ipc     IPC of the field-oriented-control step
 #   make synth   synthesis of the full-size design at the slow corner, with timing
 #   make formal  proofs at small sizes
+#   make ci      every check of CI under one make -j
 
 BUILD_DIR ?= build
 SHELL := /bin/bash
@@ -72,19 +73,55 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # Mutants: every row of dv/mutants/mutants.tsv applied to a copy and run
-# against its test, rows side by side. The tests themselves must have passed
-# on the unmutated tree first (make test).
-MUTANT_JOBS ?= 4
-.PHONY: mutants
-mutants:
-	@mkdir -p $(BUILD_DIR)/mutants
-	@tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
-	  MUTANT_BASELINE_DONE=1 BUILD_DIR=$(abspath $(BUILD_DIR)) xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh \
-	  > $(BUILD_DIR)/mutants/summary.txt 2>&1 || true
-	@grep -v '^mutants:' $(BUILD_DIR)/mutants/summary.txt | sort -V
-	@killed=$$(grep -c ': killed' $(BUILD_DIR)/mutants/summary.txt || true); \
-	  waived=$$(grep -c ': waived' $(BUILD_DIR)/mutants/summary.txt || true); \
-	  equivalent=$$(grep -c ': equivalent' $(BUILD_DIR)/mutants/summary.txt || true); \
-	  rows=$$(tail -n +2 dv/mutants/mutants.tsv | wc -l); \
+# against its test, rows side by side under make -j. A row waits for its own
+# test to pass on this tree first: a unit test target, or the result of a
+# top-level program. A row with any other test has run.sh check the test on
+# an unmutated copy itself.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_DIR = $(BUILD_DIR)/mutants
+MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 { split($$6, word, " "); print $$1 "|" word[1] "|" word[2] }' $(MUTANT_TABLE))
+MUTANT_RESULTS = $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/$(firstword $(subst |, ,$(row))).result)
+
+# Row rule: id, first word of the test, second word
+mutant_program_result = $(TB_BUILD)/run/$(patsubst PROGRAM=%,%,$(1)).result
+MUTANT_NO_BASELINE = fails without the mutant, nothing to judge
+
+define MUTANT_ROW
+$(MUTANT_DIR)/$(1).result: mutant-force $(if $(filter run-top,$(2)),$(call mutant_program_result,$(3)),$(filter test-%,$(2)))
+	@mkdir -p $$(@D)
+	@$(if $(filter run-top,$(2)),grep -q '^PASS' $(call mutant_program_result,$(3)) || \
+	  { echo "$(1): test '$(2) $(3)' $(MUTANT_NO_BASELINE)" > $$@; exit 0; };) \
+	$(if $(filter run-top test-%,$(2)),MUTANT_BASELINE_DONE=1) BUILD_DIR=$(abspath $(BUILD_DIR)) \
+	  dv/mutants/run.sh $(1) > $$@ 2>&1 || true
+endef
+$(foreach row,$(MUTANT_ROWS),$(eval $(call MUTANT_ROW,$(word 1,$(subst |, ,$(row))),$(word 2,$(subst |, ,$(row))),$(word 3,$(subst |, ,$(row))))))
+
+.PHONY: mutants mutant-force
+mutant-force:
+
+mutants: $(MUTANT_RESULTS)
+	@cat $(MUTANT_RESULTS) > $(MUTANT_DIR)/summary.txt
+	@grep -v '^mutants:' $(MUTANT_DIR)/summary.txt | sort -V
+	@killed=$$(grep -c ': killed' $(MUTANT_DIR)/summary.txt || true); \
+	  waived=$$(grep -c ': waived' $(MUTANT_DIR)/summary.txt || true); \
+	  equivalent=$$(grep -c ': equivalent' $(MUTANT_DIR)/summary.txt || true); \
+	  rows=$$(tail -n +2 $(MUTANT_TABLE) | wc -l); \
 	  echo "mutants: $$killed killed, $$equivalent proved equivalent, $$waived waived, $$rows rows"; \
 	  [ $$((killed + equivalent + waived)) -eq $$rows ]
+
+# CI: the checks under one job server, so that proofs, coverage, tests and
+# mutants share the slots of make -j. Run with -k. Each part leaves a stamp in
+# $(CI_DIR) when it passes, and .ci/run reads them.
+CI_DIR = $(BUILD_DIR)/ci
+CI_PARTS = lint elab formal coverage test mutants
+CI_TARGETS = $(addprefix ci-,$(CI_PARTS))
+
+.PHONY: ci ci-clean $(CI_TARGETS)
+ci: $(CI_TARGETS)
+
+ci-clean:
+	@rm -rf $(CI_DIR)
+
+$(CI_TARGETS): ci-%: % | ci-clean
+	@mkdir -p $(CI_DIR)
+	@touch $(CI_DIR)/$*.passed
