@@ -41,7 +41,7 @@ FORMAL_SVA_RUNS := \
   formal/sim/irq_props_sim.f:tb_irq_small:1
 FORMAL_SVA_CYCLES := 20000
 
-.PHONY: formal formal-tools formal-sva formal-mutant-m005 $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
+.PHONY: formal formal-sva formal-mutant-m005 $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
 
 formal: $(FORMAL_TARGETS) formal-sva
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
@@ -59,17 +59,18 @@ formal-sva:
 	  fi; \
 	done
 
-formal-tools:
-	@for tool in $(FORMAL_TOOLS); do \
-	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
-	done
-
 # formal-<file>-<task> runs one task of formal/*/<file>.sby. Only PASS counts,
 # so a failed, undecided or unreached result fails the target.
 formal-mutant-m005: formal-m005-invariant formal-m005-shadow
 	@echo "M005: proved equivalent to the unmutated design"
 
-$(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%: formal-tools
+# Each task checks the tools itself. A shared prerequisite target would hold
+# every task back under make -j until make's next pass over the goals, so the
+# long tasks would start after the rest of a large goal such as make ci.
+$(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
+	done
 	@mkdir -p $(FORMAL_DIR)
 	@file=$(firstword $(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
 	sby_file=$$(ls formal/*/$$file.sby); \
