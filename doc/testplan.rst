@@ -45,8 +45,10 @@ target                 what it runs
 ``coverage``           line and branch coverage of the RTL under Verilator over the
                        top-level programs and the unit testbenches, against a 90%
                        floor
-``mutants``            every row of the mutant table against its test, side by
-                       side (see *Mutants*)
+``mutants``            every row of the mutant table against its test, each row
+                       once its test has passed on the unmutated tree (see
+                       *Mutants*)
+``ci``                 every target that CI runs, under one ``make -k -j``
 =====================  ==============================================================
 
 Unit tests
@@ -672,8 +674,11 @@ Thirty one-line faults were drawn with ``dv/mutants/draw.sh`` across the
 units, half of them in control logic, into ``dv/mutants/mutants.tsv``. Each
 row names the line, its old and new text, and the test that must catch it.
 ``dv/mutants/run.sh`` applies a row to a copy of the repository and runs that
-test. It reports the row as killed, survived, or not judged when the mutant
-does not build, its line has changed or the test fails without the mutant. A
+test. In ``make mutants`` each row is a target of its own that waits for its
+test (a unit test target or a program's result) to pass on the unmutated
+tree, so rows run side by side under ``make -j``. ``run.sh`` reports the row
+as killed, survived, or not judged when the mutant does not build, its line
+has changed or the test fails without the mutant. A
 survivor gets a new test or is shown equivalent, and at most two rows are
 waived, each with its reason in the test column. A row whose test column
 reads ``equivalent:`` names a proof target that applies the row to its own
