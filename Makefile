@@ -116,8 +116,19 @@ CI_DIR = $(BUILD_DIR)/ci
 CI_PARTS = lint elab formal coverage test mutants
 CI_TARGETS = $(addprefix ci-,$(CI_PARTS))
 
-.PHONY: ci ci-clean $(CI_TARGETS)
-ci: $(CI_TARGETS)
+.PHONY: ci ci-programs ci-parts ci-clean $(CI_TARGETS)
+
+# The programs are built first, in a make of their own. Make starts jobs in
+# passes over the goals, so the three steps from a generated source to a hex
+# file would otherwise wait behind the proofs and the test runs, and coverage
+# would start last. A program that fails here fails again in its part.
+ci:
+	-@$(MAKE) --no-print-directory ci-programs
+	@$(MAKE) --no-print-directory ci-parts
+
+ci-programs: $(COV_PROGRAMS) $(DECODER_HEX)
+
+ci-parts: $(CI_TARGETS)
 
 ci-clean:
 	@rm -rf $(CI_DIR)
