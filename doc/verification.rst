@@ -747,6 +747,64 @@ to a log for every seed, so ``make -j`` runs programs side by side. A failure
 listed in ``dv/tb/known_failures.txt`` is reported with its reason but does
 not fail the target, and a listed program that passes is pointed out.
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs the RISC-V compiler and QEMU when they are missing,
+checks that every tool is there and runs ``make -k -j$(nproc) ci``. The
+``ci`` target builds every program first, in a make of its own, and then runs
+six parts under one job server: lint, elab, the proofs, coverage, the tests
+and the mutants. Make starts jobs in the order in which it meets them, so the
+proofs come first, longest task first, then coverage with its Verilator
+builds, then the tests. A mutant row starts as soon as its own test has
+passed on the unmutated tree, and fills the slots that the tests leave.
+
+A part that fails does not stop the others. Each part that passes leaves a
+stamp in ``build/ci/``, and ``.ci/run`` prints every part as passed or FAILED
+and fails when a part failed or never ran. It ends with the wall time and the
+CPU time of all checks.
+
+On the 8-core developer machine the run has 8 job slots. A prove task runs
+its base case and its induction side by side and takes a second slot for that
+from the same job server. The simulator compiles with more than one thread,
+so the load can rise a little above 8 at times.
+
+CPU time of each part, from one run of ``.ci/run`` at commit dfcedd7 (before
+the programs were built ahead of the parts):
+
+========  ========  =================================================
+part      CPU time  of which
+========  ========  =================================================
+lint      8 s
+elab      1 s
+formal    33 min    the fetch order's ``miss_bmc`` 10 min, the whole
+                    hart's ``entry_cover`` 6 min
+coverage  57 min    Verilator builds and unit runs, the 207 top-level
+                    runs about 5 min
+test      42 min    top-level programs 38 min, unit tests 3 min
+mutants   7 min     30 rows, none longer than 2 min
+total     140 min
+========  ========  =================================================
+
+The machine was shared at the time (load average between 30 and 55 on 8
+cores for most of the run), and the run took 66 minutes of wall time. Even
+CPU time runs long under such load, so the figures are upper bounds. Every
+part passed except lint, which stopped on Verilator's unused-parameter
+warning for ``GROUPS`` in ``ams_lockstep_pkg``. The lockstep merge brings the
+waiver for it.
+
+On a quiet machine we expect about 20 minutes. The 140 minutes of CPU spread
+over 8 cores give 17.5, and the longest job starts first and ends well
+before. As a check, the same CPU times with the old order (one part after
+the other, proofs at ``-j2`` and mutants at 4 jobs) add up to 31 minutes,
+close to the 32 that CI took that way.
+
+The checker hart of the lockstep will double the simulator time of every
+top-level run. That adds about 38 minutes of CPU to the tests and a few to
+coverage and the mutants, and the lockstep programs add their own runs.
+We expect about 25 minutes on a quiet machine then, so there is still some
+margin below half an hour.
+
 Results
 -------
 
