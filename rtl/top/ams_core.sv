@@ -16,6 +16,7 @@ module ams_core #(
     input logic               freeze_i,
     input logic [       31:0] boot_addr_i,
     input logic [       31:0] hart_id_i,
+    // Interrupt lines, already synchronized in ams_top
     input logic [NUM_IRQ-1:0] irq_i,
 
     // ITCM
@@ -45,10 +46,10 @@ module ams_core #(
     output logic                            itcm_capture_clear_o,
     output logic                            dtcm_capture_clear_o,
     input  logic                      [1:0] ecc_corrected_i,
-    input  logic                            slot_used_i = 1'b0,
+    input  logic                            slot_used_i,
 
-    // Slave write into ITCM, until the slave port drives it
-    input logic itcm_slave_write_i = 1'b0,
+    // Slave write into ITCM
+    input logic itcm_slave_write_i,
 
     // Slots held off during an interrupt entry
     output logic slot_hold_o,
@@ -75,7 +76,12 @@ module ams_core #(
     // Status and trace
     output logic                   sleep_o,
     output logic                   ecc_uncorrectable_o,
-    output ams_pkg::commit_trace_t commit_trace_o
+    output ams_pkg::commit_trace_t commit_trace_o,
+
+    // Register-file write ports
+    output logic [1:0]                      regfile_we_o,
+    output logic [1:0][ams_pkg::REG_AW-1:0] regfile_waddr_o,
+    output logic [1:0][  ams_pkg::XLEN-1:0] regfile_wdata_o
 );
 
   import ams_pkg::*;
@@ -286,6 +292,9 @@ module ams_core #(
       .sleep_o             (sleep_o),
       .ecc_uncorrectable_o (ecc_uncorrectable_o),
       .commit_trace_o      (commit_trace_o),
+      .regfile_we_o        (regfile_we_o),
+      .regfile_waddr_o     (regfile_waddr_o),
+      .regfile_wdata_o     (regfile_wdata_o),
       .btic_commit_o       (backend_fetch_btic_notice.commit),
       .btic_discard_o      (backend_fetch_btic_notice.discard),
       .btic_flush_o        (backend_fetch_btic_notice.flush),
