@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs one program on the top-level testbench and writes its result line.
 # Usage: dv/tb/run_program.sh NAME HEX RESULT_FILE
+# RUN_LABEL, when set, names the result line and the logs in place of NAME.
 # The program's source may carry lines "tb-args: +plusarg ..." (extra plusargs,
 # where @symbol stands for the symbol's address) and "tb-seeds: N ..."
 # (simulator seeds, 1 by default).
@@ -12,6 +13,7 @@ result="$3"
 : "${SIM:?}" "${RTL_SIM_FILES:?}" "${TB_FILES:?}" "${MODEL_C:?}"
 : "${TB_PLUSARGS:=}"
 nm="${RISCV_PREFIX:-riscv64-unknown-elf-}nm"
+label="${RUN_LABEL:-$name}"
 elf="${hex%.hex}.elf"
 log_dir="$(dirname "$result")"
 mkdir -p "$log_dir"
@@ -33,7 +35,7 @@ if [ -n "$source_file" ]; then
       symbol="${symbol%%[,:]*}"
       address="$("$nm" "$elf" | awk -v s="$symbol" '$3 == s { print $1 }')"
       if [ -z "$address" ]; then
-        echo "FAIL $name (symbol $symbol not found)" > "$result"
+        echo "FAIL $label (symbol $symbol not found)" > "$result"
         exit 0
       fi
       word="${word/@$symbol/$address}"
@@ -49,7 +51,7 @@ fi
 status="PASS"
 reason=""
 for seed in "${seeds[@]}"; do
-  log="$log_dir/$name.seed$seed.log"
+  log="$log_dir/$label.seed$seed.log"
   # shellcheck disable=SC2086
   $SIM -f "$RTL_SIM_FILES" -f "$TB_FILES" $MODEL_C --top ams_tb --seed "$seed" \
     --random-init ams_top "+hex=$hex" "${plusargs[@]}" $TB_PLUSARGS > "$log" 2>&1
@@ -62,7 +64,7 @@ for seed in "${seeds[@]}"; do
 done
 
 if [ "$status" = "PASS" ]; then
-  echo "PASS $name" > "$result"
+  echo "PASS $label" > "$result"
 else
-  echo "FAIL $name ($reason)" > "$result"
+  echo "FAIL $label ($reason)" > "$result"
 fi
