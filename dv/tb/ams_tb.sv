@@ -1,5 +1,7 @@
 // Top-level testbench: runs one program and checks every commit against the reference model
-module ams_tb;
+module ams_tb #(
+    parameter bit LOCKSTEP = 1'b1
+);
   import ams_pkg::*;
   import ams_tb_pkg::*;
 
@@ -120,10 +122,16 @@ module ams_tb;
   logic                  sleep;
   logic                  ecc_uncorrectable;
   logic [   NUM_IRQ-1:0] irq;
+  logic                  lockstep_error;
+  logic [           7:0] lockstep_groups;
+  logic                  lockstep_clear;
+  logic                  lockstep_test;
+  logic                  lockstep_test_fail;
 
   ams_top #(
       .NUM_IRQ   (NUM_IRQ),
-      .S_AXI_ID_W(S_AXI_ID_W)
+      .S_AXI_ID_W(S_AXI_ID_W),
+      .LOCKSTEP  (LOCKSTEP)
   ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -215,7 +223,12 @@ module ams_tb;
       .dbg_reg_done_o     (dbg_reg_done),
       .dbg_reg_error_o    (dbg_reg_error),
       .sleep_o            (sleep),
-      .ecc_uncorrectable_o(ecc_uncorrectable)
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .lockstep_error_o    (lockstep_error),
+      .lockstep_groups_o   (lockstep_groups),
+      .lockstep_clear_i    (lockstep_clear),
+      .lockstep_test_i     (lockstep_test),
+      .lockstep_test_fail_o(lockstep_test_fail)
   );
 
   // DMA master on the slave port
@@ -899,11 +912,37 @@ module ams_tb;
     end
   endfunction
 
+  // After a fault in the main hart the model no longer follows it, so only
+  // the program's own result in tohost is checked
+  bit model_stopped;
+
+  function automatic void watch_lane(commit_lane_t lane);
+    if (!lane.valid || program_done) return;
+    commit_count++;
+    if (lane.mem_we && lane.mem_addr == TOHOST_ADDR) begin
+      program_done = 1'b1;
+      if (lane.mem_wdata !== 32'd1) begin
+        error_count++;
+        $error("ams_tb: %s the program reports failure code %0d (0x%0h)", hex_path, lane.mem_wdata,
+               lane.mem_wdata);
+      end
+    end
+  endfunction
+
+  function automatic void watch_for_end(commit_trace_t trace);
+    watch_lane(trace.lane0);
+    watch_lane(trace.lane1);
+  endfunction
+
   // Lanes in order, lane 0 the older
   function automatic void check_cycle();
     commit_trace_t trace;
 
     trace = dut.commit_trace;
+    if (model_stopped) begin
+      watch_for_end(trace);
+      return;
+    end
     if ($isunknown(trace.lane0.valid) || $isunknown(trace.lane1.valid)) begin
       error_count++;
       $error("ams_tb: %s unknown commit valid in run cycle %0d", hex_path, run_cycle);
@@ -971,6 +1010,167 @@ module ams_tb;
       .hart_in_reset_i    (in_reset),
       .ecc_uncorrectable_i(ecc_uncorrectable)
   );
+
+  // ---------------------------------------------------------------------------
+  // Delayed lockstep
+  // ---------------------------------------------------------------------------
+
+  hart_outputs_t main_outputs;
+  hart_outputs_t checker_outputs;
+
+`define AMS_TB_HART_OUTPUTS(outputs, hart) \
+  assign outputs.fetch              = hart.itcm_fetch_req_o; \
+  assign outputs.itcm_data          = hart.itcm_data_req_o; \
+  assign outputs.dtcm_data          = hart.dtcm_data_req_o; \
+  assign outputs.ecc[0]             = hart.itcm_fetch_even_ecc_o; \
+  assign outputs.ecc[1]             = hart.itcm_fetch_odd_ecc_o; \
+  assign outputs.ecc[2]             = hart.itcm_data_ecc_o; \
+  assign outputs.ecc[3]             = hart.dtcm_data_ecc_o; \
+  assign outputs.periph             = hart.periph_req_o; \
+  assign outputs.periph_ack         = hart.periph_ack_o; \
+  assign outputs.dbg_halted         = hart.dbg_halted_o; \
+  assign outputs.dbg_havereset      = hart.dbg_havereset_o; \
+  assign outputs.dbg_reg_done       = hart.dbg_reg_done_o; \
+  assign outputs.dbg_reg_error      = hart.dbg_reg_error_o; \
+  assign outputs.dbg_reg_rdata      = hart.dbg_reg_rdata_o; \
+  assign outputs.sleep              = hart.sleep_o; \
+  assign outputs.ecc_uncorrectable  = hart.ecc_uncorrectable_o; \
+  assign outputs.slot_hold          = hart.slot_hold_o; \
+  assign outputs.arb_slot_mode      = hart.arb_slot_mode_o; \
+  assign outputs.itcm_capture_clear = hart.itcm_capture_clear_o; \
+  assign outputs.dtcm_capture_clear = hart.dtcm_capture_clear_o; \
+  assign outputs.regfile_we         = hart.regfile_we_o; \
+  assign outputs.regfile_waddr      = hart.regfile_waddr_o; \
+  assign outputs.regfile_wdata      = hart.regfile_wdata_o;
+
+  `AMS_TB_HART_OUTPUTS(main_outputs, dut.u_core)
+
+  if (LOCKSTEP) begin : gen_checker_outputs
+    `AMS_TB_HART_OUTPUTS(checker_outputs, dut.gen_lockstep.u_checker_core)
+  end else begin : gen_no_checker
+    assign checker_outputs = '0;
+  end
+
+`undef AMS_TB_HART_OUTPUTS
+
+  ams_tb_lockstep #(
+      .LOCKSTEP(LOCKSTEP)
+  ) u_lockstep (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cycle_known_i(offset_known && running),
+      .cycle_i      (run_cycle - cycle_offset),
+      .epoch_i      (int'(restarts)),
+      .main_i       (main_outputs),
+      .checker_i    (checker_outputs),
+      .error_i      (lockstep_error),
+      .groups_i     (lockstep_groups),
+      .test_fail_i  (lockstep_test_fail),
+      .clear_o      (lockstep_clear),
+      .test_o       (lockstep_test)
+  );
+
+  // Fault runs: +lockstep_fault=SITE:HART:BIT:CYCLE,... inverts one bit of a
+  // flop of the main hart (0) or the checker hart (1), CYCLE written as for
+  // +lockstep_clear. The bound checkers of a disturbed hart are switched off
+  // for the run, since the fault breaks their invariants on purpose. With
+  // +lockstep_model_stops the commit check ends at the first fault, for a
+  // fault in the main hart that the model cannot follow.
+  typedef struct {
+    string site;
+    int    hart;
+    int    bit_index;
+    int    epoch;
+    int    cycle;
+    bit    done;
+  } fault_t;
+
+  fault_t fault_plan[$];
+  bit     model_stops;
+
+  initial begin
+    string text;
+    string items[$];
+
+    model_stopped = 1'b0;
+    model_stops = $test$plusargs("lockstep_model_stops");
+    if ($value$plusargs("lockstep_fault=%s", text)) begin
+      split_list(text, items);
+      foreach (items[i]) begin
+        fault_t fault;
+        string  fields[$];
+        string  item;
+        int     start;
+
+        item = items[i];
+        fields.delete();
+        start = 0;
+        for (int j = 0; j <= item.len(); j++) begin
+          if (j == item.len() || item[j] == ":") begin
+            fields.push_back(item.substr(start, j - 1));
+            start = j + 1;
+          end
+        end
+        if (fields.size() != 4) $fatal(1, "ams_tb: bad +lockstep_fault item '%s'", item);
+        fault.site = fields[0];
+        fault.hart = fields[1].atoi();
+        fault.bit_index = fields[2].atoi();
+        u_lockstep.parse_cycle(fields[3], fault.epoch, fault.cycle);
+        fault.done = 1'b0;
+        void'(fault_site(fault.site));
+        fault_plan.push_back(fault);
+      end
+    end
+    foreach (fault_plan[i]) begin
+      if (fault_plan[i].hart == 0) $assertoff(0, dut.u_core);
+      else if (fault_plan[i].hart != 1) $fatal(1, "ams_tb: no hart %0d", fault_plan[i].hart);
+    end
+  end
+
+  // The checker hart exists only in the default build. 1 ns in, the plan
+  // above is complete and no clock edge has come yet.
+  if (LOCKSTEP) begin : gen_checker_faults
+    initial begin
+      #1;
+      foreach (fault_plan[i]) if (fault_plan[i].hart == 1) $assertoff(0, dut.gen_lockstep.u_checker_core);
+    end
+  end else begin : gen_no_checker_faults
+    initial begin
+      #1;
+      foreach (fault_plan[i]) if (fault_plan[i].hart == 1) $fatal(1, "ams_tb: no checker hart to disturb");
+    end
+  end
+
+  // Flips land 2 ns after the rising edge, so that the whole cycle, as the
+  // checks sample it at the falling edge, sees the flipped flop
+  always @(posedge clk) begin
+    #2;
+    foreach (fault_plan[i]) begin
+      if (!fault_plan[i].done && u_lockstep.known && u_lockstep.epoch == fault_plan[i].epoch &&
+          u_lockstep.cycle == fault_plan[i].cycle) begin
+        fault_plan[i].done = 1'b1;
+        fault_flip(fault_site(fault_plan[i].site), fault_plan[i].hart, fault_plan[i].bit_index);
+        $display("ams_tb: fault: bit %0d of %s in hart %0d flipped in cycle %0d (run %0d)",
+                 fault_plan[i].bit_index, fault_plan[i].site, fault_plan[i].hart,
+                 fault_plan[i].cycle, fault_plan[i].epoch);
+        if (model_stops && !model_stopped) begin
+          model_stopped = 1'b1;
+          $display("ams_tb: the commit check stops at the fault, the model cannot follow it");
+        end
+      end
+    end
+  end
+
+  function automatic void report_faults();
+    foreach (fault_plan[i]) begin
+      if (!fault_plan[i].done) begin
+        error_count++;
+        $error("ams_tb: %s the fault in %s of hart %0d due in cycle %0d (run %0d) was never applied",
+               hex_path, fault_plan[i].site, fault_plan[i].hart, fault_plan[i].cycle,
+               fault_plan[i].epoch);
+      end
+    end
+  endfunction
 
   // The hart's bus requests are blocked from the second edge that sees the
   // core reset asserted, and no address may be taken from then on
@@ -1098,11 +1298,11 @@ module ams_tb;
       u_dma.report();
     end
     // Queued scrubs take the first cycles the TCMs are left free
-    if (check_memory) begin
+    if (check_memory && !model_stopped) begin
       if (flip_addr.size() > 0) repeat (16) @(negedge clk);
       check_memory_contents();
     end
-    check_bus(1'b1);
+    if (!model_stopped) check_bus(1'b1);
     error_count += u_periph.error_count;
     error_count += u_dma.error_count;
     error_count += u_irq.error_count;
@@ -1110,6 +1310,9 @@ module ams_tb;
     error_count += u_debug.error_count;
     u_error_port.report();
     error_count += u_error_port.error_count;
+    u_lockstep.report();
+    error_count += u_lockstep.error_count;
+    report_faults();
     dump_words();
     if (error_count == 0) begin
       $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",

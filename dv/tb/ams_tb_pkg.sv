@@ -192,4 +192,107 @@ package ams_tb_pkg;
     return (addr - ams_pkg::DTCM_BASE) >> 3;
   endfunction
 
+  // Compared outputs of one hart, as the interface page groups them. ecc
+  // holds the reports of the even and odd fetch banks, ITCM data and DTCM
+  // data, in that order.
+  localparam int unsigned LOCKSTEP_GROUPS = 8;
+  localparam logic [LOCKSTEP_GROUPS-1:0] LOCKSTEP_ALL_GROUPS = '1;
+
+  typedef struct packed {
+    ams_pkg::itcm_fetch_req_t             fetch;
+    ams_pkg::tcm_req_t                    itcm_data;
+    ams_pkg::tcm_req_t                    dtcm_data;
+    ams_pkg::tcm_ecc_report_t [3:0]       ecc;
+    ams_master_pkg::periph_req_t          periph;
+    logic                                 periph_ack;
+    logic                                 dbg_halted;
+    logic                                 dbg_havereset;
+    logic                                 dbg_reg_done;
+    logic                                 dbg_reg_error;
+    logic [31:0]                          dbg_reg_rdata;
+    logic                                 sleep;
+    logic                                 ecc_uncorrectable;
+    logic                                 slot_hold;
+    logic                                 arb_slot_mode;
+    logic                                 itcm_capture_clear;
+    logic                                 dtcm_capture_clear;
+    logic [1:0]                           regfile_we;
+    logic [1:0][4:0]                      regfile_waddr;
+    logic [1:0][31:0]                     regfile_wdata;
+  } hart_outputs_t;
+
+  function automatic bit tcm_request_differs(ams_pkg::tcm_req_t early, ams_pkg::tcm_req_t late);
+    if ({early.req, early.we} !== {late.req, late.we}) return 1'b1;
+    if (early.req && early.addr !== late.addr) return 1'b1;
+    return early.req && early.we && early.wdata !== late.wdata;
+  endfunction
+
+  // Groups in which the main hart's outputs of cycle t (early) and the
+  // checker hart's of cycle t + 2 (late) differ. Payloads count only where
+  // the main hart's valid bits of cycle t allow.
+  function automatic logic [LOCKSTEP_GROUPS-1:0] lockstep_differences(hart_outputs_t early,
+                                                                     hart_outputs_t late);
+    logic [LOCKSTEP_GROUPS-1:0] groups;
+
+    groups = '0;
+
+    // Fetch
+    if ({early.fetch.req, early.fetch.even_en, early.fetch.odd_en} !==
+        {late.fetch.req, late.fetch.even_en, late.fetch.odd_en})
+      groups[0] = 1'b1;
+    if (early.fetch.req && early.fetch.even_en && early.fetch.even_addr !== late.fetch.even_addr)
+      groups[0] = 1'b1;
+    if (early.fetch.req && early.fetch.odd_en && early.fetch.odd_addr !== late.fetch.odd_addr)
+      groups[0] = 1'b1;
+
+    // TCM data requests
+    groups[1] = tcm_request_differs(early.itcm_data, late.itcm_data);
+    groups[2] = tcm_request_differs(early.dtcm_data, late.dtcm_data);
+
+    // ECC reports
+    for (int i = 0; i < 4; i++) begin
+      if (early.ecc[i].valid !== late.ecc[i].valid) groups[3] = 1'b1;
+      if (early.ecc[i].valid &&
+          {early.ecc[i].uncorrectable, early.ecc[i].addr, early.ecc[i].syndrome, early.ecc[i].data} !==
+          {late.ecc[i].uncorrectable, late.ecc[i].addr, late.ecc[i].syndrome,
+           late.ecc[i].data})
+        groups[3] = 1'b1;
+    end
+
+    // Peripheral
+    if ({early.periph.valid, early.periph_ack} !== {late.periph.valid, late.periph_ack})
+      groups[4] = 1'b1;
+    if (early.periph.valid &&
+        {early.periph.write, early.periph.addr, early.periph.size, early.periph.wstrb,
+         early.periph.priv_m} !==
+        {late.periph.write, late.periph.addr, late.periph.size, late.periph.wstrb,
+         late.periph.priv_m})
+      groups[4] = 1'b1;
+    if (early.periph.valid && early.periph.write && early.periph.wdata !== late.periph.wdata)
+      groups[4] = 1'b1;
+
+    // Debug
+    if ({early.dbg_halted, early.dbg_havereset, early.dbg_reg_done, early.dbg_reg_error} !==
+        {late.dbg_halted, late.dbg_havereset, late.dbg_reg_done, late.dbg_reg_error})
+      groups[5] = 1'b1;
+    if (early.dbg_reg_done && early.dbg_reg_rdata !== late.dbg_reg_rdata) groups[5] = 1'b1;
+
+    // Status
+    groups[6] = {early.sleep, early.ecc_uncorrectable, early.slot_hold, early.arb_slot_mode,
+                 early.itcm_capture_clear, early.dtcm_capture_clear} !==
+        {late.sleep, late.ecc_uncorrectable, late.slot_hold, late.arb_slot_mode,
+         late.itcm_capture_clear, late.dtcm_capture_clear};
+
+    // Register-file write ports
+    for (int port = 0; port < 2; port++) begin
+      if (early.regfile_we[port] !== late.regfile_we[port]) groups[7] = 1'b1;
+      if (early.regfile_we[port] &&
+          {early.regfile_waddr[port], early.regfile_wdata[port]} !==
+          {late.regfile_waddr[port], late.regfile_wdata[port]})
+        groups[7] = 1'b1;
+    end
+
+    return groups;
+  endfunction
+
 endpackage

@@ -4,6 +4,7 @@ dv/tb/ams_tb_dma.sv
 dv/tb/ams_tb_irq.sv
 dv/tb/ams_tb_debug.sv
 dv/tb/ams_tb_error_port.sv
+dv/tb/ams_tb_lockstep.sv
 dv/tb/ams_tb.sv
 formal/sim/ams_divide_checker.sv
 formal/sim/ams_divide_bind.sv
