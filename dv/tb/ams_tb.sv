@@ -128,6 +128,16 @@ module ams_tb #(
   logic                  lockstep_test;
   logic                  lockstep_test_fail;
 
+  // Lockstep: clear and self-test stay low for now
+  logic                  lockstep_error;
+  logic [           7:0] lockstep_groups;
+  logic                  lockstep_clear;
+  logic                  lockstep_test;
+  logic                  lockstep_test_fail;
+
+  assign lockstep_clear = 1'b0;
+  assign lockstep_test  = 1'b0;
+
   ams_top #(
       .NUM_IRQ   (NUM_IRQ),
       .S_AXI_ID_W(S_AXI_ID_W),
