@@ -128,16 +128,6 @@ module ams_tb #(
   logic                  lockstep_test;
   logic                  lockstep_test_fail;
 
-  // Lockstep: clear and self-test stay low for now
-  logic                  lockstep_error;
-  logic [           7:0] lockstep_groups;
-  logic                  lockstep_clear;
-  logic                  lockstep_test;
-  logic                  lockstep_test_fail;
-
-  assign lockstep_clear = 1'b0;
-  assign lockstep_test  = 1'b0;
-
   ams_top #(
       .NUM_IRQ   (NUM_IRQ),
       .S_AXI_ID_W(S_AXI_ID_W),
@@ -1127,7 +1117,6 @@ module ams_tb #(
         fault.bit_index = fields[2].atoi();
         u_lockstep.parse_cycle(fields[3], fault.epoch, fault.cycle);
         fault.done = 1'b0;
-        void'(fault_site(fault.site));
         fault_plan.push_back(fault);
       end
     end
@@ -1137,37 +1126,65 @@ module ams_tb #(
     end
   end
 
-  // The checker hart exists only in the default build. 1 ns in, the plan
-  // above is complete and no clock edge has come yet.
-  if (LOCKSTEP) begin : gen_checker_faults
-    initial begin
-      #1;
-      foreach (fault_plan[i]) if (fault_plan[i].hart == 1) $assertoff(0, dut.gen_lockstep.u_checker_core);
-    end
-  end else begin : gen_no_checker_faults
-    initial begin
-      #1;
-      foreach (fault_plan[i]) if (fault_plan[i].hart == 1) $fatal(1, "ams_tb: no checker hart to disturb");
-    end
-  end
+  // The fault sites name flops of the checker hart and the lockstep unit,
+  // so they exist only in the default build. 1 ns in, the plan above is
+  // complete and no clock edge has come yet.
+  if (LOCKSTEP) begin : gen_faults
+`include "ams_tb_fault_sites.svh"
 
-  // Flips land 2 ns after the rising edge, so that the whole cycle, as the
-  // checks sample it at the falling edge, sees the flipped flop
-  always @(posedge clk) begin
-    #2;
-    foreach (fault_plan[i]) begin
-      if (!fault_plan[i].done && u_lockstep.known && u_lockstep.epoch == fault_plan[i].epoch &&
-          u_lockstep.cycle == fault_plan[i].cycle) begin
-        fault_plan[i].done = 1'b1;
-        fault_flip(fault_site(fault_plan[i].site), fault_plan[i].hart, fault_plan[i].bit_index);
-        $display("ams_tb: fault: bit %0d of %s in hart %0d flipped in cycle %0d (run %0d)",
-                 fault_plan[i].bit_index, fault_plan[i].site, fault_plan[i].hart,
-                 fault_plan[i].cycle, fault_plan[i].epoch);
-        if (model_stops && !model_stopped) begin
-          model_stopped = 1'b1;
-          $display("ams_tb: the commit check stops at the fault, the model cannot follow it");
+    function automatic int fault_site(string name);
+      case (name)
+        "regfile":      return FAULT_SITE_REGFILE;
+        "if1_addr":     return FAULT_SITE_IF1_ADDR;
+        "if2":          return FAULT_SITE_IF2;
+        "if3":          return FAULT_SITE_IF3;
+        "queue":        return FAULT_SITE_QUEUE;
+        "ex":           return FAULT_SITE_EX;
+        "mem":          return FAULT_SITE_MEM;
+        "wb":           return FAULT_SITE_WB;
+        "mstatus":      return FAULT_SITE_MSTATUS;
+        "mepc":         return FAULT_SITE_MEPC;
+        "btic_fill":    return FAULT_SITE_BTIC_FILL;
+        "btic_locked":  return FAULT_SITE_BTIC_LOCKED;
+        "irq_level":    return FAULT_SITE_IRQ_LEVEL;
+        "lockstep_in":  return FAULT_SITE_LOCKSTEP_IN;
+        "lockstep_out": return FAULT_SITE_LOCKSTEP_OUT;
+        default:        $fatal(1, "ams_tb: no fault site '%s'", name);
+      endcase
+      return -1;
+    endfunction
+
+    initial begin
+      #1;
+      foreach (fault_plan[i]) begin
+        void'(fault_site(fault_plan[i].site));
+        if (fault_plan[i].hart == 1) $assertoff(0, dut.gen_lockstep.u_checker_core);
+      end
+    end
+
+    // Flips land 2 ns after the rising edge, so that the whole cycle, as the
+    // checks sample it at the falling edge, sees the flipped flop
+    always @(posedge clk) begin
+      #2;
+      foreach (fault_plan[i]) begin
+        if (!fault_plan[i].done && u_lockstep.known && u_lockstep.epoch == fault_plan[i].epoch &&
+            u_lockstep.cycle == fault_plan[i].cycle) begin
+          fault_plan[i].done = 1'b1;
+          fault_flip(fault_site(fault_plan[i].site), fault_plan[i].hart, fault_plan[i].bit_index);
+          $display("ams_tb: fault: bit %0d of %s in hart %0d flipped in cycle %0d (run %0d)",
+                   fault_plan[i].bit_index, fault_plan[i].site, fault_plan[i].hart,
+                   fault_plan[i].cycle, fault_plan[i].epoch);
+          if (model_stops && !model_stopped) begin
+            model_stopped = 1'b1;
+            $display("ams_tb: the commit check stops at the fault, the model cannot follow it");
+          end
         end
       end
+    end
+  end else begin : gen_no_faults
+    initial begin
+      #1;
+      if (fault_plan.size() > 0) $fatal(1, "ams_tb: fault runs need the checker hart");
     end
   end
 

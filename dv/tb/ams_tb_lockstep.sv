@@ -31,6 +31,7 @@ module ams_tb_lockstep
   logic  [7:0] ignored_groups;
   string       expect_text;
   logic  [7:0] expected_episodes[$];
+  bit          any_groups       [$];
   bit          expect_given;
   int          clear_epoch      [$];
   int          clear_cycle      [$];
@@ -88,11 +89,15 @@ module ams_tb_lockstep
     ignored_groups = '0;
     if ($value$plusargs("lockstep_ignore=%s", text)) ignored_groups = 8'(text.atohex());
 
-    // Groups of the first difference of every episode, or "none"
+    // Groups of the first difference of every episode, "any" where the fault
+    // site does not tell them, or "none"
     expect_given = $value$plusargs("lockstep_expect=%s", expect_text);
     if (expect_given && expect_text != "none") begin
       split_list(expect_text, items);
-      foreach (items[i]) expected_episodes.push_back(8'(items[i].atohex()));
+      foreach (items[i]) begin
+        any_groups.push_back(items[i] == "any");
+        expected_episodes.push_back(8'(items[i].atohex()));
+      end
     end
 
     if ($value$plusargs("lockstep_clear=%s", text)) begin
@@ -261,7 +266,7 @@ module ams_tb_lockstep
 
     text = $sformatf("main hart differs from the checker hart in %s, groups %02h", where(2), groups);
     if (episodes < expected_episodes.size()) begin
-      if (groups !== expected_episodes[episodes]) begin
+      if (!any_groups[episodes] && groups !== expected_episodes[episodes]) begin
         fail($sformatf("%s, expected groups %02h", text, expected_episodes[episodes]));
       end else begin
         $display("ams_tb_lockstep: %s as expected", text);
@@ -378,8 +383,8 @@ module ams_tb_lockstep
     end
     if (test_start.size() > 0 && test_cycles == 0) fail("self-test scheduled but never run");
     $display(
-        "ams_tb_lockstep: %0d differing cycles in %0d episodes, %0d test compares, %0d walks completed, %0d clears",
-        differing_cycles, episodes, test_compares, tests_completed, clears);
+        "ams_tb_lockstep: %0d differing cycles in %0d episodes, %0d cycles of test request, %0d test compares, %0d walks completed, %0d clears",
+        differing_cycles, episodes, test_cycles, test_compares, tests_completed, clears);
   endfunction
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/ams_tb_pkg.sv
 dv/tb/ams_tb_axi_responder.sv
 dv/tb/ams_tb_dma.sv
