@@ -1,0 +1,14 @@
+// One bit of the if2 pipeline register flipped in the checker hart while
+// straight-line ALU work fills every stage. The layout of the register is
+// the design's own, so the bit was picked from a few tried for one that
+// reaches an output, and the groups are those our compare finds.
+// tb-args: +lockstep_fault=if2:1:0:120 +lockstep_expect=any
+#include "lockstep.h"
+
+  TEST_BEGIN
+  li a0, 0
+  li a1, 0
+  li a2, 0
+  li a3, 0
+  LS_STREAM 64
+  TEST_PASS
