@@ -1120,9 +1120,12 @@ module ams_tb #(
         fault_plan.push_back(fault);
       end
     end
+    // A flip in the main side of the output delay line disturbs neither hart
     foreach (fault_plan[i]) begin
-      if (fault_plan[i].hart == 0) $assertoff(0, dut.u_core);
-      else if (fault_plan[i].hart != 1) $fatal(1, "ams_tb: no hart %0d", fault_plan[i].hart);
+      if (fault_plan[i].hart != 0 && fault_plan[i].hart != 1) begin
+        $fatal(1, "ams_tb: no hart %0d", fault_plan[i].hart);
+      end
+      if (fault_plan[i].hart == 0 && fault_plan[i].site != "lockstep_out") $assertoff(0, dut.u_core);
     end
   end
 
@@ -1158,7 +1161,9 @@ module ams_tb #(
       #1;
       foreach (fault_plan[i]) begin
         void'(fault_site(fault_plan[i].site));
-        if (fault_plan[i].hart == 1) $assertoff(0, dut.gen_lockstep.u_checker_core);
+        if (fault_plan[i].hart == 1 && fault_plan[i].site != "lockstep_out") begin
+          $assertoff(0, dut.gen_lockstep.u_checker_core);
+        end
       end
     end
 

@@ -33,6 +33,9 @@ module ams_tb_lockstep
   logic  [7:0] expected_episodes[$];
   bit          any_groups       [$];
   bit          expect_given;
+  logic  [7:0] injected_groups;
+  int          injected_epoch;
+  int          injected_cycle;
   int          clear_epoch      [$];
   int          clear_cycle      [$];
   int          test_epoch       [$];
@@ -84,6 +87,22 @@ module ams_tb_lockstep
     // Detection latency of the model, changed only to show that the check fails
     latency = 4;
     void'($value$plusargs("lockstep_latency=%d", latency));
+
+    // A fault in the main side of the output delay line is a difference
+    // that only the compare sees: GROUPS:CYCLE adds the groups to our
+    // compare of the main hart's outputs of CYCLE
+    injected_groups = '0;
+    injected_epoch = -1;
+    injected_cycle = 0;
+    if ($value$plusargs("lockstep_compare_fault=%s", text)) begin
+      int colon;
+
+      colon = -1;
+      foreach (text[j]) if (text[j] == ":") colon = j;
+      if (colon < 0) $fatal(1, "ams_tb_lockstep: bad +lockstep_compare_fault '%s'", text);
+      injected_groups = 8'(text.substr(0, colon - 1).atohex());
+      parse_cycle(text.substr(colon + 1, text.len() - 1), injected_epoch, injected_cycle);
+    end
 
     // Groups left out of our compare, only to show that the error check fails
     ignored_groups = '0;
@@ -277,6 +296,10 @@ module ams_tb_lockstep
     episodes++;
   endfunction
 
+  bit reset_before;
+
+  initial reset_before = 1'b1;
+
   always @(negedge clk_i) begin
     logic [7:0] diff;
     logic [7:0] expected_flags;
@@ -310,9 +333,15 @@ module ams_tb_lockstep
       back = int'((step - 2) % HISTORY);
       if (LOCKSTEP && compared_history[back]) begin
         diff = lockstep_differences(main_history[back], checker_i) & ~ignored_groups;
+        if (known_history[back] && epoch_history[back] == injected_epoch &&
+            cycle_history[back] == injected_cycle)
+          diff |= injected_groups;
       end
       diff_history[back] = diff;
       if (diff != '0) begin
+        if (differing_cycles < MAX_REPORTS) begin
+          $display("ams_tb_lockstep: difference in %s, groups %02h", where(2), diff);
+        end
         differing_cycles++;
         if (!episode_open) begin
           episode_open = 1'b1;
@@ -358,8 +387,10 @@ module ams_tb_lockstep
       end
     end
 
-    // Outputs against the model, from the first full cycle on
-    if (clock_seen) begin
+    // Outputs against the model, from the first full cycle on. rst_ni may
+    // fall at this very edge, before the asynchronous reset has reached the
+    // outputs, so that step is left out.
+    if (clock_seen && (rst_ni || reset_before)) begin
       if (error_i !== (flags != '0) || groups_i !== flags) begin
         fail($sformatf("%s: error %0b groups %02h expected, seen error %0b groups %02h", where(0),
                        flags != '0, flags, error_i, groups_i));
@@ -369,6 +400,7 @@ module ams_tb_lockstep
                        test_fail_i));
       end
     end
+    reset_before = !rst_ni;
   end
 
   // Every scheduled clear and test must have been applied, and every
