@@ -9,7 +9,7 @@ TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 # Extra plusargs for every run (for example +trace)
 TB_PLUSARGS ?=
 
-TOP_GROUPS = timing isa btic reset dma irq periph pmp debug
+TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
 TOP_PROGRAMS = $(sort $(basename $(notdir $(TOP_SOURCES)))) $(RANDOM_PROGRAMS) $(RANDOM_TRAFFIC_PROGRAMS)
 TOP_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix .result,$(TOP_PROGRAMS)))
@@ -219,10 +219,63 @@ random-cover: $(RANDOM_TRAFFIC_RESULTS)
 
 TOP_TESTS += random-cover
 
+# Block without the checker hart: the same programs must keep the commit
+# cycles of the model, and so of the build with it. Each run also compares
+# its commit and cycle counts with those of the default build.
+LOCKSTEP_OFF_PROGRAMS = alu branch muldiv loadstore btic_loops irq_nesting irq_wfi dma_strict \
+                        debug_halt debug_step periph_lat3 lockstep_self_test
+LOCKSTEP_OFF_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix _lockstep0.result,$(LOCKSTEP_OFF_PROGRAMS)))
+
+$(TB_BUILD)/run/%_lockstep0.result: $(SW_BUILD)/%.hex $(TB_BUILD)/run/%.result $(TB_DEPS)
+	@$(TB_RUN_ENV) SIM="$(SIM) -GLOCKSTEP=0" RUN_LABEL=$*_lockstep0 dv/tb/run_program.sh $* $< $@
+	@if grep -q '^PASS' $@; then \
+	  for log in $(@D)/$*.seed*.log; do \
+	    other=$${log/$*.seed/$*_lockstep0.seed}; \
+	    with=$$(grep -o 'PASS .*restarts' $$log); without=$$(grep -o 'PASS .*restarts' $$other); \
+	    if [ -z "$$with" ] || [ "$$with" != "$$without" ]; then \
+	      echo "FAIL $*_lockstep0 (counts differ from the default build: '$$with' and '$$without')" > $@; \
+	    fi; \
+	  done; \
+	fi
+
+.PHONY: test-lockstep0
+test-lockstep0: $(LOCKSTEP_OFF_RESULTS)
+	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(LOCKSTEP_OFF_RESULTS)
+
+# Lockstep checks that must be able to fail, on the fault run of the checker
+# hart's register file. Told the wrong group, the check of the first
+# difference must fail. Told a detection latency of 3 or 5 cycles, the check
+# of the error against our own compare must fail. With our compare blind to
+# every group, the error that the block raises must be reported.
+LOCKSTEP_CATCH_PROGRAM = lockstep_regfile_checker
+LOCKSTEP_CATCH_SOURCE = dv/tests/cases/lockstep/$(LOCKSTEP_CATCH_PROGRAM).S
+LOCKSTEP_CATCH_DEPS = $(SW_BUILD)/$(LOCKSTEP_CATCH_PROGRAM).hex $(LOCKSTEP_CATCH_SOURCE) $(TB_DEPS)
+
+define LOCKSTEP_CATCH_RULE
+$$(TB_BUILD)/run/tb_catches_lockstep_$(1).result: $$(LOCKSTEP_CATCH_DEPS)
+	@mkdir -p $$(@D)
+	@log=$$(@D)/tb_catches_lockstep_$(1).log; \
+	args=$$$$(sed -n 's/^.*tb-args: *//p' $$(LOCKSTEP_CATCH_SOURCE) | sed 's/+lockstep_expect=[^ ]*//'); \
+	$$(SIM) -f $$(RTL_SIM_FILES) -f $$(TB_FILES) $$(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$$(SW_BUILD)/$$(LOCKSTEP_CATCH_PROGRAM).hex $$$$args $(2) > $$$$log 2>&1 || true; \
+	if grep -q "^ERROR.*ams_tb_lockstep: .*$(3)" $$$$log && ! grep -q "^ams_tb: PASS" $$$$log; then \
+	  echo "PASS tb_catches_lockstep_$(1)" > $$@; \
+	else \
+	  echo "FAIL tb_catches_lockstep_$(1) ($(4))" > $$@; \
+	fi
+
+TOP_RESULTS += $$(TB_BUILD)/run/tb_catches_lockstep_$(1).result
+endef
+
+$(eval $(call LOCKSTEP_CATCH_RULE,group,+lockstep_expect=40,expected groups 40,the wrong group was not reported))
+$(eval $(call LOCKSTEP_CATCH_RULE,late_error,+lockstep_expect=80 +lockstep_latency=5,error 0 groups 00 expected. seen error 1,an error one cycle early was not reported))
+$(eval $(call LOCKSTEP_CATCH_RULE,early_error,+lockstep_expect=80 +lockstep_latency=3,error 1 groups 80 expected. seen error 0,an error one cycle late was not reported))
+$(eval $(call LOCKSTEP_CATCH_RULE,blind_compare,+lockstep_expect=none +lockstep_ignore=ff,seen error 1,an error without a difference was not reported))
+
 # Summary over every result, listed last so that all additions above count
 .PHONY: test-top
-test-top: $(TOP_RESULTS)
-	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS)
+test-top: $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS)
+	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS)
 
 TOP_TESTS += test-top
 
