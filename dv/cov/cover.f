@@ -11,3 +11,4 @@ dv/cov/ams_decoder_cover.sv
 dv/cov/ams_muldiv_cover.sv
 dv/cov/ams_fetch_cover.sv
 dv/cov/ams_top_cover.sv
+dv/cov/ams_lockstep_cover.sv
