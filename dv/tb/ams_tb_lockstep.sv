@@ -1,4 +1,4 @@
-// Lockstep checks: our own compare of the two harts, the expected flags, clear and self-test drivers
+// Lockstep checks of the top-level testbench, from our own compare of the two harts
 module ams_tb_lockstep
   import ams_tb_pkg::*;
 #(
