@@ -678,8 +678,7 @@ test. In ``make mutants`` each row is a target of its own that waits for its
 test (a unit test target or a program's result) to pass on the unmutated
 tree, so rows run side by side under ``make -j``. ``run.sh`` reports the row
 as killed, survived, or not judged when the mutant does not build, its line
-has changed or the test fails without the mutant. A
-survivor gets a new test or is shown equivalent, and at most two rows are
+has changed or the test fails without the mutant. A survivor gets a new test or is shown equivalent, and at most two rows are
 waived, each with its reason in the test column. A row whose test column
 reads ``equivalent:`` names a proof target that applies the row to its own
 copy of the design, and ``run.sh`` counts the row as equivalent when that
@@ -692,9 +691,11 @@ fault and is pointed at the same text in its new place (M018 was re-indented
 by the Verible format, M004 moved when IF1 left ``ams_fetch`` for a module of
 its own and again when IF3's room was built for each issue count, M005 moved
 within ``ams_backend`` when its stages were split into modules of their own,
-and M006, M024 and M025 moved with edits above them). A row leaves the table
-only when its mutant does not build or its line is gone, and the reason is
-recorded here.
+M006, M024 and M025 moved with edits above them, and M005, M011, M012, M017,
+M018, M029 and M030 moved when the interrupt synchronizers left the
+interrupt controller and the hart's ports were opened for the lockstep). A
+row leaves the table only when its mutant does not build or its line is
+gone, and the reason is recorded here.
 
 =====  ==================================================================
 row    reason it left
