@@ -712,3 +712,20 @@ of the same kind, so that the table keeps its spread. M031 replaces M007. It
 was drawn with ``dv/mutants/draw.sh -n 1 slave``, which takes the slave
 port's control lines first and leaves out every line already in the table,
 and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``.
+
+The lockstep unit came after the first draw, so four rows were drawn on its
+lines with ``dv/mutants/draw.sh -n 4 lockstep``, two in control logic and two
+in data. Each is run against the lockstep program that reaches its line.
+
+=====  ==========================================  ==========================
+row    fault                                       test
+=====  ==========================================  ==========================
+M032   the write bit of a peripheral request is    ``lockstep_periph_store``
+       no longer compared
+M033   the self-test's walk flips a bit outside    ``lockstep_self_test``
+       the self-test too
+M034   the ITCM data address is compared only      ``lockstep_itcm_store``
+       when there is no request
+M035   the walk counts as complete only once it    ``lockstep_self_test``
+       was already complete
+=====  ==========================================  ==========================
