@@ -716,6 +716,9 @@ and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``.
 The lockstep unit came after the first draw, so four rows were drawn on its
 lines with ``dv/mutants/draw.sh -n 4 lockstep``, two in control logic and two
 in data. Each is run against the lockstep program that reaches its line.
+M034 survived ``lockstep_itcm_store``, whose fault changes only the data of
+the ITCM store, so ``lockstep_itcm_address`` was written for it. Its fault
+moves the store's address instead.
 
 =====  ==========================================  ==========================
 row    fault                                       test
@@ -724,7 +727,7 @@ M032   the write bit of a peripheral request is    ``lockstep_periph_store``
        no longer compared
 M033   the self-test's walk flips a bit outside    ``lockstep_self_test``
        the self-test too
-M034   the ITCM data address is compared only      ``lockstep_itcm_store``
+M034   the ITCM data address is compared only      ``lockstep_itcm_address``
        when there is no request
 M035   the walk counts as complete only once it    ``lockstep_self_test``
        was already complete
