@@ -716,14 +716,19 @@ and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``.
 The lockstep unit came after the first draw, so four rows were drawn on its
 lines with ``dv/mutants/draw.sh -n 4 lockstep``, two in control logic and two
 in data. Each is run against the lockstep program that reaches its line.
-M034 survived ``lockstep_itcm_store``, whose fault changes only the data of
-the ITCM store, so ``lockstep_itcm_address`` was written for it. Its fault
-moves the store's address instead.
+Two rows survived their first program and got one of their own. M034
+survived ``lockstep_itcm_store``, whose fault changes only the data of the
+ITCM store, and ``lockstep_itcm_address`` moves the store's address instead.
+M032 survived ``lockstep_periph_store`` for the same reason. No fault in a
+hart turns a load into a store with every other field equal, so
+``lockstep_periph_write`` inverts the write bit of a peripheral load in the
+main side's output delay, as ``lockstep_output_delay`` does for the register
+file's write enable.
 
 =====  ==========================================  ==========================
 row    fault                                       test
 =====  ==========================================  ==========================
-M032   the write bit of a peripheral request is    ``lockstep_periph_store``
+M032   the write bit of a peripheral request is    ``lockstep_periph_write``
        no longer compared
 M033   the self-test's walk flips a bit outside    ``lockstep_self_test``
        the self-test too
