@@ -719,11 +719,11 @@ in data. Each is run against the lockstep program that reaches its line.
 Two rows survived their first program and got one of their own. M034
 survived ``lockstep_itcm_store``, whose fault changes only the data of the
 ITCM store, and ``lockstep_itcm_address`` moves the store's address instead.
-M032 survived ``lockstep_periph_store`` for the same reason. No fault in a
-hart turns a load into a store with every other field equal, so
+M032 survived ``lockstep_periph_store`` for the same reason.
 ``lockstep_periph_write`` inverts the write bit of a peripheral load in the
 main side's output delay, as ``lockstep_output_delay`` does for the register
-file's write enable.
+file's write enable, so that the compare sees a store with every other field
+equal.
 
 =====  ==========================================  ==========================
 row    fault                                       test
