@@ -780,7 +780,7 @@ elab      1 s
 formal    33 min    the fetch order's ``miss_bmc`` 10 min, the whole
                     hart's ``entry_cover`` 6 min
 coverage  57 min    Verilator builds and unit runs, the 207 top-level
-                    runs about 5 min
+                    runs about 5 min (scaled from five of them)
 test      42 min    top-level programs 38 min, unit tests 3 min
 mutants   7 min     30 rows, none longer than 2 min
 total     140 min
