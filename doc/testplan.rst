@@ -45,8 +45,10 @@ target                 what it runs
 ``coverage``           line and branch coverage of the RTL under Verilator over the
                        top-level programs and the unit testbenches, against a 90%
                        floor
-``mutants``            every row of the mutant table against its test, side by
-                       side (see *Mutants*)
+``mutants``            every row of the mutant table against its test, each row
+                       once its test has passed on the unmutated tree (see
+                       *Mutants*)
+``ci``                 every target that CI runs, under one ``make -k -j``
 =====================  ==============================================================
 
 Unit tests
@@ -676,27 +678,70 @@ their results.
 Mutants
 -------
 
-Thirty one-line faults are drawn once with ``dv/mutants/draw.sh`` across the
+Thirty one-line faults were drawn with ``dv/mutants/draw.sh`` across the
 units, half of them in control logic, into ``dv/mutants/mutants.tsv``. Each
 row names the line, its old and new text, and the test that must catch it.
 ``dv/mutants/run.sh`` applies a row to a copy of the repository and runs that
-test. It reports the row as killed, survived, or not judged when the mutant
-does not build, its line has changed or the test fails without the mutant. A
-survivor gets a new test or is shown equivalent, and at most two rows are
+test. In ``make mutants`` each row is a target of its own that waits for its
+test (a unit test target or a program's result) to pass on the unmutated
+tree, so rows run side by side under ``make -j``. ``run.sh`` reports the row
+as killed, survived, or not judged when the mutant does not build, its line
+has changed or the test fails without the mutant. A survivor gets a new test or is shown equivalent, and at most two rows are
 waived, each with its reason in the test column. A row whose test column
 reads ``equivalent:`` names a proof target that applies the row to its own
 copy of the design, and ``run.sh`` counts the row as equivalent when that
 target passes. M005, the divider abort widened to every WB redirect, is such
-a row (``make formal-mutant-m005``, see *Formal proofs*). The table is committed before
-any run, and later draws only add rows. The table holds its first 30 rows.
-When formatting or a split of a module moves a drawn line, its row keeps the
-same fault and is pointed at the same text in its new place (M018 was
-re-indented by the Verible format, M004 moved when IF1 left ``ams_fetch`` for
-a module of its own and again when IF3's room was built for each issue count,
-M005 moved within ``ams_backend`` when its stages
-were split into modules of their own, and M006, M024, M025 and M007 moved
-with edits above them). M007's own line was rewritten when the reads of
-partial ITCM beats were made to wait for a slot, from
-``want_read || (want_write && slot_ok)`` to
-``(want_read || want_write) && slot_ok``. The row keeps its fault, the same
-``&&`` turned into ``||``, on the new text.
+a row (``make formal-mutant-m005``, see *Formal proofs*).
+
+The table is committed before any run, and later draws only add rows. When
+formatting or a split of a module moves a drawn line, its row keeps the same
+fault and is pointed at the same text in its new place (M018 was re-indented
+by the Verible format, M004 moved when IF1 left ``ams_fetch`` for a module of
+its own and again when IF3's room was built for each issue count, M005 moved
+within ``ams_backend`` when its stages were split into modules of their own,
+M006, M024 and M025 moved with edits above them, and M005, M011, M012, M017,
+M018, M029 and M030 moved when the interrupt synchronizers left the
+interrupt controller and the hart's ports were opened for the lockstep). A
+row leaves the table only when its mutant does not build or its line is
+gone, and the reason is recorded here.
+
+=====  ==================================================================
+row    reason it left
+=====  ==================================================================
+M007   Its line in ``ams_axi_slave_write`` was rewritten when the reads of
+       partial ITCM beats were made to wait for a slot, from
+       ``want_read || (want_write && slot_ok)`` to
+       ``(want_read || want_write) && slot_ok``, so the text it was drawn
+       on is gone.
+=====  ==================================================================
+
+A row that leaves is replaced by a new draw of one row in the same unit and
+of the same kind, so that the table keeps its spread. M031 replaces M007. It
+was drawn with ``dv/mutants/draw.sh -n 1 slave``, which takes the slave
+port's control lines first and leaves out every line already in the table,
+and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``.
+
+The lockstep unit came after the first draw, so four rows were drawn on its
+lines with ``dv/mutants/draw.sh -n 4 lockstep``, two in control logic and two
+in data. Each is run against the lockstep program that reaches its line.
+Two rows survived their first program and got one of their own. M034
+survived ``lockstep_itcm_store``, whose fault changes only the data of the
+ITCM store, and ``lockstep_itcm_address`` moves the store's address instead.
+M032 survived ``lockstep_periph_store`` for the same reason.
+``lockstep_periph_write`` inverts the write bit of a peripheral load in the
+main side's output delay, as ``lockstep_output_delay`` does for the register
+file's write enable, so that the compare sees a store with every other field
+equal.
+
+=====  ==========================================  ==========================
+row    fault                                       test
+=====  ==========================================  ==========================
+M032   the write bit of a peripheral request is    ``lockstep_periph_write``
+       no longer compared
+M033   the self-test's walk flips a bit outside    ``lockstep_self_test``
+       the self-test too
+M034   the ITCM data address is compared only      ``lockstep_itcm_address``
+       when there is no request
+M035   the walk counts as complete only once it    ``lockstep_self_test``
+       was already complete
+=====  ==========================================  ==========================
