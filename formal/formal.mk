@@ -57,7 +57,7 @@ LOCKSTEP_FAULTS := late pairing unmasked clear_wins inputs_early reset_early tes
 .PHONY: formal formal-sva formal-mutant-m005 formal-lockstep-faults \
   $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
 
-formal: $(FORMAL_TARGETS) formal-sva
+formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
 
 formal-sva:
