@@ -1,7 +1,9 @@
 # Synthesis of the whole design at the ASAP7 slow corner with gatesyn.
-# Usage: gatesyn tools/synth.tcl OUT_DIR FILES.f TOP SDC THREADS [STAGES_DIR]
-# STAGES_DIR keeps the steps of synthesis for the equivalence check.
-lassign $argv out_dir file_list top sdc threads stages_dir
+# Usage: gatesyn tools/synth.tcl OUT_DIR FILES.f TOP SDC THREADS [STAGES_DIR [KEEP]]
+# STAGES_DIR keeps the steps of synthesis for the equivalence check. KEEP
+# lists modules that stay in place at their own ports, and the netlist is
+# then written with them as modules.
+lassign $argv out_dir file_list top sdc threads stages_dir keep
 file mkdir $out_dir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -25,6 +27,9 @@ foreach line [split [read $fh] "\n"] {
 close $fh
 
 set_design_rules -same_polarity
+if {$keep ne ""} {
+  set_keep_hierarchy -in_place $keep
+}
 read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions {*}$sources
 read_sdc $sdc
 if {$stages_dir ne ""} {
