@@ -288,16 +288,36 @@ module ams_top #(
       .dtcm_ecc_o          (dtcm_slave_ecc)
   );
 
+  // Interrupt synchronizers, on the hart reset so that they sample nothing
+  // while the hart is held in reset
+  logic [NUM_IRQ-1:0] irq_sync;
+
+  ams_sync #(
+      .WIDTH(NUM_IRQ)
+  ) u_irq_sync (
+      .clk_i  (clk_i),
+      .rst_ni (hart_rst_n),
+      .async_i(irq_i),
+      .sync_o (irq_sync)
+  );
+
   // Hart
-  logic                              core_ecc_uncorrectable;
-  logic                              tcm_ready;
-  logic                              dbg_halted;
-  logic                              slot_used;
-  logic                        [1:0] ecc_corrected_count;
-  commit_trace_t                     commit_trace;
-  ams_master_pkg::periph_req_t       core_master_req;
-  ams_master_pkg::periph_rsp_t       master_core_rsp;
-  logic                              core_master_ack;
+  logic                                          core_ecc_uncorrectable;
+  logic                                          tcm_ready;
+  logic                                          dbg_halted;
+  logic                                          slot_used;
+  logic                        [1:0]             ecc_corrected_count;
+  commit_trace_t                                 commit_trace;
+  ams_master_pkg::periph_req_t                   core_master_req;
+  ams_master_pkg::periph_rsp_t                   master_core_rsp;
+  logic                                          core_master_ack;
+
+  // Register-file write ports, for the lockstep compare
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        [1:0]             core_regfile_we;
+  logic                        [1:0][REG_AW-1:0] core_regfile_waddr;
+  logic                        [1:0][  XLEN-1:0] core_regfile_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign tcm_ready           = itcm_init_done && dtcm_init_done && !hart_block;
   assign ecc_corrected_count = 2'(itcm_corrected) + 2'(dtcm_corrected);
@@ -316,7 +336,7 @@ module ams_top #(
       .freeze_i             (slot_now),
       .boot_addr_i          (boot_addr_i),
       .hart_id_i            (hart_id_i),
-      .irq_i                (irq_i),
+      .irq_i                (irq_sync),
       .itcm_fetch_req_o     (itcm_fetch_req),
       .itcm_fetch_gnt_i     (itcm_fetch_gnt),
       .itcm_data_req_o      (itcm_data_req),
@@ -359,7 +379,10 @@ module ams_top #(
       .periph_ack_o         (core_master_ack),
       .sleep_o              (sleep_o),
       .ecc_uncorrectable_o  (core_ecc_uncorrectable),
-      .commit_trace_o       (commit_trace)
+      .commit_trace_o       (commit_trace),
+      .regfile_we_o         (core_regfile_we),
+      .regfile_waddr_o      (core_regfile_waddr),
+      .regfile_wdata_o      (core_regfile_wdata)
   );
 
   // Peripheral bus master, on the system reset so that a transfer in flight
