@@ -1,13 +1,14 @@
 # Layout of every unit: synthesis, place and route, equivalence, figures
 
-PNR_UNITS ?= ams_fetch ams_backend ams_irq ams_pmp ams_itcm ams_dtcm ams_axi_slave ams_axi_master \
+PNR_ALL_UNITS = ams_fetch ams_backend ams_irq ams_pmp ams_itcm ams_dtcm ams_axi_slave ams_axi_master \
   ams_reset_ctrl ams_slot_counter
+PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_CORES ?= 3
 PNR_BUILD = $(BUILD_DIR)/pnr
-PNR_DEPS = $(RTL_FILES) $(shell cat $(RTL_FILES)) syn/ams_top.sdc
+PNR_DEPS = $(RTL_FILES) $(shell cat $(RTL_FILES)) syn/ams_top.sdc syn/unit_budgets.sdc
 PNR_FLOW_DEPS = pnr/config.mk pnr/before_place.tcl pnr/after_floorplan.tcl pnr/corner_report.tcl
 
-.PHONY: pnr pnr-units pnr-gates
+.PHONY: pnr pnr-units pnr-gates pnr-budgets
 .PRECIOUS: $(PNR_BUILD)/%/synth.done $(PNR_BUILD)/%/layout.done
 pnr: pnr-units $(PNR_BUILD)/chip/gates.done
 	status=0; pnr/layout_summary.py $(PNR_BUILD) $(PNR_UNITS) > $(PNR_BUILD)/summary.txt || status=$$?; \
@@ -40,10 +41,23 @@ $(PNR_BUILD)/chip/gates.done: $(PNR_BUILD)/chip/synth.done $(SW_BUILD)/$(PNR_GAT
 	  +hex=$(abspath $(SW_BUILD)/$(PNR_GATE_PROGRAM).hex) > $(@D)/gates.log 2>&1 || true
 	touch $@
 
-# Synthesis of one unit, keeping its steps for the equivalence check
+# Port budgets of every unit from the whole chip with the units kept, timed
+# by OpenSTA. The file is committed, so run this after a change of the RTL
+# that moves the timing between units.
+pnr-budgets:
+	@mkdir -p $(PNR_BUILD)/budgets
+	$(SYNTH) $(PNR_BUILD)/budgets $(RTL_FILES) $(TOP) syn/ams_top.sdc $(PNR_CORES) "" "$(PNR_ALL_UNITS)" \
+	  > $(PNR_BUILD)/budgets/synth.log
+	BUDGET_NETLIST=$(PNR_BUILD)/budgets/$(TOP).v BUDGET_UNITS="$(PNR_ALL_UNITS)" BUDGET_OUT=syn/unit_budgets.sdc \
+	  sta -no_init -exit syn/unit_budgets.tcl > $(PNR_BUILD)/budgets/timing.log 2>&1 || \
+	  { tail -20 $(PNR_BUILD)/budgets/timing.log >&2; exit 1; }
+	grep "^unit_budgets:" $(PNR_BUILD)/budgets/timing.log
+
+# Synthesis of one unit, keeping its steps for the equivalence check. The
+# constraints find the unit's port budgets by DESIGN_NAME.
 $(PNR_BUILD)/%/synth.done: $(PNR_DEPS)
 	@mkdir -p $(@D)
-	$(SYNTH) $(@D)/netlist $(RTL_FILES) $* syn/ams_top.sdc $(PNR_CORES) $(@D)/stages > $(@D)/synth.log
+	DESIGN_NAME=$* $(SYNTH) $(@D)/netlist $(RTL_FILES) $* syn/ams_top.sdc $(PNR_CORES) $(@D)/stages > $(@D)/synth.log
 	touch $@
 
 # Place and route under the flow scripts, from a clean folder every time

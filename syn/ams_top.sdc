@@ -3,7 +3,14 @@ set clock_period 2500
 
 # A unit without clk_i (the PMP check) is timed against the clock as a virtual one
 create_clock -name core_clk -period $clock_period [get_ports -quiet clk_i]
-set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Hold is checked with less uncertainty than setup
+# A hold check compares one clock edge with itself, so jitter cancels, and
+# after clock tree synthesis the skew is in the propagated clock.
+set setup_uncertainty 50
+set hold_uncertainty 20
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clk]
 
 # Port budgets as shares of the period
 # The AXI interconnect and the debug module run on clk_i and take 60 % of the
@@ -11,19 +18,16 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 # minimum stands for their fastest flop and wire. The interrupt lines are
 # asynchronous and reach only the first flop of their synchronizers. They
 # keep the chip budget, which bounds the wire to that flop, because a false
-# path on them left the whole chip 172 ps slower out of synthesis. A unit
-# laid out alone sees 30 % outside it on its ports to other units, a budget
-# rather than the real neighbour, so a path through two units is timed in full
-# only by the whole chip's synthesis.
+# path on them left the whole chip 172 ps slower out of synthesis.
 set chip_share_max 0.6
 set chip_share_min 0.05
-set unit_share_max 0.3
 set unit_share_min 0.05
 
 # Unit ports that are chip pins without a register between. The back end's
-# ecc_uncorrectable_o is registered in ams_top, so it is a unit port. Only
-# the whole chip has both bus ports.
-set chip_port_names {s_axi_* m_axi_* irq_i* dbg_* boot_addr_i* hart_id_i* sleep_o*}
+# ecc_uncorrectable_o is registered in ams_top, and so are the interrupt
+# lines, whose synchronizers sit there, so both are unit ports. Only the
+# whole chip has both bus ports.
+set chip_port_names {s_axi_* m_axi_* dbg_* boot_addr_i* hart_id_i* sleep_o*}
 set whole_chip [expr {[llength [get_ports -quiet {s_axi_awvalid_i m_axi_awvalid_o}]] == 2}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk_i rst_ni core_rst_ni}]]
@@ -55,17 +59,48 @@ if {$whole_chip} {
   }
 }
 
-# Separate minimum and maximum delays on every data port
-foreach {ports share_max share_min kind} [list \
-    $chip_inputs $chip_share_max $chip_share_min input \
-    $unit_inputs $unit_share_max $unit_share_min input \
-    $chip_outputs $chip_share_max $chip_share_min output \
-    $unit_outputs $unit_share_max $unit_share_min output] {
+# Chip ports
+foreach {ports kind} [list $chip_inputs input $chip_outputs output] {
   if {[llength $ports] == 0} {
     continue
   }
-  set_${kind}_delay -max [expr {$clock_period * $share_max}] -clock core_clk $ports
-  set_${kind}_delay -min [expr {$clock_period * $share_min}] -clock core_clk $ports
+  set_${kind}_delay -max [expr {$clock_period * $chip_share_max}] -clock core_clk $ports
+  set_${kind}_delay -min [expr {$clock_period * $chip_share_min}] -clock core_clk $ports
+}
+
+# Ports between units
+# Each bit is due at the time that unit_budgets.sdc gives from the whole
+# chip's timing. The unit that reads it takes that time as its input delay
+# and the unit that drives it the rest of the cycle, less the setup
+# uncertainty, as its output delay, so the two sides of a path between units
+# add up to one cycle. A bit with no timed path in the whole chip is due at
+# half the period. DESIGN_NAME names the unit, as in the layout flow.
+set unit_default_due [expr {$clock_period * 0.5}]
+if {!$whole_chip && ([llength $unit_inputs] > 0 || [llength $unit_outputs] > 0)} {
+  source [file join [file dirname [info script]] unit_budgets.sdc]
+  set unit_name $::env(DESIGN_NAME)
+  if {![info exists unit_due($unit_name)]} {
+    error "ams_top.sdc: no port budgets for $unit_name in unit_budgets.sdc"
+  }
+  array set port_due {}
+  foreach {direction name time} $unit_due($unit_name) {
+    set port_due($name) $time
+  }
+  foreach port $unit_inputs {
+    set name [get_full_name $port]
+    set due [expr {[info exists port_due($name)] ? $port_due($name) : $unit_default_due}]
+    set_input_delay -max $due -clock core_clk $port
+  }
+  foreach port $unit_outputs {
+    set name [get_full_name $port]
+    set due [expr {[info exists port_due($name)] ? $port_due($name) : $unit_default_due}]
+    set_output_delay -max [expr {$clock_period - $setup_uncertainty - $due}] -clock core_clk $port
+  }
+  foreach {ports kind} [list $unit_inputs input $unit_outputs output] {
+    if {[llength $ports] > 0} {
+      set_${kind}_delay -min [expr {$clock_period * $unit_share_min}] -clock core_clk $ports
+    }
+  }
 }
 
 # Resets
@@ -78,6 +113,6 @@ if {[llength [get_ports -quiet core_rst_ni]] > 0} {
   set_false_path -from [get_ports {rst_ni core_rst_ni}]
 } elseif {[llength [get_ports -quiet rst_ni]] > 0} {
   set unit_reset [get_ports rst_ni]
-  set_input_delay -max [expr {$clock_period * $unit_share_max}] -clock core_clk $unit_reset
+  set_input_delay -max $unit_default_due -clock core_clk $unit_reset
   set_input_delay -min [expr {$clock_period * $unit_share_min}] -clock core_clk $unit_reset
 }
