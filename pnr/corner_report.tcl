@@ -4,11 +4,16 @@ set report [open $::env(REPORTS_DIR)/layout_figures.rpt w]
 set block [ord::get_db_block]
 
 # Cells, without fillers, taps and antenna diodes
+# Hold repair names the buffers it inserts hold1, hold2 and so on.
 set cells 0
 set cell_area 0
 set macros 0
 set macro_area 0
+set hold_buffers 0
 foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
   set master [$inst getMaster]
   set area [expr {[$master getWidth] * [$master getHeight]}]
   set type [$master getType]
@@ -25,6 +30,7 @@ set um2 [expr {double($dbu) * $dbu}]
 puts $report "section cells"
 puts $report "standard_cells $cells"
 puts $report [format "standard_cell_area_um2 %.1f" [expr {$cell_area / $um2}]]
+puts $report "hold_buffers $hold_buffers"
 puts $report "macros $macros"
 puts $report [format "macro_area_um2 %.1f" [expr {$macro_area / $um2}]]
 

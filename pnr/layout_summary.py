@@ -8,7 +8,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SECTIONS = ("cells", "routing", "timing", "end")
 FIGURE_LINE = re.compile(
-    r"^(?:(standard_cells|macros|routed_nets|unrouted_nets) (\d+)"
+    r"^(?:(standard_cells|hold_buffers|macros|routed_nets|unrouted_nets) (\d+)"
     r"|(standard_cell_area_um2|macro_area_um2) (-?\d+\.\d+)"
     r"|(WC|BC) (setup_ps|hold_ps) (-?\d+\.\d+))$")
 DRC_LINE = re.compile(r"^(violation type:|\s+(srcs|comment|bbox|type|layer)\b)")
@@ -39,7 +39,8 @@ def read_figures(path):
     for section in SECTIONS:
         if section not in sections:
             raise ReportError(f"{path}: section {section} missing")
-    needed = ["standard_cells", "standard_cell_area_um2", "macros", "routed_nets", "unrouted_nets"]
+    needed = ["standard_cells", "standard_cell_area_um2", "hold_buffers", "macros", "routed_nets",
+              "unrouted_nets"]
     needed += [(corner, kind) for corner in CORNERS for kind in ("setup_ps", "hold_ps")]
     for key in needed:
         if key not in figures:
@@ -75,7 +76,7 @@ def main():
         sys.exit("usage: layout_summary.py PNR_BUILD UNIT...")
     build = Path(sys.argv[1])
     units = sys.argv[2:]
-    header = ("unit", "cells", "area_um2", "macros", "routed", "unrouted", "drc",
+    header = ("unit", "cells", "area_um2", "hold_buffers", "macros", "routed", "unrouted", "drc",
               "WC_setup", "WC_hold", "BC_setup", "BC_hold", "equiv")
     rows = []
     failures = []
@@ -90,7 +91,7 @@ def main():
             continue
         slacks = [figures[(corner, kind)] for corner in CORNERS for kind in ("setup_ps", "hold_ps")]
         rows.append((unit, figures["standard_cells"], f"{figures['standard_cell_area_um2']:.1f}",
-                     figures["macros"], figures["routed_nets"], figures["unrouted_nets"], drc,
+                     figures["hold_buffers"], figures["macros"], figures["routed_nets"], figures["unrouted_nets"], drc,
                      *(f"{slack:.1f}" for slack in slacks), "pass" if equiv == 0 else f"exit {equiv}"))
         if figures["unrouted_nets"]:
             failures.append(f"{unit}: {figures['unrouted_nets']} unrouted nets")
