@@ -1,7 +1,7 @@
 # Layout of every unit: synthesis, place and route, equivalence, figures
 
 PNR_ALL_UNITS = ams_fetch ams_backend ams_irq ams_pmp ams_itcm ams_dtcm ams_axi_slave ams_axi_master \
-  ams_reset_ctrl ams_slot_counter
+  ams_reset_ctrl ams_slot_counter ams_lockstep
 PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_CORES ?= 3
 PNR_BUILD = $(BUILD_DIR)/pnr

@@ -21,9 +21,10 @@ read_sdc $source_dir/ams_top.sdc
 set_units -time ps
 
 # Unit instances right below the top, which is ams_core flattened into ams_top
+# Places built unlike each other are written as variants (ams_pmp$3).
 set places {}
 foreach cell [get_cells *] {
-  set module [get_property $cell ref_name]
+  regsub {\$[0-9]+$} [get_property $cell ref_name] "" module
   if {[lsearch -exact $units $module] >= 0} {
     lappend places $cell $module
   }
@@ -35,14 +36,16 @@ foreach module $units {
 }
 
 # Reset nets
-# The reset control's outputs reach thousands of clear pins with no buffer
-# until layout, which would put tens of nanoseconds on them here. Their
-# budget is the fixed default of the constraints, so we leave them out.
+# The reset control's outputs and the checker hart's reset reach thousands of
+# clear pins with no buffer until layout, which would put tens of
+# nanoseconds on them here. Their budget is the fixed default of the
+# constraints, so we leave them out.
+set reset_ports {rst_ni sys_rst_no hart_rst_no hart_rst_ni checker_rst_no}
 foreach {cell module} $places {
   set reset_pins {}
   foreach pin [get_pins -of_objects $cell] {
     set name [lindex [split [get_full_name $pin] /] end]
-    if {$name in {rst_ni sys_rst_no hart_rst_no}} {
+    if {$name in $reset_ports} {
       lappend reset_pins $pin
     }
   }
@@ -53,8 +56,8 @@ foreach {cell module} $places {
 report_worst_slack -max
 report_checks -path_delay max -format end -group_path_count 5
 
-# Leaf pin that drives a net, through kept modules. A net driven by a chip
-# input has none, and such a unit port carries the chip budget.
+# Leaf pin or chip input that drives a net, through kept modules, as a kind
+# (pin or port) and the object
 proc net_driver {net} {
   foreach pin [get_pins -of_objects $net] {
     if {[get_property $pin direction] ne "output"} {
@@ -63,9 +66,14 @@ proc net_driver {net} {
     if {[get_property $pin is_hierarchical]} {
       return [net_driver [[$pin term] net]]
     }
-    return $pin
+    return [list pin $pin]
   }
-  return ""
+  foreach port [get_ports -quiet -of_objects $net] {
+    if {[get_property $port direction] eq "input"} {
+      return [list port $port]
+    }
+  }
+  return {}
 }
 
 # Due time of every unit port bit
@@ -75,16 +83,18 @@ proc net_driver {net} {
 # share of the slack in proportion to its delay. The time rises with the
 # arrival and with the required time, so a bit behind a gate in ams_top is
 # never due before the bit that drives it. A port with several places (the
-# PMP check) takes the latest time on its inputs and the earliest on its
-# outputs, which is the tighter side for the unit.
+# PMP check, and every unit of the checker hart) takes the latest time on its
+# inputs and the earliest on its outputs, which is the tighter side for the
+# unit. A bit wired straight to a chip input is due at that input's delay.
 set cycle [expr {$clock_period - $setup_uncertainty}]
+set chip_input_due [expr {$clock_period * $chip_share_max}]
 array set due {}
 set untimed 0
 foreach {cell module} $places {
   set prefix "[get_full_name $cell]/"
   foreach pin [get_pins -of_objects $cell] {
     set port [string range [get_full_name $pin] [string length $prefix] end]
-    if {$port in {clk_i rst_ni sys_rst_no hart_rst_no}} {
+    if {$port eq "clk_i" || $port in $reset_ports} {
       continue
     }
     set direction [get_property $pin direction]
@@ -93,18 +103,22 @@ foreach {cell module} $places {
     } else {
       set driver [net_driver [[$pin term] net]]
     }
-    if {$driver eq ""} {
+    lassign $driver kind object
+    if {$kind eq "port"} {
+      set time $chip_input_due
+    } elseif {$kind eq "pin"} {
+      set arrival [expr {max([get_property $object arrival_max_rise], [get_property $object arrival_max_fall])}]
+      set slack [get_property $object slack_max]
+      if {![string is double -strict $arrival] || ![string is double -strict $slack]
+          || abs($arrival) > 1e6 || abs($slack) > 1e6} {
+        incr untimed
+        continue
+      }
+      set time [expr {$arrival * $cycle / ($cycle - $slack)}]
+    } else {
       incr untimed
       continue
     }
-    set arrival [expr {max([get_property $driver arrival_max_rise], [get_property $driver arrival_max_fall])}]
-    set slack [get_property $driver slack_max]
-    if {![string is double -strict $arrival] || ![string is double -strict $slack]
-        || abs($arrival) > 1e6 || abs($slack) > 1e6} {
-      incr untimed
-      continue
-    }
-    set time [expr {$arrival * $cycle / ($cycle - $slack)}]
     set key "$module $direction $port"
     if {![info exists due($key)]} {
       set due($key) $time
