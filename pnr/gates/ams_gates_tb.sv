@@ -1,6 +1,7 @@
 // Gate-level run of the synthesized chip. The program goes in and tohost comes
 // back through the AXI slave port, so nothing inside the netlist is touched.
-// Every control output must be known from reset on.
+// Every control output must be known from reset on, and the lockstep error
+// low.
 `timescale 1ns / 1ps
 module ams_gates_tb;
 
@@ -251,6 +252,10 @@ module ams_gates_tb;
       if ($isunknown({sleep, ecc_uncorrectable})) begin
         error_count++;
         $error("ams_gates_tb: unknown sleep or ECC output in cycle %0d", cycle);
+      end
+      if (lockstep_error !== 1'b0) begin
+        error_count++;
+        $error("ams_gates_tb: lockstep error %b in cycle %0d", lockstep_error, cycle);
       end
       if (m_wvalid === 1'b1 && $isunknown({m_wdata, m_wstrb, m_wlast})) begin
         error_count++;
