@@ -7,6 +7,7 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_SOURCE)/syn/ams_top.sdc
+export UNIT_BUDGETS        = $(PNR_SOURCE)/syn/unit_budgets.sdc
 
 # TCM macros, the same Liberty view at both corners
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef

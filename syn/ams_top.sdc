@@ -74,10 +74,15 @@ foreach {ports kind} [list $chip_inputs input $chip_outputs output] {
 # and the unit that drives it the rest of the cycle, less the setup
 # uncertainty, as its output delay, so the two sides of a path between units
 # add up to one cycle. A bit with no timed path in the whole chip is due at
-# half the period. DESIGN_NAME names the unit, as in the layout flow.
+# half the period. DESIGN_NAME names the unit, as in the layout flow, and
+# UNIT_BUDGETS the budget file where the flow reads a copy of this one.
 set unit_default_due [expr {$clock_period * 0.5}]
 if {!$whole_chip && ([llength $unit_inputs] > 0 || [llength $unit_outputs] > 0)} {
-  source [file join [file dirname [info script]] unit_budgets.sdc]
+  if {[info exists ::env(UNIT_BUDGETS)]} {
+    source $::env(UNIT_BUDGETS)
+  } else {
+    source [file join [file dirname [info script]] unit_budgets.sdc]
+  }
   set unit_name $::env(DESIGN_NAME)
   if {![info exists unit_due($unit_name)]} {
     error "ams_top.sdc: no port budgets for $unit_name in unit_budgets.sdc"
