@@ -77,15 +77,15 @@ proc net_driver {net} {
 }
 
 # Due time of every unit port bit
-# The worst path through a bit takes T - s of the T = period - uncertainty
-# that it may take, s being its slack. We stretch it to T, so the bit is due
-# at a * T / (T - s) for an arrival a, and every unit on the path gets a
-# share of the slack in proportion to its delay. The time rises with the
-# arrival and with the required time, so a bit behind a gate in ams_top is
-# never due before the bit that drives it. A port with several places (the
-# PMP check, and every unit of the checker hart) takes the latest time on its
-# inputs and the earliest on its outputs, which is the tighter side for the
-# unit. A bit wired straight to a chip input is due at that input's delay.
+# The worst path through a bit has slack s and takes D = T - s of the
+# T = period - uncertainty that it may take. An even split would put the bit
+# at a + s / 2 for an arrival a, which leaves a unit that the path only
+# passes through none of the slack. Stretching the path to T would put it at
+# a * T / D, which leaves almost none to a short piece at either end. We take
+# the mean of the two. Both rise with the arrival and with the required
+# time, so a bit behind a gate in ams_top is never due before the bit that
+# drives it. A bit wired straight to a chip input is due at that input's
+# delay.
 set cycle [expr {$clock_period - $setup_uncertainty}]
 set chip_input_due [expr {$clock_period * $chip_share_max}]
 array set due {}
@@ -114,12 +114,15 @@ foreach {cell module} $places {
         incr untimed
         continue
       }
-      set time [expr {$arrival * $cycle / ($cycle - $slack)}]
+      set even [expr {$arrival + $slack / 2.0}]
+      set stretched [expr {$arrival * $cycle / ($cycle - $slack)}]
+      set time [expr {($even + $stretched) / 2.0}]
     } else {
       incr untimed
       continue
     }
-    set key "$module $direction $port"
+    set place_due([list $cell $direction $port]) $time
+    set key [list $module $direction $port]
     if {![info exists due($key)]} {
       set due($key) $time
     } elseif {$direction eq "input"} {
@@ -128,6 +131,55 @@ foreach {cell module} $places {
       set due($key) [expr {min($due($key), $time)}]
     }
   }
+}
+
+# Units without a clock (the PMP check)
+# Their places see very different times, and the latest input with the
+# earliest output would leave no room. Such a unit has only paths from its
+# inputs to its outputs, so it is enough to bound the time through it: its
+# inputs are due at 0 and its outputs at the narrowest window that any place
+# leaves between its latest input and its earliest output.
+foreach module $units {
+  set clocked 0
+  set windows {}
+  foreach {cell place_module} $places {
+    if {$place_module ne $module} {
+      continue
+    }
+    if {[llength [get_pins -quiet [get_full_name $cell]/clk_i]] > 0} {
+      set clocked 1
+      break
+    }
+    set latest_input ""
+    set earliest_output ""
+    foreach key [array names place_due] {
+      lassign $key place direction port
+      if {$place ne $cell} {
+        continue
+      }
+      set time $place_due($key)
+      if {$direction eq "input" && ($latest_input eq "" || $time > $latest_input)} {
+        set latest_input $time
+      }
+      if {$direction eq "output" && ($earliest_output eq "" || $time < $earliest_output)} {
+        set earliest_output $time
+      }
+    }
+    if {$latest_input ne "" && $earliest_output ne ""} {
+      lappend windows [expr {$earliest_output - $latest_input}]
+    }
+  }
+  if {$clocked || [llength $windows] == 0} {
+    continue
+  }
+  set window [tcl::mathfunc::min {*}$windows]
+  foreach key [array names due] {
+    lassign $key key_module direction port
+    if {$key_module eq $module} {
+      set due($key) [expr {$direction eq "input" ? 0.0 : $window}]
+    }
+  }
+  puts "unit_budgets: $module has no clock, [format %.1f $window] ps from its inputs to its outputs"
 }
 puts "unit_budgets: [array size due] port bits timed, $untimed without a timed path"
 
@@ -139,8 +191,11 @@ puts $out "# Time in ps after the launching edge at which a unit port bit is due
 foreach module $units {
   puts $out ""
   puts $out "set unit_due($module) {"
-  foreach key [lsort -dictionary [array names due "$module *"]] {
+  foreach key [lsort -dictionary [array names due]] {
     lassign $key name direction port
+    if {$name ne $module} {
+      continue
+    }
     puts $out [format "  %-6s %-40s %8.1f" $direction [list $port] $due($key)]
   }
   puts $out "}"
