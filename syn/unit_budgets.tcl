@@ -89,6 +89,7 @@ proc net_driver {net} {
 set cycle [expr {$clock_period - $setup_uncertainty}]
 set chip_input_due [expr {$clock_period * $chip_share_max}]
 array set due {}
+array set seen {}
 set untimed 0
 foreach {cell module} $places {
   set prefix "[get_full_name $cell]/"
@@ -98,6 +99,7 @@ foreach {cell module} $places {
       continue
     }
     set direction [get_property $pin direction]
+    set seen([list $module $direction $port]) 1
     if {$direction eq "input"} {
       set driver [net_driver [$pin net]]
     } else {
@@ -136,12 +138,15 @@ foreach {cell module} $places {
 # Units without a clock (the PMP check)
 # Their places see very different times, and the latest input with the
 # earliest output would leave no room. Such a unit has only paths from its
-# inputs to its outputs, so it is enough to bound the time through it: its
-# inputs are due at 0 and its outputs at the narrowest window that any place
-# leaves between its latest input and its earliest output.
+# inputs to its outputs, and those take the same time whenever the inputs
+# arrive, so we bound each input only by the time to the outputs: the
+# narrowest window that any place leaves between that input and its earliest
+# output. The outputs are then due at the end of the cycle and each input
+# that much earlier.
 foreach module $units {
   set clocked 0
-  set windows {}
+  array unset window
+  array set window {}
   foreach {cell place_module} $places {
     if {$place_module ne $module} {
       continue
@@ -150,36 +155,47 @@ foreach module $units {
       set clocked 1
       break
     }
-    set latest_input ""
     set earliest_output ""
-    foreach key [array names place_due] {
-      lassign $key place direction port
-      if {$place ne $cell} {
-        continue
-      }
-      set time $place_due($key)
-      if {$direction eq "input" && ($latest_input eq "" || $time > $latest_input)} {
-        set latest_input $time
-      }
-      if {$direction eq "output" && ($earliest_output eq "" || $time < $earliest_output)} {
-        set earliest_output $time
+    foreach key [array names place_due [list $cell output *]] {
+      if {$earliest_output eq "" || $place_due($key) < $earliest_output} {
+        set earliest_output $place_due($key)
       }
     }
-    if {$latest_input ne "" && $earliest_output ne ""} {
-      lappend windows [expr {$earliest_output - $latest_input}]
+    if {$earliest_output eq ""} {
+      continue
+    }
+    foreach key [array names place_due [list $cell input *]] {
+      set port [lindex $key 2]
+      set room [expr {$earliest_output - $place_due($key)}]
+      if {![info exists window($port)] || $room < $window($port)} {
+        set window($port) $room
+      }
     }
   }
-  if {$clocked || [llength $windows] == 0} {
+  if {$clocked || [array size window] == 0} {
     continue
   }
-  set window [tcl::mathfunc::min {*}$windows]
-  foreach key [array names due] {
+  foreach key [array names seen] {
     lassign $key key_module direction port
-    if {$key_module eq $module} {
-      set due($key) [expr {$direction eq "input" ? 0.0 : $window}]
+    if {$key_module ne $module} {
+      continue
+    }
+    if {$direction eq "output"} {
+      set due($key) $cycle
+    } elseif {[info exists window($port)]} {
+      set due($key) [expr {$cycle - $window($port)}]
+    } else {
+      set due($key) 0.0
     }
   }
-  puts "unit_budgets: $module has no clock, [format %.1f $window] ps from its inputs to its outputs"
+  set narrowest ""
+  foreach {port room} [array get window] {
+    if {$narrowest eq "" || $room < [lindex $narrowest 1]} {
+      set narrowest [list $port $room]
+    }
+  }
+  puts [format "unit_budgets: %s has no clock, %s has the least time to the outputs, %.1f ps" \
+    $module {*}$narrowest]
 }
 puts "unit_budgets: [array size due] port bits timed, $untimed without a timed path"
 
