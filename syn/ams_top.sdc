@@ -73,9 +73,11 @@ foreach {ports kind} [list $chip_inputs input $chip_outputs output] {
 # chip's timing. The unit that reads it takes that time as its input delay
 # and the unit that drives it the rest of the cycle, less the setup
 # uncertainty, as its output delay, so the two sides of a path between units
-# add up to one cycle. A bit with no timed path in the whole chip is due at
-# half the period. DESIGN_NAME names the unit, as in the layout flow, and
-# UNIT_BUDGETS the budget file where the flow reads a copy of this one.
+# add up to one cycle. A bit that the file leaves out has no timed path in
+# the whole chip (a constant, or an output that nothing reads, such as the
+# commit trace) and gets no maximum delay. DESIGN_NAME names the unit, as in
+# the layout flow, and UNIT_BUDGETS the budget file where the flow reads a
+# copy of this one.
 set unit_default_due [expr {$clock_period * 0.5}]
 if {!$whole_chip && ([llength $unit_inputs] > 0 || [llength $unit_outputs] > 0)} {
   if {[info exists ::env(UNIT_BUDGETS)]} {
@@ -93,13 +95,15 @@ if {!$whole_chip && ([llength $unit_inputs] > 0 || [llength $unit_outputs] > 0)}
   }
   foreach port $unit_inputs {
     set name [get_full_name $port]
-    set due [expr {[info exists port_due($name)] ? $port_due($name) : $unit_default_due}]
-    set_input_delay -max $due -clock core_clk $port
+    if {[info exists port_due($name)]} {
+      set_input_delay -max $port_due($name) -clock core_clk $port
+    }
   }
   foreach port $unit_outputs {
     set name [get_full_name $port]
-    set due [expr {[info exists port_due($name)] ? $port_due($name) : $unit_default_due}]
-    set_output_delay -max [expr {$clock_period - $setup_uncertainty - $due}] -clock core_clk $port
+    if {[info exists port_due($name)]} {
+      set_output_delay -max [expr {$clock_period - $setup_uncertainty - $port_due($name)}] -clock core_clk $port
+    }
   }
   foreach {ports kind} [list $unit_inputs input $unit_outputs output] {
     if {[llength $ports] > 0} {

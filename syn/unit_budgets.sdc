@@ -6527,6 +6527,8 @@ set unit_due(ams_axi_master) {
 set unit_due(ams_reset_ctrl) {
   input  core_rst_ni                                1500.0
   output hart_block_o                                282.4
+  output hart_rst_no                                1250.0
+  output sys_rst_no                                 1250.0
 }
 
 set unit_due(ams_slot_counter) {
@@ -6542,6 +6544,7 @@ set unit_due(ams_slot_counter) {
 
 set unit_due(ams_lockstep) {
   input  clear_i                                    1500.0
+  input  hart_rst_ni                                1250.0
   input  test_i                                     1500.0
   input  {checker_out_i[0]}                         1661.7
   input  {checker_out_i[1]}                         1664.8
@@ -8689,6 +8692,7 @@ set unit_due(ams_lockstep) {
   input  {main_out_i[738]}                           189.7
   input  {main_out_i[739]}                          1659.8
   input  {main_out_i[740]}                          1589.8
+  output checker_rst_no                             1250.0
   output error_o                                     342.5
   output test_fail_o                                 338.4
   output {checker_in_o[0]}                           228.0

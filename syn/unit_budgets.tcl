@@ -38,8 +38,8 @@ foreach module $units {
 # Reset nets
 # The reset control's outputs and the checker hart's reset reach thousands of
 # clear pins with no buffer until layout, which would put tens of
-# nanoseconds on them here. Their budget is the fixed default of the
-# constraints, so we leave them out.
+# nanoseconds on them here. We leave them out of the timing and make them
+# due at half the period.
 set reset_ports {rst_ni sys_rst_no hart_rst_no hart_rst_ni checker_rst_no}
 foreach {cell module} $places {
   set reset_pins {}
@@ -95,10 +95,14 @@ foreach {cell module} $places {
   set prefix "[get_full_name $cell]/"
   foreach pin [get_pins -of_objects $cell] {
     set port [string range [get_full_name $pin] [string length $prefix] end]
-    if {$port eq "clk_i" || $port in $reset_ports} {
+    if {$port in {clk_i rst_ni}} {
       continue
     }
     set direction [get_property $pin direction]
+    if {$port in $reset_ports} {
+      set due([list $module $direction $port]) [expr {$clock_period * 0.5}]
+      continue
+    }
     set seen([list $module $direction $port]) 1
     if {$direction eq "input"} {
       set driver [net_driver [$pin net]]
