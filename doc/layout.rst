@@ -273,7 +273,10 @@ it 59 ps (master port) to 598 ps (ITCM) late, which is about as much as the
 miss or more. In the whole chip the tree delays both ends alike. The next
 step is a network latency on ``core_clk`` (``set_clock_latency``) near the
 units' own, so that the port delays follow the tree, together with a minimum
-input delay that counts from the same edge.
+input delay that counts from the same edge. A trial layout of the master port
+with a network latency of 60 ps on ``core_clk``, near its own 59 ps, met
+setup by 16.8 ps (WC) and 59.9 ps (BC) and hold by 64.3 ps (WC) and 25.2 ps
+(BC). That setting is not in the constraints yet.
 
 The rest are paths that only pass through the unit (the back end from the
 interrupt controller's CSR hit to the slot hold, the slot counter's hold, the
