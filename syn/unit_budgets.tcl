@@ -85,7 +85,9 @@ proc net_driver {net} {
 # the mean of the two. Both rise with the arrival and with the required
 # time, so a bit behind a gate in ams_top is never due before the bit that
 # drives it. A bit wired straight to a chip input is due at that input's
-# delay.
+# delay. A port with several places (the PMP check, and every unit of the
+# checker hart) takes the latest time of any place on its inputs and the
+# earliest on its outputs, which is the tighter side for the unit.
 set cycle [expr {$clock_period - $setup_uncertainty}]
 set chip_input_due [expr {$clock_period * $chip_share_max}]
 array set due {}
