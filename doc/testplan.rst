@@ -470,6 +470,110 @@ Corner cases of the requirements
        random programs with traffic
      - covered
 
+Delayed lockstep
+----------------
+
+Every top-level program runs with the checker hart, from random state that
+differs between the harts, and ``ams_tb_lockstep`` compares the two harts
+itself in every cycle and predicts the lockstep outputs from that compare
+(*Verification*, Delayed lockstep). So the error is checked low in every
+program, and in the fault programs it must rise exactly four cycles after
+the first difference with the groups our compare found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 45 20
+
+   * - feature
+     - covered by
+     - status
+   * - no difference and no error in a fault-free run, interrupts and
+       corrected errors included
+     - every program of ``test-top``
+     - covered
+   * - error and groups at ``t + 4`` after a flip in either hart's register
+       file, the fetch address, a pipeline register of each stage,
+       ``mstatus``, ``mepc``, a pending BTIC fill, a locked BTIC entry, the
+       interrupt level, an input and an output delay flop
+     - the fault programs in ``dv/tests/cases/lockstep/``
+     - covered
+   * - a flip that never reaches a compared output raises nothing
+     - ``lockstep_regfile_overwritten``
+     - covered
+   * - every group set by a difference
+     - ``lockstep_fetch_address`` (0), ``lockstep_itcm_store`` (1),
+       ``lockstep_dtcm_store`` (2), ``lockstep_input_delay`` (3),
+       ``lockstep_periph_store`` (4), ``lockstep_debug_read`` (5),
+       ``lockstep_irq_level`` (6), ``lockstep_regfile_checker`` (7)
+     - covered
+   * - clear, and a clear at the edge of a new difference
+     - ``lockstep_self_test``, ``lockstep_clear_meets``
+     - covered
+   * - self-test: the full walk, a clear during it, a test too short, a
+       difference during it
+     - ``lockstep_self_test``, ``lockstep_test_clear``,
+       ``lockstep_test_short``, ``lockstep_test_difference``
+     - covered
+   * - build without the checker hart: same commit cycles as the model and
+       the default build, error and groups low, test failure one cycle
+       behind the request
+     - twelve programs run with ``-GLOCKSTEP=0`` in ``test-top``
+     - covered
+   * - core reset and ``rst_ni`` without an error, each with an access in
+       the first cycle after it
+     - ``core_reset_early``, ``core_reset_mid_program``,
+       ``system_reset_mid_program``, ``system_reset_first_fetch``
+     - covered
+   * - a core reset leaves the error, ``rst_ni`` clears it
+     - ``lockstep_core_reset_clear``, ``lockstep_system_reset``
+     - covered
+   * - the checks can fail
+     - ``tb_catches_lockstep_group``, ``tb_catches_lockstep_late_error``,
+       ``tb_catches_lockstep_early_error``,
+       ``tb_catches_lockstep_blind_compare``
+     - covered
+
+Cover points, in ``dv/cov/ams_lockstep_cover.sv``:
+
+* each group rising with no test compare in the two cycles before it;
+* a self-test held for the whole walk and passed;
+* a clear with the error set, and a clear at the edge of a new difference;
+* a core reset and ``rst_ni`` with the error set.
+
+The design review's lockstep cases trace to these programs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - case
+     - what must hold
+     - covered by
+   * - LS-1
+     - a core reset brings the harts back in step with the error kept, a
+       clear empties it, and a later fault is caught again
+     - ``lockstep_core_reset_clear``
+   * - LS-2
+     - test compares set every group and the error, an incomplete walk
+       fails, and a block without the checker hart fails the test
+     - ``lockstep_self_test`` on both builds, ``lockstep_test_short``,
+       ``lockstep_test_clear``
+   * - LS-3
+     - interrupts and corrected-error events reach the checker hart only
+       through the delay line, so they raise no error
+     - the interrupt programs (``irq_*``, among them ``irq_chain``,
+       ``irq_wfi`` and ``irq_wfi_slot``, and ``dma_itcm_wfi``) and the ECC
+       programs (``ecc_*``, ``ecc_data``) with the error checked low
+   * - LS-4
+     - a wrong result is caught at the register-file write port
+     - ``lockstep_regfile_checker`` and ``lockstep_regfile_main`` (group 7
+       at ``t + 4``)
+   * - LS-5
+     - payloads are compared only under the main hart's valid bits, and
+       unreset state starts random
+     - random state in every top-level run, with different values in the
+       two harts; the gate-level run from X is not part of these tests
+
 Release traceability
 --------------------
 

@@ -29,6 +29,9 @@ file                                contents
 ``dv/tb/ams_tb_axi_responder.sv``   peripheral bus model on the AXI master port
 ``dv/tb/ams_tb_error_port.sv``      ``ecc_uncorrectable_o`` against the model's
                                     traps
+``dv/tb/ams_tb_lockstep.sv``        our own compare of the two harts, the
+                                    expected lockstep outputs, clear and
+                                    self-test drivers
 ``dv/tb/run_program.sh``            runs one program and writes its result line
 ``dv/tb/summarize.sh``              summary against the known-failure list
 ``dv/tb/known_failures.txt``        programs that fail today, with the reason
@@ -156,89 +159,161 @@ random bursts keep to the read channel, since the write channel must be
 free at the scheduled cycles. At the end it drains, reads the
 ``+dma_readback`` ranges back and prints a count of bursts by type and size.
 
+Delayed lockstep
+~~~~~~~~~~~~~~~~
+
+``ams_tb_lockstep`` checks the lockstep ports in every cycle of every
+program. It does not look into the lockstep unit. Instead it compares the two
+harts itself, from their ports (``dut.u_core`` and
+``dut.gen_lockstep.u_checker_core``), as the groups table of *Delayed
+lockstep* in the interface page defines the compare: at the falling edge of
+cycle ``t + 2`` it takes the main hart's compared outputs of cycle ``t`` and
+the checker hart's of cycle ``t + 2``, masks the payloads by the main hart's
+valid bits of cycle ``t``, and records the groups that differ. From that
+compare and the rules for detection, clear, resets and self-test it works
+out what ``lockstep_error_o``, ``lockstep_groups_o`` and
+``lockstep_test_fail_o`` must be in each cycle, and any other value is an
+error that names the cycle, the expected and the seen value. A difference
+found in cycle ``t`` must therefore show in the groups at exactly ``t + 4``.
+
+The first difference after the start, a clear or ``rst_ni`` opens an
+episode, which is logged with its cycle and groups. A program without
+``+lockstep_expect`` expects none, so in an ordinary run any difference of
+the harts fails, and so does an error that our compare does not explain.
+Every top-level program therefore runs with the error checked low. The
+compare starts with the main hart's outputs of the cycle that begins at
+edge 2 after the ``rst_ni`` release, as on the interface page.
+
+The runs start from the simulator's random state for the whole of
+``ams_top``, and the two harts get different values. A scratch run read
+``x5`` and ``x31`` of both register files at 1 ns: with seed 1 ``x5`` held
+46dab8ec in the main hart and 3bcbbc45 in the checker hart, with seed 2
+e51850a9 and 2181a256. An unreset flop that reached a compared output before
+it was written would show as a difference.
+
+Fault runs flip one bit of one flop, with the sites of
+``dv/tb/ams_tb_fault_sites.svh``: the register file, the IF1 fetch address,
+the IF2, IF3, fetch queue, EX, MEM and WB registers, ``mstatus``, ``mepc``,
+the pending BTIC fills, the BTIC entries, the interrupt controller's current
+level, and the first flop of the input delay line and of the main side of
+the output delay line. The flip lands 2 ns after the rising edge of its
+cycle, so the whole cycle sees it. The bound checkers of the disturbed hart
+are switched off for that run with ``$assertoff`` on its scope. Verilator
+ignores the scope and switches every checker off, so the coverage runs of
+the fault programs run without checkers. A flip in the main hart leaves the
+reference model behind, so such a run passes ``+lockstep_model_stops``, and
+from the fault on only the program's own end in ``tohost`` is checked. A
+flip in the output delay line makes no hart differ, so the program tells
+our compare which group of which main cycle the compare will see
+(``+lockstep_compare_fault``), from the rule that the main side has three
+flops.
+
+The same testbench builds without the checker hart with the simulator's
+parameter override ``-GLOCKSTEP=0`` on ``ams_tb``. There the error and the
+groups must stay low, and ``lockstep_test_fail_o`` must be the test request
+one cycle late.
+
 Run options
 ~~~~~~~~~~~
 
-==============================  ===================================================
-plusarg                         effect
-==============================  ===================================================
-``+hex=PATH``                   program image (required)
-``+hart_id=N``                  ``hart_id_i``, hexadecimal, 0 by default
-``+max_cycles=N``               watchdog, 300,000 cycles by default
-``+max_errors=N``               errors before the run stops, 10 by default
-``+init_wait=N``                cycles from the ``rst_ni`` release to the program
-                                load, 4096 + 64 by default
-``+flip=A:B[,A:B...]``          invert bit ``B`` (0 to 71) of the TCM word holding
-                                byte address ``A``
-``+double=A[,A...]``            invert two data bits of the byte at ``A`` and mark
-                                the word uncorrectable in the model
-``+core_reset_at=N``            assert ``core_rst_ni`` alone ``N`` cycles after the
-                                hart's reset release, for ``+core_reset_len``
-                                cycles (4); the program reruns from the TCM
-                                contents and a fresh model follows it
-``+sys_reset_at=N``             assert ``rst_ni`` alone at that point, for
-                                ``+sys_reset_len`` cycles (4); the core reset is
-                                then asserted too, the initializer runs, the
-                                program is loaded again and the hart restarts
-``+preload``                    release the hart together with ``rst_ni`` and write
-                                the image again at every falling edge until the
-                                first commit, so the first fetch comes right
-                                behind the initializer (no ``+flip``, ``+double``,
-                                ``+dma_boot``, ``+dma_hold`` or ``+slot_phase``
-                                with it)
-``+start_offset=N``             require cycle 0 to lie ``N`` cycles after the first
-                                edge that sees the core reset release
-``+slot_phase=N``               start the hart when the slot counter will read
-                                ``N`` in cycle 0; ``random`` picks it from the seed
-``+irq=C:S:L[,...]``            interrupt line changes (see *Interrupt lines*)
-``+irq_on``                     the controller in the model without a schedule,
-                                which is the default anyway
-``+irq_off``                    the model without the controller
-``+irq_hold=S[,...]``           lines high through every core reset (see
-                                *Interrupt lines*)
-``+dma_boot``                   load the image through the slave port
-``+dma_early``                  offer DMA bursts from the ``rst_ni`` release on, so
-                                they must wait for the initializer
-``+dma_hold=N``                 run DMA traffic, ITCM writes included, for ``N``
-                                cycles while the hart is held in reset
-``+dma_traffic``                random DMA traffic while the program runs
-``+dma_delay=N``                up to ``N`` random cycles before each address and
-                                data handshake (0 by default)
-``+dma_ready=P``                ``bready`` and ``rready`` high in ``P`` percent of
-                                the cycles (70 by default)
-``+dma_decerr``                 some bursts go outside the TCMs and must get DECERR
-``+dma_double=N``               double errors in ``N`` words of the DMA regions,
-                                which answer SLVERR until a full write
-``+dma_single=N``               single errors in ``N`` words of the DMA regions,
-                                which are corrected
-``+dma_readback=A:N[,...]``     read ``N`` words from ``A`` through the slave port
-                                at the end and check them
-``+dma_merge=A``                partial single-beat writes into the word at ``A``,
-                                each with a bound on its response time
-``+dma_merge_lanes=M``          the byte lanes they may write, hexadecimal (F0)
-``+dma_overlap``                read bursts over the words of the open write burst,
-                                where either order is accepted
-``+dma_dtcm_base=A``            start of the DMA region in DTCM, hexadecimal
-                                (8010_4000 by default)
-``+dma_dtcm_bytes=N``           its size, hexadecimal (2000)
-``+dma_itcm_base=A``            start of the DMA region in ITCM (8000_8000)
-``+dma_itcm_bytes=N``           its size (8000)
-``+dma_itcm_write=C:D:S:N``     a burst offered in cycle ``C`` that writes ``N`` words of
-                                the image at ``S`` to ITCM at ``D``, with a fifth field
-                                ``:STRB`` for the strobes of every beat, several items
-                                separated by commas; the model is told of them
-``+dma_itcm_write_running``     ITCM writes while the hart runs. The model does not
-                                know of them, so commits must move; only the check
-                                ``tb_catches_dma_interference`` uses it
-``+no_check_memory``            no compare of both TCMs at the end
-``+periph_latency=N``           cycles from a bus address to its response (2)
-``+periph_mem=B:L``             peripheral memory from ``B`` to ``L`` (hexadecimal)
-``+periph_slverr=B:L``          addresses that answer SLVERR
-``+periph_decerr=B:L``          addresses that answer DECERR inside the memory
-``+periph_off``                 the model leaves the master port out
-``+dump=A:N[,...]``             print ``N`` words from address ``A`` at the end
-``+trace``                      print every commit
-==============================  ===================================================
+=================================  ===================================================
+plusarg                            effect
+=================================  ===================================================
+``+hex=PATH``                      program image (required)
+``+hart_id=N``                     ``hart_id_i``, hexadecimal, 0 by default
+``+max_cycles=N``                  watchdog, 300,000 cycles by default
+``+max_errors=N``                  errors before the run stops, 10 by default
+``+init_wait=N``                   cycles from the ``rst_ni`` release to the program
+                                   load, 4096 + 64 by default
+``+flip=A:B[,A:B...]``             invert bit ``B`` (0 to 71) of the TCM word holding
+                                   byte address ``A``
+``+double=A[,A...]``               invert two data bits of the byte at ``A`` and mark
+                                   the word uncorrectable in the model
+``+core_reset_at=N``               assert ``core_rst_ni`` alone ``N`` cycles after the
+                                   hart's reset release, for ``+core_reset_len``
+                                   cycles (4); the program reruns from the TCM
+                                   contents and a fresh model follows it
+``+sys_reset_at=N``                assert ``rst_ni`` alone at that point, for
+                                   ``+sys_reset_len`` cycles (4); the core reset is
+                                   then asserted too, the initializer runs, the
+                                   program is loaded again and the hart restarts
+``+preload``                       release the hart together with ``rst_ni`` and write
+                                   the image again at every falling edge until the
+                                   first commit, so the first fetch comes right
+                                   behind the initializer (no ``+flip``, ``+double``,
+                                   ``+dma_boot``, ``+dma_hold`` or ``+slot_phase``
+                                   with it)
+``+start_offset=N``                require cycle 0 to lie ``N`` cycles after the first
+                                   edge that sees the core reset release
+``+slot_phase=N``                  start the hart when the slot counter will read
+                                   ``N`` in cycle 0; ``random`` picks it from the seed
+``+irq=C:S:L[,...]``               interrupt line changes (see *Interrupt lines*)
+``+irq_on``                        the controller in the model without a schedule,
+                                   which is the default anyway
+``+irq_off``                       the model without the controller
+``+irq_hold=S[,...]``              lines high through every core reset (see
+                                   *Interrupt lines*)
+``+dma_boot``                      load the image through the slave port
+``+dma_early``                     offer DMA bursts from the ``rst_ni`` release on, so
+                                   they must wait for the initializer
+``+dma_hold=N``                    run DMA traffic, ITCM writes included, for ``N``
+                                   cycles while the hart is held in reset
+``+dma_traffic``                   random DMA traffic while the program runs
+``+dma_delay=N``                   up to ``N`` random cycles before each address and
+                                   data handshake (0 by default)
+``+dma_ready=P``                   ``bready`` and ``rready`` high in ``P`` percent of
+                                   the cycles (70 by default)
+``+dma_decerr``                    some bursts go outside the TCMs and must get DECERR
+``+dma_double=N``                  double errors in ``N`` words of the DMA regions,
+                                   which answer SLVERR until a full write
+``+dma_single=N``                  single errors in ``N`` words of the DMA regions,
+                                   which are corrected
+``+dma_readback=A:N[,...]``        read ``N`` words from ``A`` through the slave port
+                                   at the end and check them
+``+dma_merge=A``                   partial single-beat writes into the word at ``A``,
+                                   each with a bound on its response time
+``+dma_merge_lanes=M``             the byte lanes they may write, hexadecimal (F0)
+``+dma_overlap``                   read bursts over the words of the open write burst,
+                                   where either order is accepted
+``+dma_dtcm_base=A``               start of the DMA region in DTCM, hexadecimal
+                                   (8010_4000 by default)
+``+dma_dtcm_bytes=N``              its size, hexadecimal (2000)
+``+dma_itcm_base=A``               start of the DMA region in ITCM (8000_8000)
+``+dma_itcm_bytes=N``              its size (8000)
+``+dma_itcm_write=C:D:S:N``        a burst offered in cycle ``C`` that writes ``N`` words of
+                                   the image at ``S`` to ITCM at ``D``, with a fifth field
+                                   ``:STRB`` for the strobes of every beat, several items
+                                   separated by commas; the model is told of them
+``+dma_itcm_write_running``        ITCM writes while the hart runs. The model does not
+                                   know of them, so commits must move; only the check
+                                   ``tb_catches_dma_interference`` uses it
+``+no_check_memory``               no compare of both TCMs at the end
+``+periph_latency=N``              cycles from a bus address to its response (2)
+``+periph_mem=B:L``                peripheral memory from ``B`` to ``L`` (hexadecimal)
+``+periph_slverr=B:L``             addresses that answer SLVERR
+``+periph_decerr=B:L``             addresses that answer DECERR inside the memory
+``+periph_off``                    the model leaves the master port out
+``+dump=A:N[,...]``                print ``N`` words from address ``A`` at the end
+``+trace``                         print every commit
+``+lockstep_fault=S:H:B:C,...``    invert bit ``B`` of fault site ``S`` in hart ``H``
+                                   (0 main, 1 checker) in cycle ``C``; a cycle is
+                                   written ``C`` in the first run or ``R.C`` after
+                                   ``R`` restarts
+``+lockstep_expect=G,...``         the groups of the first difference of each
+                                   episode, in hexadecimal, ``any`` for an episode
+                                   whose groups are left to our compare, or
+                                   ``none``; without it no difference may occur
+``+lockstep_clear=C,...``          raise ``lockstep_clear_i`` for cycle ``C``
+``+lockstep_test=C:N,...``         raise ``lockstep_test_i`` for ``N`` cycles from
+                                   cycle ``C``
+``+lockstep_model_stops``          end the commit check at the first fault
+``+lockstep_compare_fault=G:C``    the compare sees the main hart's outputs of cycle
+                                   ``C`` differ in groups ``G``
+``+lockstep_latency=N``            detection latency of our model (4), changed only
+                                   by the checks that must fail
+``+lockstep_ignore=G``             groups left out of our compare, only for the
+                                   checks that must fail
+=================================  ===================================================
 
 A program's source can carry its own options. A line containing
 ``tb-args:`` adds plusargs, where ``@symbol`` stands for the symbol's address
@@ -619,6 +694,131 @@ checked as a trap at its cycle. ``make model-pmp`` runs them on the model
 alone, and ``make qemu-check`` compares all but ``pmp_misaligned`` with QEMU
 (see *QEMU cross-check* below).
 
+Lockstep programs (``dv/tests/cases/lockstep/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most fault programs hold a value in a register, wait in a short loop while
+the fault lands, and then use the register in one way, so that the first
+differing output and its group follow from the program. Bit ``32 (n - 1) +
+k`` of the register-file site is bit ``k`` of ``xn`` (bit 644 is bit 4 of
+``s5``). Where the layout of a flop is the design's own (the pipeline
+registers and the BTIC), the bit was picked from a few tried for one that
+reaches an output, and the episode takes whatever groups our compare finds.
+The delay-line bits were found by matching the flop against the hart's port
+one cycle earlier in a scratch run: bit 230 of the input line carries bit 0
+of the DTCM read data, and bit 739 of the main output line
+``regfile_we_o[0]``.
+
+==================================  ========================  ======  ==============================================
+program                             fault (site, hart, bit)   first   what it shows
+                                                              groups
+==================================  ========================  ======  ==============================================
+``lockstep_regfile_checker``        register file, 1, 644     80      ``s5`` written back after the flip shows at
+                                                                      the write port, at ``t + 4``
+``lockstep_regfile_main``           register file, 0, 644     80      the same in the main hart, with the model
+                                                                      stopped at the fault
+``lockstep_regfile_overwritten``    register file, 0 and 1,   none    ``s7`` written before it is read: no error
+                                    713
+``lockstep_fetch_address``          IF1 address, 1, 6         01      the next fetch goes to another packet
+``lockstep_pipeline_if2``           IF2, 1, 0                 any     a pipeline register of each stage, with
+``lockstep_pipeline_if3``           IF3, 1, 67                        straight-line ALU code filling every stage
+``lockstep_pipeline_queue``         fetch queue, 1, 0
+``lockstep_pipeline_ex``            EX, 1, 519
+``lockstep_pipeline_mem``           MEM, 1, 653
+``lockstep_pipeline_wb``            WB, 1, 653
+``lockstep_csr_mstatus``            ``mstatus``, 1, 3 (MIE)   80      no interrupt is enabled, so only ``csrr``
+                                                                      shows it
+``lockstep_csr_mepc``               ``mepc``, 1, 8            80      read back by ``csrr``
+``lockstep_btic_fill``              BTIC fill, 1, 216         any     a pending fill between a loop head's miss
+                                                                      and its install
+``lockstep_btic_locked``            BTIC entry, 1, 1000       any     entry 5, locked for a loop head, while the
+                                                                      loop hits it
+``lockstep_irq_level``              current level, 1, 3       40      the checker hart stays in ``wfi`` when
+                                                                      source 1 at priority 5 wakes the main hart
+``lockstep_input_delay``            input line, 1, 230        08      the checker hart corrects the flipped load
+                                                                      data, so only its ECC report differs
+``lockstep_output_delay``           main output line, 739     80      the harts agree, the compare alone sees the
+                                                                      write enable of cycle 149, error in 153
+``lockstep_itcm_store``             register file, 1, 644     02      the flipped ``s5`` stored to ITCM
+``lockstep_dtcm_store``             register file, 1, 644     04      stored to DTCM
+``lockstep_periph_store``           register file, 1, 644     10      stored on the peripheral bus
+``lockstep_debug_read``             register file, 1, 644     20      read through the debug port while halted
+==================================  ========================  ======  ==============================================
+
+The other programs drive the clear and the self-test:
+
+=================================  ==================================================================
+program                            what it shows
+=================================  ==================================================================
+``lockstep_self_test``             the safety controller's procedure: 352 cycles of test, two cycles
+                                   later the error and every group high with no failure, then a
+                                   clear; on the build without the checker hart the failure follows
+                                   the request one cycle late
+``lockstep_test_clear``            a clear during a test is undone by the test compare of the same
+                                   edge
+``lockstep_test_short``            a 100-cycle test fails at ``e + 2``, a clear leaves the failure,
+                                   and the next full test lowers it and passes
+``lockstep_test_difference``       a difference in the middle of a test, which sets every group like
+                                   the test itself, and a clear after it
+``lockstep_core_reset_clear``      a fault, a core reset with the error set, a clear, and the same
+                                   fault in the rerun caught again at ``t + 4``
+``lockstep_system_reset``          ``rst_ni`` with the error set clears it, and the rerun stays clean
+``lockstep_clear_meets``           a clear at the edge at which a new difference sets its group: the
+                                   older DTCM group is cleared and the register-file group stays
+=================================  ==================================================================
+
+The resets without a fault are covered by the reset programs, which reach
+the first cycle after each reset with an access: ``core_reset_early`` and
+``core_reset_mid_program`` for the core reset, ``system_reset_mid_program``
+and ``system_reset_first_fetch`` for ``rst_ni``. The interrupt, tail-chain,
+``wfi`` and ECC programs (``irq_*``, ``ecc_*``, ``ecc_data``,
+``dma_itcm_wfi``) show that the synchronized interrupt lines and the
+corrected-error events reach both harts in step.
+
+Four runs of ``lockstep_regfile_checker`` show that the lockstep checks can
+fail. ``tb_catches_lockstep_group`` expects group 40 where the flip gives 80,
+and the wrong group must be reported. ``tb_catches_lockstep_late_error`` and
+``tb_catches_lockstep_early_error`` give our model a detection latency of 5
+and 3 cycles, and the error one cycle early or late against it must be
+reported. ``tb_catches_lockstep_blind_compare`` leaves every group out of our
+compare, and the error that the block raises must then be reported as one
+without a difference.
+
+Twelve programs also run on the build without the checker hart: ``alu``,
+``branch``, ``muldiv``, ``loadstore``, ``btic_loops``, ``irq_nesting``,
+``irq_wfi``, ``dma_strict``, ``debug_halt``, ``debug_step``, ``periph_lat3``
+and ``lockstep_self_test``. Each must pass the commit check against the
+model, which predicts ``mcycle``, and report the same commit and cycle
+counts as the default build.
+
+Lockstep results
+~~~~~~~~~~~~~~~~
+
+``make -j3 test-top`` on the design with the checker hart (the merge of the
+lockstep unit and the hart boundary), outside CI:
+
+==============================  ==============================================
+runs                            result
+==============================  ==============================================
+all of ``test-top``             257 passed, 0 failed, no known failure
+the 213 programs and checks     passed with the error checked low in every
+from before the checker hart    cycle; our compare found no difference in any
+                                of them
+28 lockstep programs            passed: every fault program saw its episode
+                                with the expected groups and the error at
+                                exactly ``t + 4``, and the flip into unused
+                                ``s7`` raised nothing
+12 runs without the checker     passed, with the same commit and cycle counts
+hart                            as the default build
+4 lockstep checks that must     passed (each failed as intended)
+fail
+==============================  ==============================================
+
+The fault-site file was then taken from a path outside the worktree, with
+the same content as the committed one but for one comment. After its merge,
+``lockstep_regfile_main``, ``lockstep_output_delay`` and
+``lockstep_core_reset_clear`` were run again and passed.
+
 Random programs
 ~~~~~~~~~~~~~~~
 
@@ -730,10 +930,13 @@ Running
 =========================================  ==================================================
 command                                    what it does
 =========================================  ==================================================
-``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt, PMP
-                                           and random program, the FOC step and the checks
-                                           that must fail; a line a program, then
+``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt, PMP,
+                                           lockstep and random program, the FOC step, the
+                                           programs on the build without the checker hart and
+                                           the checks that must fail; a line a program, then
                                            ``N passed, M failed``
+``make test-lockstep0``                    the programs on the build without the checker hart
+                                           alone
 ``make run-top PROGRAM=name``              one program
 ``make ipc``                               FOC run and its IPC against the 1.25 target
 ``make random-cover``                      the counts of the random programs with traffic
