@@ -24,8 +24,13 @@ int main(int argc, char** argv) {
         = match[0] ? std::strtoull(match + std::strlen("+coverage_assert_from="), nullptr, 10) : 0;
     if (assert_from > 0) context->assertOn(false);
 
+    // Switched on once, so that a later $assertoff of the testbench holds
+    bool asserts_on = assert_from == 0;
     while (!context->gotFinish()) {
-        if (assert_from > 0 && context->time() >= assert_from) context->assertOn(true);
+        if (!asserts_on && context->time() >= assert_from) {
+            context->assertOn(true);
+            asserts_on = true;
+        }
         top->eval();
         if (!top->eventsPending()) break;
         context->time(top->nextTimeSlot());

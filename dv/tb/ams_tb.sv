@@ -1073,7 +1073,8 @@ module ams_tb #(
   // Fault runs: +lockstep_fault=SITE:HART:BIT:CYCLE,... inverts one bit of a
   // flop of the main hart (0) or the checker hart (1), CYCLE written as for
   // +lockstep_clear. The bound checkers of a disturbed hart are switched off
-  // for the run, since the fault breaks their invariants on purpose. With
+  // from its first flip on, since the fault breaks their invariants on
+  // purpose. With
   // +lockstep_model_stops the commit check ends at the first fault, for a
   // fault in the main hart that the model cannot follow.
   typedef struct {
@@ -1120,12 +1121,10 @@ module ams_tb #(
         fault_plan.push_back(fault);
       end
     end
-    // A flip in the main side of the output delay line disturbs neither hart
     foreach (fault_plan[i]) begin
       if (fault_plan[i].hart != 0 && fault_plan[i].hart != 1) begin
         $fatal(1, "ams_tb: no hart %0d", fault_plan[i].hart);
       end
-      if (fault_plan[i].hart == 0 && fault_plan[i].site != "lockstep_out") $assertoff(0, dut.u_core);
     end
   end
 
@@ -1159,13 +1158,16 @@ module ams_tb #(
 
     initial begin
       #1;
-      foreach (fault_plan[i]) begin
-        void'(fault_site(fault_plan[i].site));
-        if (fault_plan[i].hart == 1 && fault_plan[i].site != "lockstep_out") begin
-          $assertoff(0, dut.gen_lockstep.u_checker_core);
-        end
-      end
+      foreach (fault_plan[i]) void'(fault_site(fault_plan[i].site));
     end
+
+    // The checkers of the disturbed hart go off just before its first flip.
+    // A flip in the main side of the output delay line disturbs neither hart.
+    function automatic void checkers_off(int hart, string site);
+      if (site == "lockstep_out") return;
+      if (hart == 0) $assertoff(0, dut.u_core);
+      else $assertoff(0, dut.gen_lockstep.u_checker_core);
+    endfunction
 
     // Flips land 2 ns after the rising edge, so that the whole cycle, as the
     // checks sample it at the falling edge, sees the flipped flop
@@ -1175,6 +1177,7 @@ module ams_tb #(
         if (!fault_plan[i].done && u_lockstep.known && u_lockstep.epoch == fault_plan[i].epoch &&
             u_lockstep.cycle == fault_plan[i].cycle) begin
           fault_plan[i].done = 1'b1;
+          checkers_off(fault_plan[i].hart, fault_plan[i].site);
           fault_flip(fault_site(fault_plan[i].site), fault_plan[i].hart, fault_plan[i].bit_index);
           $display("ams_tb: fault: bit %0d of %s in hart %0d flipped in cycle %0d (run %0d)",
                    fault_plan[i].bit_index, fault_plan[i].site, fault_plan[i].hart,
