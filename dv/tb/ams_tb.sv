@@ -1162,11 +1162,13 @@ module ams_tb #(
     end
 
     // The checkers of the disturbed hart go off just before its first flip.
-    // A flip in the main side of the output delay line disturbs neither hart.
+    // Only assert directives are switched off (control 4, every assertion
+    // type, directive 1), so the cover points keep counting. A flip in the
+    // main side of the output delay line disturbs neither hart.
     function automatic void checkers_off(int hart, string site);
       if (site == "lockstep_out") return;
-      if (hart == 0) $assertoff(0, dut.u_core);
-      else $assertoff(0, dut.gen_lockstep.u_checker_core);
+      if (hart == 0) $assertcontrol(4, 15, 1, 0, dut.u_core);
+      else $assertcontrol(4, 15, 1, 0, dut.gen_lockstep.u_checker_core);
     endfunction
 
     // Flips land 2 ns after the rising edge, so that the whole cycle, as the
