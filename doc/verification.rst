@@ -198,9 +198,11 @@ the pending BTIC fills, the BTIC entries, the interrupt controller's current
 level, and the first flop of the input delay line and of the main side of
 the output delay line. The flip lands 2 ns after the rising edge of its
 cycle, so the whole cycle sees it. The bound checkers of the disturbed hart
-are switched off with ``$assertoff`` on its scope just before its first
-flip. Verilator ignores the scope and switches every checker off, so the
-coverage runs of the fault programs have no checkers from the fault on. A flip in the main hart leaves the
+are switched off just before its first flip, with ``$assertcontrol`` on its
+scope for assert directives only, so the cover points keep counting.
+Verilator applied a scoped ``$assertoff`` to every scope in a small test, so
+the coverage runs of the fault programs may run without any checkers from
+the fault on. A flip in the main hart leaves the
 reference model behind, so such a run passes ``+lockstep_model_stops``, and
 from the fault on only the program's own end in ``tohost`` is checked. A
 flip in the output delay line makes no hart differ, so the program tells
