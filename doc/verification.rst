@@ -817,9 +817,10 @@ fail
 ==============================  ==============================================
 
 The fault-site file was then taken from a path outside the worktree, with
-the same content as the committed one but for one comment. After its merge,
-``lockstep_regfile_main``, ``lockstep_output_delay`` and
-``lockstep_core_reset_clear`` were run again and passed.
+the same content as the committed one but for one comment. After its merge
+and the move of the checkers' switch-off to the first flip, the 28 lockstep
+programs, the 4 checks and the 12 runs without the checker hart were run
+again and passed.
 
 Random programs
 ~~~~~~~~~~~~~~~
