@@ -15,6 +15,14 @@ lappend libs {*}[glob $platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
 # Macros last, because the first library sets the time unit
 lappend libs $platform/lib/NLDM/fakeram7_2048x39.lib
 
+# The whole chip with both harts takes the higher effort (SYNTH_EFFORT=high
+# from tools.mk), because at medium effort the divider's setup path in one of
+# the two identical harts came out 61.6 ps short where the other met.
+set effort medium
+if {[info exists ::env(SYNTH_EFFORT)]} {
+  set effort $::env(SYNTH_EFFORT)
+}
+
 set_thread_count $threads
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
 
@@ -34,9 +42,9 @@ read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions {*}$sources
 read_sdc $sdc
 if {$stages_dir ne ""} {
   file mkdir $stages_dir
-  synthesize -effort medium -goal speed -stages $stages_dir
+  synthesize -effort $effort -goal speed -stages $stages_dir
 } else {
-  synthesize -effort medium -goal speed
+  synthesize -effort $effort -goal speed
 }
 
 report_design_area

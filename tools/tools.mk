@@ -2,6 +2,7 @@
 SIM  := tools/sim
 ELAB := tools/elab
 SYNTH := gatesyn tools/synth.tcl
+SYNTH_CHIP := SYNTH_EFFORT=high gatesyn tools/synth.tcl
 
 # Layout: the flow scripts run the router in place of openroad
 LAYOUT_EXE := $(shell command -v laypnr)
