@@ -76,7 +76,7 @@ elab:
 # Full-size synthesis and timing estimate at the slow corner
 synth:
 	@mkdir -p $(BUILD_DIR)
-	$(SYNTH) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(shell nproc) | tee $(BUILD_DIR)/synth.log
+	$(SYNTH_CHIP) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(shell nproc) | tee $(BUILD_DIR)/synth.log
 	@grep -q "^worst slack" $(BUILD_DIR)/synth.log || { echo "synth: no timing report" >&2; exit 1; }
 
 clean:
