@@ -822,6 +822,16 @@ and the move of the checkers' switch-off to the first flip, the 28 lockstep
 programs, the 4 checks and the 12 runs without the checker hart were run
 again and passed.
 
+``make -j3 coverage`` on the same design ran 308 runs, all passing, the
+lockstep programs among them. It measured 2847 of 2847 lines (100%) and 1184
+of 1185 branches (99.9%), with 55 lines and 22 branches in
+``rtl/lockstep/``, and 744 of 746 cover points hit with the 2 exclusions,
+none missed. Every point of ``ams_lockstep_cover`` was hit: each group
+rising by a difference (the register-file group 17 times, fetch 10, DTCM 8,
+the others once), the completed self-test walk 4 times, a clear with the
+error set 6 times, and a clear at a new difference, a core reset and
+``rst_ni`` with the error set once each.
+
 Random programs
 ~~~~~~~~~~~~~~~
 
