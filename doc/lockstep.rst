@@ -209,5 +209,7 @@ passes, a walk that does not wrap, a main line of two flops and a checker
 reset of one flop. Every one failed both the testbench's model and the bound
 checker.
 
-Not run yet: the proof at small sizes, the top-level runs with both harts
-and fault injection, the gate-level run from X, and the layout of the unit.
+The unit's proofs and their simulator forms are described in *Formal
+proofs*, the top-level fault runs and self-test programs in *Verification*,
+and the unit's layout, with the gate-level run of the whole chip from X, in
+*Layout*.
