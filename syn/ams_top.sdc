@@ -79,6 +79,29 @@ foreach {ports kind} [list $chip_inputs input $chip_outputs output] {
 # the layout flow, and UNIT_BUDGETS the budget file where the flow reads a
 # copy of this one.
 set unit_default_due [expr {$clock_period * 0.5}]
+
+# Clock edge of the ports between units
+# One balanced tree feeds every unit of the chip, so the flop on the far
+# side of a port sees the edge when this unit's own flops do. The port
+# delays therefore count from the clock at one flop of this unit (the first
+# by name), which after clock tree synthesis follows the unit's own tree at
+# each corner and before it is the ideal edge. The same rule on both sides
+# keeps a path between units at one cycle. Macros are not chosen, because
+# the tree may reach their clock pins at other times than the flops. Chip
+# ports still count from clk_i, since their other side is off the chip.
+set unit_edge {}
+if {!$whole_chip && [llength [get_ports -quiet clk_i]] > 0} {
+  set flop_clock_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![string match fakeram* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend flop_clock_pins [get_full_name $pin]
+    }
+  }
+  if {[llength $flop_clock_pins] > 0} {
+    set unit_edge [list -reference_pin [get_pins [lindex [lsort $flop_clock_pins] 0]]]
+  }
+}
+
 if {!$whole_chip && ([llength $unit_inputs] > 0 || [llength $unit_outputs] > 0)} {
   if {[info exists ::env(UNIT_BUDGETS)]} {
     source $::env(UNIT_BUDGETS)
@@ -93,21 +116,22 @@ if {!$whole_chip && ([llength $unit_inputs] > 0 || [llength $unit_outputs] > 0)}
   foreach {direction name time} $unit_due($unit_name) {
     set port_due($name) $time
   }
+
   foreach port $unit_inputs {
     set name [get_full_name $port]
     if {[info exists port_due($name)]} {
-      set_input_delay -max $port_due($name) -clock core_clk $port
+      set_input_delay -max $port_due($name) -clock core_clk {*}$unit_edge $port
     }
   }
   foreach port $unit_outputs {
     set name [get_full_name $port]
     if {[info exists port_due($name)]} {
-      set_output_delay -max [expr {$clock_period - $setup_uncertainty - $port_due($name)}] -clock core_clk $port
+      set_output_delay -max [expr {$clock_period - $setup_uncertainty - $port_due($name)}] -clock core_clk {*}$unit_edge $port
     }
   }
   foreach {ports kind} [list $unit_inputs input $unit_outputs output] {
     if {[llength $ports] > 0} {
-      set_${kind}_delay -min [expr {$clock_period * $unit_share_min}] -clock core_clk $ports
+      set_${kind}_delay -min [expr {$clock_period * $unit_share_min}] -clock core_clk {*}$unit_edge $ports
     }
   }
 }
@@ -122,6 +146,6 @@ if {[llength [get_ports -quiet core_rst_ni]] > 0} {
   set_false_path -from [get_ports {rst_ni core_rst_ni}]
 } elseif {[llength [get_ports -quiet rst_ni]] > 0} {
   set unit_reset [get_ports rst_ni]
-  set_input_delay -max $unit_default_due -clock core_clk $unit_reset
-  set_input_delay -min [expr {$clock_period * $unit_share_min}] -clock core_clk $unit_reset
+  set_input_delay -max $unit_default_due -clock core_clk {*}$unit_edge $unit_reset
+  set_input_delay -min [expr {$clock_period * $unit_share_min}] -clock core_clk {*}$unit_edge $unit_reset
 }
