@@ -137,6 +137,65 @@ at the end of the cycle and each input that much earlier.
 The budget file must be made again (``make pnr-budgets``) after a change of
 the RTL that moves timing between units.
 
+Clock edge of the budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The due times count from the clock edge that the flops see, not from the
+edge at ``clk_i``. In the chip one balanced tree feeds every unit, so the
+flop on the far side of a port sees the edge at the same time as the flops
+of the unit that we lay out. Every port delay of a port between units
+(maximum and minimum, and the unit's ``rst_ni``) is therefore given with
+``-reference_pin`` at the clock pin of one of the unit's own flops, the first
+by name, for example ``cycle_q[0]`` in the back end. Macros are not chosen,
+because the tree can reach their clock pins at other times than the flops.
+
+Before clock tree synthesis the clock at that pin is ideal, so synthesis and
+placement see the same constraints as before. After it the edge of the ports
+follows the unit's own tree, at each corner, and the figure that is used is
+the insertion delay that the tree of the same layout gives that flop. It is
+not a fixed number. Both sides of a path between units count from the edge at
+their own flops, which in the chip is one edge, so the two checks still add up
+to one cycle less the setup uncertainty. A path that passes straight through
+a unit has both of its delays moved by the same amount. The clock itself is
+not changed, and no path gets an exception. Chip ports still count from
+``clk_i``, since their other side is off the chip.
+
+The reference flops and the clock arrival at them in the layouts of the
+results below are these. The two figures of a corner are the early and the
+late arrival, because the router takes the wires of the tree at their lower
+and upper coupling. The PMP check has no clock and no reference flop, and the
+reset control's only timed ports are outputs.
+
+====================  ==========================  ==============  ==============
+unit                  reference flop              WC ps           BC ps
+====================  ==========================  ==============  ==============
+``ams_fetch``         ``btic_check_addr_o[0]``    144.7 to 164.6  89.5 to 101.0
+``ams_backend``       ``cycle_q[0]``              151.7 to 172.4  94.7 to 107.6
+``ams_irq``           ``chain_q``                 90.3 to 99.1    50.7 to 55.0
+``ams_itcm``          ``u_capture.capture_q[0]``  207.6 to 218.6  116.3 to 121.8
+``ams_dtcm``          ``u_capture.capture_q[0]``  134.6 to 151.7  79.5 to 89.6
+``ams_axi_slave``     ``dtcm_ecc_q[0]``           73.0 to 84.9    44.1 to 50.9
+``ams_axi_master``    ``aw_done_q``               61.2 to 66.9    33.2 to 35.7
+``ams_reset_ctrl``    ``hart_rst_n_q``            24.1            12.7
+``ams_slot_counter``  ``count_q[0]``              24.6 to 27.0    13.0 to 14.0
+``ams_lockstep``      ``u_compare.error_q``       129.2 to 146.1  79.4 to 89.4
+====================  ==========================  ==============  ==============
+
+We first tried one network latency on ``core_clk`` (60 ps in the trial of
+the master port), but a fixed figure cannot follow both corners. At the
+fast corner the tree takes a little over half of its time at the slow corner
+(35 ps against 62 ps to the master port's latest flop in the first layouts),
+so a figure that is right at one corner would move the other corner's ports
+by tens of picoseconds, and by over 250 ps in the ITCM of the first layouts.
+
+The router times the reference flop's clock late at the launch and early at
+the capture, and it gives no credit for the common part of the two clock
+paths, since the path starts and ends at ports. A path from an input straight
+to an output therefore pays the spread of the table (2 to 21 ps at the slow
+corner) although no flop of the unit is on it. The skew between another flop
+and the reference flop counts in full, as it would between two flops of the
+chip.
+
 Resets and macros
 ~~~~~~~~~~~~~~~~~
 
@@ -189,114 +248,133 @@ harts and the lockstep unit.
 Results
 -------
 
-The figures below were measured by ``make pnr``. The fetch unit and the back
-end were laid out on commit 5304c4d, the PMP check on commit 04c9519 and
-the other units on commit d492c74. The budget files of the three commits
-differ only in the PMP check's entries and in the reset ports, and 5304c4d
-also drops the maximum delay of a bit with no timed path. None of the
-failing paths of the units laid out on d492c74 starts or ends at such a
-bit. All three hold the interrupt controller without its synchronizers, the
-back end with the register-file write ports brought out, and the lockstep
-unit. Slack is in
-picoseconds, at 2.5 ns, and includes the recovery and removal checks of the
-reset pins. Cells are standard cells after layout (tie cells and the buffers
-of timing repair included, fillers and taps left out), with their area. The
-figures before are those of the previous layouts, with 30 % budgets on both
-sides and 50 ps of hold uncertainty (commits 12e4261, 65a19a0 and 0eee598,
-at the RTL of that time), and their hold buffers were counted in the same way
-from those layouts.
+The figures below were measured by ``make pnr`` on commit cbf41fe, with the
+port delays counted from a flop of each unit. Slack is in picoseconds, at
+2.5 ns, and includes the recovery and removal checks of the reset pins. Cells
+are standard cells after layout (tie cells and the buffers of timing repair
+included, fillers and taps left out), with their area. The first layouts
+with port budgets, which counted the port delays from the edge at ``clk_i``,
+were made on commits 5304c4d (fetch unit and back end), 04c9519 (PMP check)
+and d492c74 (the other units), and their cells and hold buffers are given for
+comparison. Hold buffers are counted in the finished layout by their names
+(``hold1``, ``hold2`` and so on).
 
-====================  ============  ======  ===================  ============  ========  ======  ======  ========  =====  ===========
-unit                  cells before   cells  hold buffers before  hold buffers  area um2  macros    nets  unrouted    DRC  equivalence
-====================  ============  ======  ===================  ============  ========  ======  ======  ========  =====  ===========
-``ams_fetch``               47,383  36,463               12,417         2,235     5,120       0  36,965         0      0  proved
-``ams_backend``             45,972  38,617                7,105         1,263     5,231       0  40,376         0      0  proved
-``ams_irq``                  5,731   4,190                1,083            87       586       0   4,309         0      0  proved
-``ams_pmp``                  3,339   3,025                    0             0       325       0   3,668         0      0  proved
-``ams_itcm``                 3,824   6,847                1,085         3,834       674       8   7,689         0      0  proved
-``ams_dtcm``                 2,436   2,220                  315           493       239       4   2,717         0      0  proved
-``ams_axi_slave``            7,028   5,758                1,226            55       753       0   6,319         0      0  proved
-``ams_axi_master``           1,093     798                  222             1        97       0     914         0      0  proved
-``ams_reset_ctrl``              31      23                   12             4       3.0       0      26         0      0  proved
-``ams_slot_counter``            42      34                    7             1       4.2       0      39         0      0  proved
-``ams_lockstep``               new  21,373                  new         6,757     2,590       0  23,526         0      0  proved
-====================  ============  ======  ===================  ============  ========  ======  ======  ========  =====  ===========
+====================  ===========  ======  ==================  ============  ========  ======  ======  ========  ===  ===========
+unit                  cells first   cells  hold buffers first  hold buffers  area um2  macros    nets  unrouted  DRC  equivalence
+====================  ===========  ======  ==================  ============  ========  ======  ======  ========  ===  ===========
+``ams_fetch``              36,463  35,962               2,235         1,370     5,077       0  36,465         0    0       proved
+``ams_backend``            38,617  37,797               1,263           744     5,157       0  39,561         0    0       proved
+``ams_irq``                 4,190   4,092                  87             2       578       0   4,211         0    0       proved
+``ams_pmp``                 3,025   3,025                   0             0       325       0   3,668         0    0       proved
+``ams_itcm``                6,847   2,745               3,834             0       305       8   3,587         0    0       proved
+``ams_dtcm``                2,220   1,841                 493             0       204       4   2,338         0    0       proved
+``ams_axi_slave``           5,758   5,763                  55            62       753       0   6,324         0    0       proved
+``ams_axi_master``            798     800                   1             5        97       0     916         0    0       proved
+``ams_reset_ctrl``             23      23                   4             4       3.0       0      26         0    0       proved
+``ams_slot_counter``           34      34                   1             1       4.2       0      39         0    0       proved
+``ams_lockstep``           21,373  16,796               6,757         2,185     2,245       0  18,949         0    0       proved
+====================  ===========  ======  ==================  ============  ========  ======  ======  ========  ===  ===========
 
-====================  ==========  =========  ==========  =========
-unit                    WC setup    WC hold    BC setup    BC hold
-====================  ==========  =========  ==========  =========
-``ams_fetch``             -161.4      +53.6       -25.1      +19.3
-``ams_backend``           -159.2      +44.1      -127.5      +19.6
-``ams_irq``                +11.1      +31.2      +125.8      +21.0
-``ams_pmp``                -31.3     +271.4       +54.9     +188.3
-``ams_itcm``              -619.2     -135.6      -192.4      -70.5
-``ams_dtcm``               -22.6      +62.1       +62.4      +25.6
-``ams_axi_slave``          -20.7      +44.8       +11.5      +20.8
-``ams_axi_master``          -3.7      +62.1       +57.6      +25.5
-``ams_reset_ctrl``         +95.5      +74.8      +196.5      +24.0
-``ams_slot_counter``        -7.1      +68.2       +24.1      +24.9
-``ams_lockstep``           -58.5      -45.9       +63.2       -2.8
-====================  ==========  =========  ==========  =========
+====================  ========  =======  ========  =======
+unit                  WC setup  WC hold  BC setup  BC hold
+====================  ========  =======  ========  =======
+``ams_fetch``            -62.1    +65.3     +70.4    +20.0
+``ams_backend``         -206.2    +52.7    -154.0    +19.6
+``ams_irq``              +79.8    +69.9    +148.1    +21.2
+``ams_pmp``              -31.3   +271.4     +54.9   +188.3
+``ams_itcm``             -21.0    +77.4     +22.5    +24.8
+``ams_dtcm``              -3.0    +74.2     +75.7    +23.4
+``ams_axi_slave``        -37.0    +47.5      +3.0    +20.6
+``ams_axi_master``       +28.0    +55.5     +59.8    +25.3
+``ams_reset_ctrl``      +122.1    +74.8    +210.2    +24.0
+``ams_slot_counter``      -9.5    +76.5     +23.1    +24.9
+``ams_lockstep``         +74.3    +57.9    +111.7    +17.6
+====================  ========  =======  ========  =======
 
 Every net of every unit is routed, the router leaves no DRC violation, and
-every routed netlist is proved equal to its RTL. Only ``ams_irq`` and
-``ams_reset_ctrl`` meet setup and hold at both corners. The misses below are
-open, each with the worst path of the check that fails:
+every routed netlist is proved equal to its RTL. Four units meet setup and
+hold at both corners: the interrupt controller, the master port, the reset
+control and the lockstep unit. Hold is met in every unit at both corners,
+and the hold buffers fell from 14,730 to 4,373 over the eleven units. The
+other units miss setup at the slow corner only, except the back end, which
+misses it at both.
 
-====================  ========  =======  =================================================
-unit                  check     slack    worst path
-====================  ========  =======  =================================================
-``ams_fetch``         WC setup   -161.4  flop ``btic_check_addr_o[0]`` to its port
-``ams_fetch``         BC setup    -25.1  the same
-``ams_backend``       WC setup   -159.2  ``irq_csr_hit_i`` to ``slot_hold_o``
-``ams_backend``       BC setup   -127.5  the same
-``ams_pmp``           WC setup    -31.3  ``cfg_i[121]`` to ``allow_o``
-``ams_itcm``          WC setup   -619.2  even bank's ``read_row_q`` to ``even_rdata_o[0]``
-``ams_itcm``          BC setup   -192.4  odd bank's macro to ``odd_rdata_o[61]``
-``ams_itcm``          WC hold    -135.6  ``slave_req_i[53]`` to a macro pin
-``ams_itcm``          BC hold     -70.5  ``data_req_i[53]`` to a macro pin
-``ams_dtcm``          WC setup    -22.6  ``read_row_q`` to ``rdata_o[61]``
-``ams_axi_slave``     WC setup    -20.7  ``itcm_gnt_i`` to ``itcm_write_done_o``
-``ams_axi_master``    WC setup     -3.7  ``state_q[0]`` to ``rsp_o[8]``
-``ams_slot_counter``  WC setup     -7.1  ``hold_i`` to ``slot_o``
-``ams_lockstep``      WC setup    -58.5  input line's second flop to ``checker_in_o[7]``
-``ams_lockstep``      WC hold     -45.9  ``main_out_i[196]`` to its first flop
-``ams_lockstep``      BC hold      -2.8  input line's first flop to its second
-====================  ========  =======  =================================================
+Hold repair
+~~~~~~~~~~~
 
-Every setup miss is on a path that enters or leaves the unit, where the
-budgets leave less time than the 30 % did. Most of them leave the unit from
-a flop or a macro, and there the clock tree costs the unit its own latency,
-because the port delays count from the clock edge at ``clk_i`` while the
-flops see the edge after the tree. The launching flops of these misses see
-it 59 ps (master port) to 598 ps (ITCM) late, which is about as much as the
-miss or more. In the whole chip the tree delays both ends alike. The next
-step is a network latency on ``core_clk`` (``set_clock_latency``) near the
-units' own, so that the port delays follow the tree, together with a minimum
-input delay that counts from the same edge. A trial layout of the master port
-with a network latency of 60 ps on ``core_clk``, near its own 59 ps, met
-setup by 16.8 ps (WC) and 59.9 ps (BC) and hold by 64.3 ps (WC) and 25.2 ps
-(BC). That setting is not in the constraints yet.
+In the first layouts hold repair stopped in the ITCM and the lockstep unit
+at its cap on buffers, a fifth of the unit's cells, which the flow scripts
+leave at the resizer's default. It needed that many because the minimum delay
+of every input (5 % of the period) counted from the ideal edge, while the
+flops and macro pins behind the inputs saw the clock 126 to 603 ps later after
+the tree, so each such path had to be padded by hundreds of picoseconds. The
+cap was reached at 1,750 buffers in the ITCM and 3,070 in the lockstep unit.
+Now that the inputs count from a flop of the unit, those paths need no
+padding, and hold repair finishes under the cap in every unit. The ITCM
+needs no hold buffer at all, and the lockstep unit needs 2,185.
+``HOLD_SLACK_MARGIN`` and the hold uncertainty are unchanged, and no variable
+of the flow scripts had to be changed.
 
-The rest are paths that only pass through the unit (the back end from the
-interrupt controller's CSR hit to the slot hold, the slot counter's hold, the
-slave port's grant to its write notice) or the PMP check, which is left
-only 137.8 ps from ``cfg_i`` to ``allow_o`` at its tightest place, because a
-configuration flop is read by every place and its worst path is not the one
-through this check. The hold misses of the ITCM and the lockstep unit are
-inputs wired straight to flops or macro pins, where hold repair stopped at
-its limit of buffers. No RTL change has been tried on any of these paths.
+Open misses
+~~~~~~~~~~~
 
-Hold buffers fell from 23,472 to 7,973 over the ten units that were laid
-out before, and the lockstep unit adds 6,757. With 20 ps of hold
-uncertainty the fetch unit and the back end now stay under 40,000 cells after
-layout. Only the TCMs need more hold buffers than before.
+The misses below are open. Each is listed with the worst path of the check
+that fails, and with the slack of the same check in the first layouts with
+port budgets.
+
+====================  ========  =======  ======  ====================================================
+unit                  check       slack   first  worst path
+====================  ========  =======  ======  ====================================================
+``ams_fetch``         WC setup    -62.1  -161.4  ``id_issue_cnt_i[1]`` to the fetch queue's ``entry_q``
+``ams_backend``       WC setup   -206.2  -159.2  ``irq_csr_hit_i`` to ``slot_hold_o``
+``ams_backend``       BC setup   -154.0  -127.5  the same
+``ams_pmp``           WC setup    -31.3   -31.3  ``cfg_i[121]`` to ``allow_o``
+``ams_itcm``          WC setup    -21.0  -619.2  ``fetch_req_i[26]`` to ``slave_gnt_o``
+``ams_dtcm``          WC setup     -3.0   -22.6  ``data_req_i[78]`` to ``snoop_o[78]``
+``ams_axi_slave``     WC setup    -37.0   -20.7  ``itcm_gnt_i`` to ``itcm_write_done_o``
+``ams_slot_counter``  WC setup     -9.5    -7.1  ``hold_i`` to ``slot_o``
+====================  ========  =======  ======  ====================================================
+
+The first layouts with port budgets gave these figures for the same units:
+
+====================  ========  =======  ========  =======
+unit                  WC setup  WC hold  BC setup  BC hold
+====================  ========  =======  ========  =======
+``ams_fetch``           -161.4    +53.6     -25.1    +19.3
+``ams_backend``         -159.2    +44.1    -127.5    +19.6
+``ams_pmp``              -31.3   +271.4     +54.9   +188.3
+``ams_itcm``            -619.2   -135.6    -192.4    -70.5
+``ams_dtcm``             -22.6    +62.1     +62.4    +25.6
+``ams_axi_slave``        -20.7    +44.8     +11.5    +20.8
+``ams_slot_counter``      -7.1    +68.2     +24.1    +24.9
+====================  ========  =======  ========  =======
+
+Most open misses are paths that pass straight through the unit, from an
+input to an output with a few gates between. Such a path gets the window
+between two due times that the budget file takes from two different worst
+paths of the whole chip, so the window can be narrower than the gates and
+the two port buffers of the layout, or even negative. In the back end, for
+example, ``irq_csr_hit_i`` is due at 763.7 ps and ``slot_hold_o`` at
+665.7 ps, so no layout can meet that path. The pass-through paths also pay
+the early and late spread of the reference flop's clock (see above), which is
+part of why the slot counter, the slave port and the back end came out worse
+than in the first layouts. The other misses enter a unit late and end at a
+flop: the fetch unit's ``id_issue_cnt_i``, which is due at 1,893.7 ps and
+has about 600 ps of logic behind it in the fetch queue, and in the back end
+``itcm_snoop_i[78]`` into the load-store unit's ``mem_held_word_q``
+(-38.9 ps at the slow corner). The PMP check has no clock, so the new rule
+does not touch it, and its layout is the same as before.
+
+We found no small change of the RTL that shortens these paths without adding
+a cycle, so the RTL is unchanged. The next step for the budgets is a window
+rule for the paths through a unit, such as the PMP check already has, which
+the budget script does not yet apply to units with a clock.
 
 Whole chip
 ~~~~~~~~~~
 
 The whole chip's synthesis (``make synth``, the same as the one inside
-``make pnr``) meets 2.5 ns at the slow corner. With one hart (commit 3865156,
+``make pnr``) met 2.5 ns at the slow corner up to commit 451ac43. With one hart (commit 3865156,
 before the lockstep unit was wired in) it has 90,284 cells, an area of
 53,181 um2 and 198.7 ps to spare, as before, with its worst path from the
 BTIC's fill count to the data register of the ITCM's scrubber. With both
@@ -304,6 +382,16 @@ harts and the lockstep unit (commit 451ac43, ``LOCKSTEP`` at 1, in
 ``make pnr-gates``) it has
 180,074 cells, an area of 66,313 um2 and 88.4 ps to spare. Its worst path
 runs in the checker hart's fetch queue, from the head pointer to the entries.
+
+In the run of ``make pnr`` on commit cbf41fe the whole chip has 173,813
+cells and an area of 65,540 um2, and misses 2.5 ns by 61.6 ps at the slow
+corner. Its worst path runs in the checker hart's divider, from the execute
+stage's ``ex_q`` to ``divisor_triple_q``. The same synthesis with the
+constraints of commit 490fea8, from before the port delays counted from a
+flop, gives the same area and slack, because the whole chip has no ports
+between units. The RTL has changed since 451ac43, and the miss is open.
+The gate-level run of this netlist passes, with ``tohost`` written in cycle
+7959.
 
 The gate-level run of the netlist of 451ac43 passes: ``muldiv.S`` writes 1 to
 ``tohost`` in cycle 7959, no control output is ever unknown, and
