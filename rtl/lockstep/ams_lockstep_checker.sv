@@ -180,8 +180,9 @@ module ams_lockstep_checker
   ))
   else $error("checker hart reset is not the hart reset two cycles late");
 
-  // Reset values
-  assert property (@(posedge clk_i) !rst_ni |-> !error_o && groups_o == '0 && !test_fail_o)
+  // Reset values, sampled at the falling edge: a simulation that starts in
+  // reset sees no reset edge, so the flops clear only at the first rising one
+  assert property (@(negedge clk_i) !rst_ni |-> !error_o && groups_o == '0 && !test_fail_o)
   else $error("lockstep flags set during rst_ni");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
