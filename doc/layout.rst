@@ -373,25 +373,21 @@ the budget script does not yet apply to units with a clock.
 Whole chip
 ~~~~~~~~~~
 
-The whole chip's synthesis (``make synth``, the same as the one inside
-``make pnr``) met 2.5 ns at the slow corner up to commit 451ac43. With one hart (commit 3865156,
-before the lockstep unit was wired in) it has 90,284 cells, an area of
-53,181 um2 and 198.7 ps to spare, as before, with its worst path from the
-BTIC's fill count to the data register of the ITCM's scrubber. With both
-harts and the lockstep unit (commit 451ac43, ``LOCKSTEP`` at 1, in
-``make pnr-gates``) it has
-180,074 cells, an area of 66,313 um2 and 88.4 ps to spare. Its worst path
-runs in the checker hart's fetch queue, from the head pointer to the entries.
-
-In the run of ``make pnr`` on commit cbf41fe the whole chip has 173,813
-cells and an area of 65,540 um2, and misses 2.5 ns by 61.6 ps at the slow
-corner. Its worst path runs in the checker hart's divider, from the execute
-stage's ``ex_q`` to ``divisor_triple_q``. The same synthesis with the
-constraints of commit 490fea8, from before the port delays counted from a
-flop, gives the same area and slack, because the whole chip has no ports
-between units. The RTL has changed since 451ac43, and the miss is open.
-The gate-level run of this netlist passes, with ``tohost`` written in cycle
-7959.
+The whole chip's synthesis (``make synth``) runs at the synthesis tool's
+high effort, while the units and the netlist of the gate-level run in
+``make pnr`` are synthesized at medium effort. With one hart (commit 3865156,
+medium effort, before the lockstep unit was wired in) it has 90,284 cells, an
+area of 53,181 um2 and 198.7 ps to spare, with its worst path from the BTIC's
+fill count to the data register of the ITCM's scrubber. With both harts and
+the lockstep unit at medium effort it met 2.5 ns by 88.4 ps on commit 451ac43
+(180,074 cells), and missed it by 61.6 ps on commit cbf41fe (173,813 cells),
+in the checker hart's divider, from the execute stage's ``ex_q`` to
+``divisor_triple_q``. The same path in the main hart met, so the two
+identical harts came out of synthesis differently. At high effort
+(``make synth`` on commit 731960d) the whole chip has 173,500 cells, an area
+of 65,772 um2 and 117.6 ps to spare, and its worst path ends in the checker
+hart's ``ex_q``. The gate-level run of the medium-effort netlist of cbf41fe
+passes, with ``tohost`` written in cycle 7959.
 
 The gate-level run of the netlist of 451ac43 passes: ``muldiv.S`` writes 1 to
 ``tohost`` in cycle 7959, no control output is ever unknown, and
