@@ -467,7 +467,9 @@ across the addition.
      - high
      - ``lockstep_clear_i`` clears the error and the groups, and a core reset
        brings the harts back in step.
-     - to be named when the tests exist
+     - ``lockstep_core_reset_clear.S`` (fault, core reset, clear, second fault
+       detected at t + 4), ``lockstep_clear_meets.S``, and the
+       ``clear`` properties of ``make formal-lockstep-detect``
    * - LS-2
      - Test compares did not set the error, so a stuck error flop or a stuck
        test mask passed the self-test. A stuck walker passed after one bit a
@@ -477,7 +479,10 @@ across the addition.
      - Test compares set the groups and the error, and the test fails when
        the walk does not complete. With ``LOCKSTEP`` at 0,
        ``lockstep_test_fail_o`` follows ``lockstep_test_i``.
-     - to be named when the tests exist
+     - ``lockstep_self_test.S`` (every group, the error, no failure, then a
+       clear), its run on the build without the checker hart
+       (``make test-lockstep0``), ``lockstep_test_short.S``, and
+       ``make formal-lockstep-selftest``
    * - LS-3
      - The synchronized interrupt lines and the corrected-ECC events went
        straight to the checker hart, which then took every interrupt two of
@@ -487,14 +492,19 @@ across the addition.
      - Every input of ``ams_core`` passes the delay line, built from one
        packed struct. The synchronizers sit in ``ams_top`` ahead of the
        split.
-     - to be named when the tests exist
+     - every top-level program with ``lockstep_error_o`` checked low in
+       every cycle, the interrupt, tail-chain, ``wfi`` and ECC programs
+       among them (``irq_chain.S``, ``irq_wfi.S``, ``ecc_data.S``),
+       and ``lockstep_input_delay.S``
    * - LS-4
      - The commit trace group was a simulation model with no hardware, so
        fault runs measured a compare that silicon lacks.
      - medium
      - The trace is not compared. The two register-file write ports are
        brought out of ``ams_core`` and compared instead.
-     - to be named when the tests exist
+     - ``lockstep_regfile_overwritten.S`` (a flipped register that is later
+       written, caught at the write port at t + 4), ``lockstep_regfile_main.S``
+       and ``lockstep_regfile_checker.S``
    * - LS-5
      - Payloads without their valid (RAM outputs after a write, idle request
        fields) are undefined, and unknown in a run from X, so the sticky
@@ -503,4 +513,7 @@ across the addition.
      - Valid and handshake bits are always compared, payloads only under the
        main hart's registered valid. No reset is added to the main hart's
        datapath.
-     - to be named when the tests exist
+     - the gate-level run of ``make pnr`` (``lockstep_error_o`` known and low
+       from reset on), random initial state that differs between the harts in
+       every top-level program, and the masked payloads of
+       ``make formal-lockstep-detect``
