@@ -805,7 +805,9 @@ its own and again when IF3's room was built for each issue count, M005 moved
 within ``ams_backend`` when its stages were split into modules of their own,
 M006, M024 and M025 moved with edits above them, and M005, M011, M012, M017,
 M018, M029 and M030 moved when the interrupt synchronizers left the
-interrupt controller and the hart's ports were opened for the lockstep). A
+interrupt controller and the hart's ports were opened for the lockstep, and
+M006 and M024 moved again when the BTIC miss count of a hit flushed by a
+slave write was added to ``ams_wb_commit``). A
 row leaves the table only when its mutant does not build or its line is
 gone, and the reason is recorded here.
 
