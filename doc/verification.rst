@@ -1139,7 +1139,10 @@ with ``make ipc`` and ``make qemu-check`` run on the same design.
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           213 passed, 0 failed, no known failure. Among them are
+``make test-top``           261 passed, 0 failed, no known failure, with
+                            ``lockstep_error_o`` checked in every cycle of every
+                            run. Among them are the 30 lockstep programs, the 12
+                            runs without the checker hart and
                             the 39 random programs with traffic (34
                             ``random_traffic_N`` and 5 ``mixed_traffic_N``). A
                             soak over seeds 41 to 400 of ``--traffic`` and 1 to
@@ -1169,9 +1172,9 @@ target                      result
 ``qemu-check-random``       the first transfer that depends on a value QEMU
                             implements differently, the PMP programs other than
                             ``pmp_misaligned`` to their end
-unit tests                  all 12 pass (decoder, fetch, issue, load-store unit,
+unit tests                  all 13 pass (decoder, fetch, issue, load-store unit,
                             CSR file, multiply and divide, TCM, slave, master,
-                            interrupt controller, PMP, debug)
+                            interrupt controller, PMP, debug, lockstep unit)
 ==========================  ======================================================
 
 Every disagreement between the model and the design found this way was
