@@ -4,8 +4,10 @@ Amidships-MCU is a deterministic real-time RISC-V core complex: one in-order,
 dual-issue RV32IMC hart (Zicsr, Zifencei, M and U modes) with a 64 KiB
 instruction TCM and a 32 KiB data TCM, both protected by SECDED. There is no
 cache and no dynamic prediction, and every instruction has a fixed cost that a
-reference model predicts to the cycle. It is written in SystemVerilog for
-ASAP7 at 400 MHz.
+reference model predicts to the cycle. A second copy of the hart, the
+checker hart, runs two cycles behind it in delayed lockstep and reports any
+difference to the chip's safety controller. It is written in SystemVerilog
+for ASAP7 at 400 MHz.
 
 ```
                    irq_i     dbg_*
@@ -33,9 +35,20 @@ ASAP7 at 400 MHz.
                          s_axi_* AXI4 slave, 64-bit (DMA and boot)
 ```
 
+The lockstep sits beside the hart. The interrupt synchronizers sit ahead of
+the split, so both harts see the same synchronized lines.
+
+```
+ every hart input --+------------------------> main hart ----> outputs --+-> 3 flops --+
+  (one struct)      |                                                    |             |
+                    +-> 2 flops -> checker hart -> outputs -> 1 flop ----|-------------+-> XOR, OR per group
+                                                                         v                  -> 8 group flags
+                                                              TCMs, ports, bus                  lockstep_error_o
+```
+
 ## Features
 
-Version 1.0. Every feature below is built, wired into the top level and
+Version 1.1. Every feature below is built, wired into the top level and
 tested there by programs checked commit by commit and cycle by cycle against
 the reference model. The programs named are examples, and the test plan
 (*Test plan*, section *Release traceability*) lists them all.
@@ -55,6 +68,20 @@ the reference model. The programs named are examples, and the test plan
 | debug, core side (halt, resume, step, `ebreak`, four breakpoint comparators, register access) | `debug_halt`, `debug_step`, `debug_trigger`, `debug_ebreak`, `debug_resume_itcm` |
 | AXI4 slave with strict and slot arbitration, ITCM writes while the hart runs | `dma_boot`, `dma_slot_mode`, `dma_itcm_patch`, `dma_itcm_irq`, `dma_itcm_mret_chain` |
 | AXI4 master (one single-beat access at a time, precise bus errors) | `periph_lat9`, `periph_errors`, `periph_irq_error`, `periph_wrong_path` |
+| delayed lockstep (`LOCKSTEP`, on by default): checker hart two cycles behind the main hart, eight compared groups, sticky error and group flags with a clear, comparator self-test (`lockstep_error_o`, `lockstep_groups_o`, `lockstep_clear_i`, `lockstep_test_i`, `lockstep_test_fail_o`) | every program with the error checked low, `lockstep_self_test`, `lockstep_core_reset_clear`, `lockstep_regfile_main`, `lockstep_regfile_checker`, `lockstep_regfile_overwritten`, `lockstep_input_delay`, `lockstep_system_reset`, `lockstep_test_short`, and the `test-lockstep0` runs without the checker hart |
+
+The comparison covers the hart: fetch, BTIC, back end, CSRs, PMP, interrupt
+controller and debug. Everything the two harts share is outside it: the TCM
+arrays (each hart checks the SECDED code on its own copy of the read data),
+both TCM arbiters with their initializers and scrubbers, the slave and master
+ports, the reset control, the slot counter, the interrupt synchronizers and
+the lockstep unit itself. A fault there reaches both harts alike and is not
+flagged. A difference in a compared output in cycle `t` sets
+`lockstep_error_o` in cycle `t + 4`. With `LOCKSTEP` at 0 neither the checker
+hart nor the lockstep unit is built, and `lockstep_test_fail_o` follows
+`lockstep_test_i`, so a safety controller's start-up test fails. The
+interface page (*Interface*, section *Delayed lockstep*) gives every rule, and
+*Delayed lockstep* the design.
 
 ## Building and testing
 
@@ -62,9 +89,9 @@ Every command runs from the repository root, and outputs go to `build/`
 (`BUILD_DIR` moves them).
 
 ```
-make lint     # Verilator -Wall and slang at full and proof sizes, Verible format check
+make lint     # Verilator -Wall and slang at full and proof sizes, with and without the checker hart, Verible format check
 make test     # unit tests and top-level programs, with assertions on
-make elab     # synthesis front end: latches, loops, undriven and multiply driven nets
+make elab     # synthesis front end on both builds: latches, loops, undriven and multiply driven nets
 make synth    # synthesis of the full-size design with a timing estimate
 make pnr      # layout of every unit at both corners, equivalence, gate-level run
 make formal   # proofs at small sizes
@@ -74,8 +101,11 @@ make mutants  # each row of the mutant table against its test
 make qemu-check   # ISA, BTIC and PMP programs on the reference model and on QEMU, commit by commit
 ```
 
-CI (`.ci/run`) runs `make lint`, `make elab`, `make test`, `make mutants`,
-`make formal` and `make coverage`. The programs need Debian's
+CI (`.ci/run`) runs `make -k -j$(nproc) ci`, which builds the programs and
+then runs `make lint`, `make elab`, `make formal`, `make coverage`, `make
+test` and `make mutants` under one job server, the long proofs first. On the
+8-core developer machine that is 8 job slots. Each part leaves a stamp when it
+passes, and the run fails when any part failed or did not run. The programs need Debian's
 `gcc-riscv64-unknown-elf`. QEMU (Debian's `qemu-system-riscv`) stands in for
 Spike as the ISA reference, because Spike is not served by the package
 registries this project reaches. `make synth` and `make pnr` run outside CI,
@@ -86,61 +116,105 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
-Measured at commit 21a1a9b in a clean clone with an empty home folder by
-`.ci/run` (lint, elaboration, tests, mutants, proofs and coverage, 32
-minutes). `make ipc` and `make synth` were run on the same RTL, and `make pnr` on the RTL of each
-unit as it stands here (*Layout*, section *Results*, names the commit of each
-unit). The register header is `sw/include/ams_regs.h`.
+Measured at commit a845a32 in a clean clone with an empty home folder by
+`.ci/run` (lint, elaboration, tests, mutants, proofs and coverage, 28 min 29 s
+of wall time and 214 min of CPU time with 8 job slots on the 8-core
+developer machine). Every part passed there except the mutants, where two
+rows (M006 and M024) still pointed at lines that an edit above them had
+moved by one. They were pointed at their lines again and then killed by
+their tests, and `make mutants` was run again over the whole table. Later
+commits change documents and that table only. `make ipc` and `make synth` were run on the
+same RTL of the hart, and `make pnr` on commit cbf41fe, whose RTL differs
+only in the bound checker of the lockstep unit (*Layout*, section
+*Results*). The register header is `sw/include/ams_regs.h`.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| unit tests | all pass | all 12 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug) | the `test-*` targets of `make test` |
-| top-level runs against the reference model, every commit and its cycle | all pass | 213 of 213 pass and none is listed as a known failure, among them 39 random programs with interrupt, DMA (ITCM included while the hart runs), peripheral and debug traffic | `make test-top` |
+| unit tests | all pass | all 13 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug, lockstep unit) | the `test-*` targets of `make test` |
+| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 261 of 261 pass and none is listed as a known failure, among them 39 random programs with interrupt, DMA (ITCM included while the hart runs), peripheral and debug traffic, 30 lockstep programs (fault runs, self-tests, resets and clears) and 12 programs run again on the build without the checker hart with the same commit and cycle counts, and 11 checks that must fail and do (among them `tb_catches_valid_in_reset` and four on the lockstep compare) | `make test-top` |
 | IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`), on `btic_loops.S` and `btic_offsets.S` (hits) and on the `btic_short_fill*.S` programs | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset), `irq_dma_strict.S` and `dma_itcm_irq*.S`, one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` holds in every run, and `formal-core-entry_prove` proves it on the whole hart | `make test-top`, `make formal` |
-| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +198.7 ps (no negative path), 90,284 cells, area 53,181 µm² | `make synth` |
-| layout of the ten units at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | met by all ten, see the table below: no unrouted net, no DRC violation, 10 of 10 proved equal | `make pnr` |
-| synthesized chip in the simulator from unknown state | one program passes, every control output known from reset on | `muldiv.S` passes (`tohost` in cycle 7959), no unknown control output | `make pnr` |
-| formal proofs | all pass | 16 of 16 tasks and the 4 simulations of their checkers pass. The interrupt entry on the whole hart closes by induction at depth 9, and its cover task reaches an entry and the handler's issue from reset. Fetch ordering is bounded at 7 to 9 cycles (*Formal proofs* gives every depth) | `make formal` |
-| mutants (30 one-line faults drawn across the units) | every one killed, at most two waived | 29 killed and M005 proved equivalent (`make formal-mutant-m005`), none waived | `make mutants` |
-| line and branch coverage of the RTL | at least 90% | 100.0% of lines (2794 of 2794) and 99.9% of branches (1162 of 1163) over 280 runs, one exclusion with its reason | `make coverage` |
-| cover points of the test plan | every point hit or excluded with its reason | 733 points, 731 hit, 2 excluded with their reasons, none missed | `make coverage` |
+| lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
+| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +117.6 ps with both harts and the lockstep unit (173,500 cells, area 65,772 µm²), at high synthesis effort | `make synth` |
+| layout of the eleven units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 11 of 11 proved equal, hold met everywhere. Setup is missed in 7 units (see the table below and *Known issues*) | `make pnr` |
+| synthesized chip in the simulator from unknown state | one program passes, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` passes (`tohost` in cycle 7959), no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
+| formal proofs | all pass | 22 of 22 tasks, the 7 simulations of their checkers, and the 7 faults planted in a copy of the lockstep unit (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart closes by induction at depth 9, and the lockstep detection rules close by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
+| mutants (one-line faults drawn across the units, four of them in the lockstep unit) | every one killed, at most two waived | 33 killed and M005 proved equivalent (`make formal-mutant-m005`) over 34 rows, none waived | `make mutants` |
+| line and branch coverage of the RTL | at least 90% | 100.0% of lines (2847 of 2847) and 99.9% of branches (1184 of 1185) over 317 runs, one exclusion with its reason | `make coverage` |
+| cover points of the test plan | every point hit or excluded with its reason | 746 points, 744 hit, 2 excluded with their reasons, none missed | `make coverage` |
 
 Layout by unit (`make pnr`). Slack in ps at 2.5 ns, with the recovery and
 removal checks of the reset pins. Cells are standard cells after layout,
-hold buffers included.
+hold buffers included. The checker hart is a second instance of the same
+units and reuses their layouts.
 
-| unit | cells | area µm² | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|
-| `ams_fetch` | 47,383 | 6,002 | +131.3 | +88.5 | +570.5 | +17.7 |
-| `ams_backend` | 45,972 | 5,812 | +79.1 | +56.0 | +138.5 | +17.9 |
-| `ams_irq` | 5,731 | 751 | +581.1 | +45.1 | +772.9 | +17.6 |
-| `ams_pmp` | 3,339 | 350 | +374.6 | +337.9 | +668.4 | +269.7 |
-| `ams_itcm` (8 macros) | 3,824 | 389 | +647.4 | +56.9 | +802.7 | +20.5 |
-| `ams_dtcm` (4 macros) | 2,436 | 260 | +608.6 | +46.7 | +781.2 | +19.1 |
-| `ams_axi_slave` | 7,028 | 871 | +125.2 | +32.0 | +163.3 | +17.8 |
-| `ams_axi_master` | 1,093 | 119 | +83.9 | +40.6 | +142.3 | +19.9 |
-| `ams_reset_ctrl` | 31 | 3.7 | +1416.3 | +102.0 | +1570.8 | +20.9 |
-| `ams_slot_counter` | 42 | 4.8 | +828.7 | +38.6 | +892.0 | +21.6 |
+| unit | cells | hold buffers | area µm² | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|
+| `ams_fetch` | 35,962 | 1,370 | 5,077 | −62.1 | +65.3 | +70.4 | +20.0 |
+| `ams_backend` | 37,797 | 744 | 5,157 | −206.2 | +52.7 | −154.0 | +19.6 |
+| `ams_irq` | 4,092 | 2 | 578 | +79.8 | +69.9 | +148.1 | +21.2 |
+| `ams_pmp` | 3,025 | 0 | 325 | −31.3 | +271.4 | +54.9 | +188.3 |
+| `ams_itcm` (8 macros) | 2,745 | 0 | 305 | −21.0 | +77.4 | +22.5 | +24.8 |
+| `ams_dtcm` (4 macros) | 1,841 | 0 | 204 | −3.0 | +74.2 | +75.7 | +23.4 |
+| `ams_axi_slave` | 5,763 | 62 | 753 | −37.0 | +47.5 | +3.0 | +20.6 |
+| `ams_axi_master` | 800 | 5 | 97 | +28.0 | +55.5 | +59.8 | +25.3 |
+| `ams_reset_ctrl` | 23 | 4 | 3.0 | +122.1 | +74.8 | +210.2 | +24.0 |
+| `ams_slot_counter` | 34 | 1 | 4.2 | −9.5 | +76.5 | +23.1 | +24.9 |
+| `ams_lockstep` | 16,796 | 2,185 | 2,245 | +74.3 | +57.9 | +111.7 | +17.6 |
 
-The chip is laid out unit by unit, because at about 90,000 cells it is past
-the 40,000 that the specification allows for one layout, and the proofs'
-small sizes still leave about 74,000. A port between units is timed in each
-unit's layout against a budget of 30 % of the cycle, so a path through two
-units is timed in full by the whole chip's synthesis. Only the wiring of
+The chip is laid out unit by unit, because at about 174,000 cells it is far
+past the 40,000 that the specification allows for one layout. Every port
+between units is due at a time taken from the whole chip's timing, with the
+driving unit's output delay and the receiving unit's input delay adding up to
+one cycle, and both counted from the clock at one of the unit's own flops so
+that both sides see the same edge after the clock tree. Setup carries 50 ps
+of clock uncertainty and hold 20 ps. Hold buffers fell from 23,472 under the
+old constraints (ten units, 30 % of the cycle outside each unit on every
+port, 50 ps on hold) to 4,373 over the eleven units. Only the wiring of
 `ams_core` and `ams_top`, with a few gates there, is in no unit (*Layout*).
 
 ## Known issues
 
-- Fetch ordering is proved only to 7 to 9 cycles from reset, short of the 13
-  cycles that a BTIC miss, the commit of its fill, a hit on it and a redirect
-  after it need. Two attempts to close it by induction failed (an undecided
-  PDR run, and k-induction that needs data invariants on every stage that
-  holds halfwords), and a bounded run 13 cycles deep is out of reach. The
-  ordering across a filled entry is checked in simulation by the fetch unit
-  test's order checker, and the proof's cover task reaches the whole
-  sequence at cycle 12.
+- Setup is missed after layout in seven units under the port budgets that
+  add up to one cycle, after two attempts (budgets from the clock edge at
+  `clk_i`, then from a flop of each unit). Best slack of either attempt at the
+  slow corner: back end −159.2 ps (and −127.5 ps at the fast corner), fetch
+  −62.1 ps, PMP check −31.3 ps, ITCM −21.0 ps, slave port −20.7 ps, slot
+  counter −7.1 ps and DTCM −3.0 ps. Most are paths that pass straight
+  through a unit, whose input and output due times come from different worst
+  paths of the whole chip, so the window left inside the unit can be too
+  small or negative (the back end's `irq_csr_hit_i` to `slot_hold_o`).
+  Two are paths inside a unit's own cycle (fetch's `id_issue_cnt_i` into the
+  queue entries, the back end's `itcm_snoop_i` into its held store word). The
+  whole chip's synthesis, which times every path between units in full, meets
+  2.5 ns, and at release 1.0 every unit met the earlier budget of 30 % of the
+  cycle outside the unit on each side, which let a path between two units
+  take more than a cycle.
+  A window rule for paths through clocked units is the next step
+  (*Layout*).
+- Fetch ordering is proved only to bounded depths. From reset it holds for 7
+  to 9 cycles, short of the 13 that a BTIC miss, the commit of its fill, a
+  hit on it and a redirect after it need. From a warm BTIC start, in which
+  every valid entry holds a line as a fill would collect it, the order of the
+  offered instructions holds for 7 cycles, which reaches a hit on such an
+  entry, a miss and a redirect after the hit. That start rests on an
+  assumption about the entries that `ams_btic_line_checker` checks in
+  simulation but no proof shows, and it does not check the bytes a hit
+  supplies. Two attempts to close the proof by induction failed.
+- Three self-test rules of the lockstep unit (a test fails on a group without
+  a difference, only with a cause, and in the exact cycle) are proved only to
+  24 cycles in `make formal`. Two runs over one whole walk (352 and 353
+  cycles) pass but take over 4 minutes each and are run by hand
+  (*Formal proofs*).
+- A fault run that flips a bit in the main hart leaves the reference model
+  behind, so from the flip on it checks the lockstep outputs and the
+  program's own result, not every commit. The fault runs on the pipeline
+  registers, the BTIC fill and the locked entry accept the groups that the
+  testbench's own compare finds, because the bit was chosen by trial. Under
+  Verilator, switching off the disturbed hart's assertions switches off
+  every assertion, so the coverage runs of the fault programs run without
+  checkers from the flip on.
 - The interrupt entry proof on the whole hart assumes that the TCMs are ready
   and that no slot falls inside the hold of an entry, which the slot counter
   guarantees in the chip (*Formal proofs*). The debugger is free in it.
@@ -153,13 +227,6 @@ units is timed in full by the whole chip's synthesis. Only the wiring of
   store that may have read a bad word, and slave reads during a run. Scrubs
   and captures of loads, stores, data reads of ITCM and slave writes are
   compared. The unit tests of the TCMs and of the CSR file check the rest.
-- The testbench's bus model does not check that the master port keeps its
-  valid signals low while `rst_ni` is asserted, and no top-level program
-  distinguishes the cycle in which an interrupt line held through a core
-  reset reaches the controller (the first read comes in cycle 6).
-- No program has a transfer that hit the BTIC before a slave write's flush
-  and commits paired behind a peripheral access after it.
-- The layout's hold constraint carries the same 50 ps clock uncertainty as
-  setup, which costs about 19,500 hold buffers in fetch and the back end.
-  Both units are under 40,000 cells as synthesized (31,855 and 34,368) and
-  pass it after layout because of these buffers.
+- No top-level program distinguishes the cycle in which an interrupt line
+  held through a core reset reaches the controller (the first read comes in
+  cycle 6).
