@@ -5,8 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ams_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/*/ams_*_pkg.sv"
 // Address decode helpers look only at the upper address bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ams_pkg.sv" -match "*'addr'*"
-// Parameters kept for units that are not built yet
-lint_off -rule UNUSEDPARAM -file "*rtl/top/ams_core.sv" -match "*BTIC_ENTRIES*"
 // The commit trace is a simulation-visible point that the testbench reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'commit_trace'*"
 // The lockstep unit delays the hart reset through two flops as the checker
