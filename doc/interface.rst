@@ -921,6 +921,210 @@ rules. The ones seen at the ports are these:
   ``boot_addr_i``, ``dcsr.cause`` 3 and ``dcsr.prv`` M, and ``dbg_halted_o``
   is high from the next cycle.
 
+Floating point
+--------------
+
+The hart implements Zfinx, the single-precision F instructions on the integer
+registers. A float operand is the 32-bit pattern of an integer register (so
+``x0`` reads as +0.0) and a float result is written to ``rd`` like any other
+result. There is no float register file, no float load or store and no move
+between register files. Arithmetic is IEEE 754 binary32 in hardware, with no
+trap and no software assist.
+
+Instructions
+~~~~~~~~~~~~
+
+Every instruction below uses ``fmt`` 00 (single) in bits 26:25. OP-FP is
+opcode 1010011, and the four fused multiply-adds have opcodes of their own
+with ``rs3`` in bits 31:27.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - instruction
+     - encoding
+     - result
+   * - ``fadd.s``, ``fsub.s``, ``fmul.s``, ``fdiv.s``
+     - OP-FP, funct7 0000000, 0000100, 0001000, 0001100, ``rm`` in funct3
+     - ``rs1 + rs2``, ``rs1 - rs2``, ``rs1 * rs2``, ``rs1 / rs2``
+   * - ``fsqrt.s``
+     - OP-FP, funct7 0101100, ``rs2`` 0, ``rm``
+     - square root of ``rs1``
+   * - ``fsgnj.s``, ``fsgnjn.s``, ``fsgnjx.s``
+     - OP-FP, funct7 0010000, funct3 000, 001, 010
+     - ``rs1`` with the sign of ``rs2``, its complement, or the XOR of both
+       signs
+   * - ``fmin.s``, ``fmax.s``
+     - OP-FP, funct7 0010100, funct3 000, 001
+     - the smaller or larger operand
+   * - ``fle.s``, ``flt.s``, ``feq.s``
+     - OP-FP, funct7 1010000, funct3 000, 001, 010
+     - 1 or 0
+   * - ``fclass.s``
+     - OP-FP, funct7 1110000, funct3 001, ``rs2`` 0
+     - a 10-bit mask with one bit set
+   * - ``fcvt.w.s``, ``fcvt.wu.s``
+     - OP-FP, funct7 1100000, ``rs2`` 0, 1, ``rm``
+     - ``rs1`` rounded to a signed or unsigned 32-bit integer
+   * - ``fcvt.s.w``, ``fcvt.s.wu``
+     - OP-FP, funct7 1101000, ``rs2`` 0, 1, ``rm``
+     - ``rs1`` as a signed or unsigned integer, rounded to single
+   * - ``fmadd.s``, ``fmsub.s``, ``fnmsub.s``, ``fnmadd.s``
+     - opcodes 1000011, 1000111, 1001011, 1001111, ``rm``
+     - ``rs1*rs2 + rs3``, ``rs1*rs2 - rs3``, ``-(rs1*rs2) + rs3``,
+       ``-(rs1*rs2) - rs3``, rounded once
+
+The ``rm`` field selects the rounding mode: 000 to nearest with ties to even
+(RNE), 001 toward zero (RTZ), 010 down (RDN), 011 up (RUP), 100 to nearest
+with ties away from zero (RMM), and 111 the mode in ``frm`` (dynamic).
+
+These encodings are illegal instructions (``mcause`` 2, ``mtval`` the
+instruction bits, 16-bit forms zero-extended):
+
+* every encoding with opcode LOAD-FP (0000111) or STORE-FP (0100111), which
+  holds ``flw`` and ``fsw``;
+* ``fmv.x.w`` (funct7 1110000, funct3 000, ``rs2`` 0) and ``fmv.w.x``
+  (funct7 1111000, funct3 000, ``rs2`` 0), which Zfinx removes;
+* the compressed float loads and stores ``c.flw``, ``c.fsw``, ``c.flwsp``,
+  ``c.fswsp`` (funct3 011 and 111 of quadrants 0 and 2) and their double
+  forms (funct3 001 and 101 of quadrants 0 and 2);
+* ``fmt`` other than 00 in OP-FP and in the four fused multiply-adds;
+* ``rm`` 101 or 110 in an instruction that has an ``rm`` field;
+* ``rm`` 111 while ``frm`` holds 101, 110 or 111, with ``frm`` as every older
+  instruction has left it;
+* the funct3 values that the table does not list for ``fsgnj``, ``fmin``,
+  ``fmax``, the compares and ``fclass``, ``fsqrt.s`` with ``rs2`` other than
+  0, ``fcvt`` with ``rs2`` other than 0 or 1, and every other funct7.
+
+An illegal float instruction takes its place in the exception order of
+*Timing* like any other illegal instruction.
+
+Arithmetic
+~~~~~~~~~~
+
+Results follow IEEE 754-2019 for binary32, with the choices that the RISC-V
+ISA manual makes where the standard leaves one open:
+
+* Subnormal inputs and results are kept at full precision. Nothing is
+  flushed to zero.
+* Tininess is detected after rounding. Underflow (UF) is raised when a
+  result is tiny and inexact, so an exact subnormal result raises nothing.
+* On overflow the result is infinity in RNE and RMM, and in RUP for a
+  positive and RDN for a negative result. Otherwise it is the largest finite
+  number with the result's sign. OF and NX are raised.
+* Every NaN that an arithmetic instruction, ``fmin.s`` or ``fmax.s``
+  returns is the canonical NaN 0x7FC00000. No payload is carried through.
+* The three sign-injection instructions copy ``rs1`` apart from the sign bit
+  whatever it holds, so a NaN keeps its payload and its quiet bit, and they
+  raise no flag. ``fsgnjn.s a0, a1, a1`` with ``a1`` = 0x7FC01234 gives
+  0xFFC01234 and leaves ``fflags`` alone.
+* A sum of exactly zero from operands of opposite sign is +0, except in RDN,
+  where it is -0. The fused multiply-adds apply this rule to the exact
+  product and the addend, after their negations. ``fmul.s`` has no addend, so
+  the sign of a zero product is the XOR of the operand signs in every mode.
+  The square root of -0 is -0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - flag
+     - raised by
+   * - NV
+     - a signaling NaN operand of an arithmetic instruction, a conversion to
+       integer, ``fmin.s``, ``fmax.s`` or ``feq.s``; any NaN operand of
+       ``flt.s`` and ``fle.s``; the difference of two infinities of the same
+       sign in an add, a subtract or a fused multiply-add; zero times
+       infinity in ``fmul.s`` and in a fused multiply-add (also when ``rs3``
+       is a quiet NaN); 0/0 and infinity/infinity; the square root of a
+       number below -0; a conversion to integer of a NaN or of a value that
+       rounds outside the integer range
+   * - DZ
+     - a finite nonzero number divided by zero, which gives an infinity with
+       the XOR of the signs
+   * - OF
+     - a rounded result above the largest finite number
+   * - UF
+     - a tiny and inexact result
+   * - NX
+     - a rounded result that differs from the exact one, and every overflow,
+       but never a conversion to integer that raises NV
+
+``fmin.s`` and ``fmax.s`` order -0 below +0. With one NaN operand they
+return the other operand, and with two NaNs the canonical NaN. They raise NV
+only for a signaling NaN. ``feq.s`` returns 1 for equal operands (+0 equals
+-0) and 0 when either is a NaN. ``flt.s`` and ``fle.s`` return 0 when either
+operand is a NaN. ``fclass.s`` sets exactly one bit of ``rd``.
+
+==========  ===========================
+bit         ``rs1`` is
+==========  ===========================
+0           -infinity
+1           a negative normal number
+2           a negative subnormal number
+3           -0
+4           +0
+5           a positive subnormal number
+6           a positive normal number
+7           +infinity
+8           a signaling NaN
+9           a quiet NaN
+==========  ===========================
+
+The conversions to integer round by ``rm``. A NaN, or a value that rounds
+outside the range, gives the saturated result below and raises NV alone.
+``fcvt.wu.s`` of a negative value that rounds to 0 (-0.3 in RTZ) gives 0 with
+NX only. The conversions from integer are exact or rounded by ``rm`` with NX.
+
+=================================================  ==============  ==============
+``rs1``                                            ``fcvt.w.s``    ``fcvt.wu.s``
+=================================================  ==============  ==============
+rounds below the range, or -infinity               0x80000000      0
+rounds above the range, or +infinity               0x7FFFFFFF      0xFFFFFFFF
+NaN of either kind and sign                        0x7FFFFFFF      0xFFFFFFFF
+=================================================  ==============  ==============
+
+Float CSRs
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 60 18
+
+   * - CSR
+     - number
+     - fields and behaviour
+     - reset
+   * - ``fflags``
+     - 0x001
+     - accrued flags: NV (bit 4), DZ (3), OF (2), UF (1), NX (0). A float
+       instruction ORs its flags in when it commits.
+     - 0
+   * - ``frm``
+     - 0x002
+     - rounding mode of the dynamic ``rm`` (bits 2:0). Every 3-bit value can
+       be written, and 101 to 111 make dynamic-mode instructions illegal.
+     - 0
+   * - ``fcsr``
+     - 0x003
+     - ``frm`` in bits 7:5 and ``fflags`` in bits 4:0, the same state
+     - 0
+
+The three are user CSRs, readable and writable in U-mode and M-mode and by
+the debug register access port by their numbers. Bits above the fields read 0
+and ignore writes. Both resets clear them. ``mstatus.FS`` (bits 14:13) and
+``mstatus.SD`` (bit 31) read 0 and ignore writes, as the Zfinx chapter of the
+ISA manual requires, so no float instruction or ``fcsr`` access ever traps on
+them, and ``misa`` keeps F, D and Q clear.
+
+A float instruction that commits in WB cycle ``w`` has its flags in
+``fflags`` from ``w+1``. A float instruction that is flushed (by a trap, an
+interrupt, a debug entry, a WB redirect or an EX redirect of an older
+instruction) writes neither ``rd`` nor a flag. The issue rule of *Timing*,
+section *Float instructions*, makes a dynamic-mode instruction see every older
+write of ``frm`` or ``fcsr``.
+
 Requests that meet
 ------------------
 

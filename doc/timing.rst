@@ -17,8 +17,8 @@ inhibits it.
 
 An instruction that *issues* in cycle ``c`` is in EX in ``c+1``, in MEM in
 ``c+2`` and in WB in ``c+3``, where it commits. Nothing below ID stalls for
-TCM code, so these offsets hold for every instruction except the divide
-(which commits in ``c+18``) and peripheral accesses (see *Peripheral
+TCM code, so these offsets hold for every instruction except the divide,
+``fdiv.s`` and ``fsqrt.s`` (which commit in ``c+18``) and peripheral accesses (see *Peripheral
 accesses*). Traps are taken in WB.
 
 Issue groups
@@ -29,7 +29,8 @@ ID looks at the two oldest instructions that the fetch unit offers, slot A
 
 * it is available and its stream has been released (see below);
 * its source registers are ready (see use latencies);
-* the cycle is not frozen and no divide is running;
+* the cycle is not frozen and no divide, ``fdiv.s`` or ``fsqrt.s`` is
+  running;
 * it is not a load or store in the cycle right after a store issued.
 
 Slot B issues together with slot A when slot A issues and also:
@@ -40,9 +41,11 @@ Slot B issues together with slot A when slot A issues and also:
   carry an instruction access fault;
 * slot A does not end its group. A predicted-taken transfer (``jal``,
   ``c.j``, ``c.jal``, backward conditional branch), a ``jalr`` (``c.jr``,
-  ``c.jalr``) and a divide or remainder end their group;
+  ``c.jalr``), a divide or remainder, ``fdiv.s`` and ``fsqrt.s`` end their
+  group;
 * the pair holds at most one load or store, at most one multiply or divide,
-  and at most one branch or jump;
+  at most one branch or jump, and at most one float instruction (a float
+  instruction counts as none of the others);
 * slot B neither reads nor writes the register that slot A writes
   (``x0`` excepted);
 * slot B's own source registers are ready and the store rule above allows it.
@@ -57,18 +60,20 @@ A result has use latency ``L`` when an instruction that reads it can issue no
 earlier than ``p + 1 + L``, where ``p`` is the producer's issue cycle. All
 operands, store data included, are read in EX.
 
-===================================================  ================
-producer                                             use latency
-===================================================  ================
-ALU, ``lui``, ``auipc``, ``jal`` and ``jalr`` link   0
-load from ITCM or DTCM                               1
-multiply (``mul``, ``mulh``, ``mulhsu``, ``mulhu``)  2
-CSR read (the old value written to ``rd``)           2
-divide and remainder                                 18, and nothing issues in ``p+1`` to ``p+18``
-===================================================  ================
+========================================================  ================
+producer                                                  use latency
+========================================================  ================
+ALU, ``lui``, ``auipc``, ``jal`` and ``jalr`` link        0
+load from ITCM or DTCM                                    1
+multiply (``mul``, ``mulh``, ``mulhsu``, ``mulhu``)       2
+CSR read (the old value written to ``rd``)                2
+divide and remainder                                      18, and nothing issues in ``p+1`` to ``p+18``
+every float instruction but ``fdiv.s`` and ``fsqrt.s``    2
+``fdiv.s`` and ``fsqrt.s``                                18, and nothing issues in ``p+1`` to ``p+18``
+========================================================  ================
 
-A divide that issues in cycle ``p`` commits in ``p+18`` and the next
-instruction issues in ``p+19`` at the earliest.
+A divide, ``fdiv.s`` or ``fsqrt.s`` that issues in cycle ``p`` commits in
+``p+18`` and the next instruction issues in ``p+19`` at the earliest.
 
 Frozen cycles
 -------------
@@ -299,6 +304,35 @@ enabled, chains straight into that handler: the ``mret`` commits in WB cycle
 ``w+7``. The source chosen is the one the controller requests in cycle ``w``.
 An ``mret`` run by a single step never chains, because interrupts stay
 disabled from the step's resume until the hart halts again.
+
+Float instructions
+------------------
+
+A float instruction goes through EX, MEM and WB like a multiply. One that
+issues in cycle ``c`` commits in ``c+3``, counting only cycles in which the
+hart moves, and in that WB cycle it writes ``rd`` and ORs its flags into
+``fflags``. ``fdiv.s`` and ``fsqrt.s`` commit in ``c+18`` and block issue
+like a divide. A slot cycle or a peripheral access that holds the hart moves
+the commit a cycle later for every cycle it holds, as it does for every other
+instruction. A float instruction that is flushed writes nothing.
+
+One rule is added for the rounding mode. A float instruction whose ``rm``
+field is 111 (dynamic) does not issue while a CSR instruction that writes
+``frm`` or ``fcsr`` is in EX, MEM or WB. After ``csrw frm, a0`` issued in
+cycle ``c``, a dynamic-mode instruction issues in ``c+4`` at the earliest,
+where it would otherwise go in ``c+1``. A static ``rm`` has no such wait.
+
+Flags need no wait in either direction. A CSR instruction issues alone, so a
+read of ``fflags`` or ``fcsr`` in WB cycle ``w`` sees the flags of every older
+float instruction, which committed before ``w``. A float instruction younger
+than a write of ``fflags`` or ``fcsr`` commits after it and ORs its flags into
+the written value.
+
+An interrupt, a trap or a debug entry treats a pipelined float instruction
+as it treats a multiply, and abandons a running ``fdiv.s`` or ``fsqrt.s`` as
+it abandons a divide: ``mepc`` (or ``dpc``) holds its address, nothing is
+written, and it runs again from the start after the return. The interrupt
+entry stays at 10 cycles.
 
 CSR instructions
 ----------------

@@ -19,6 +19,26 @@
 #define AMS_ITCM_WORDS         8192u
 #define AMS_DTCM_WORDS         4096u
 
+/* Float CSRs (Zfinx), reachable from U-mode */
+#define CSR_FFLAGS             0x001
+#define CSR_FRM                0x002
+#define CSR_FCSR               0x003
+
+#define FFLAGS_NX              (1u << 0)
+#define FFLAGS_UF              (1u << 1)
+#define FFLAGS_OF              (1u << 2)
+#define FFLAGS_DZ              (1u << 3)
+#define FFLAGS_NV              (1u << 4)
+#define FCSR_FRM_SHIFT         5u
+#define FCSR_FRM_MASK          (7u << FCSR_FRM_SHIFT)
+
+/* Rounding modes of frm and of an instruction's rm field */
+#define FRM_RNE                0u
+#define FRM_RTZ                1u
+#define FRM_RDN                2u
+#define FRM_RUP                3u
+#define FRM_RMM                4u
+
 /* Standard machine CSRs */
 #define CSR_MSTATUS            0x300
 #define CSR_MISA               0x301
