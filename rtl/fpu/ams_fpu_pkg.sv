@@ -108,4 +108,22 @@ package ams_fpu_pkg;
     return cls.signaling_nan || cls.quiet_nan;
   endfunction
 
+  // Fused multiply-add datapath. The sum window holds the aligned addend at
+  // its top 24 bits and the 48-bit product at its bottom, and one more bit
+  // carries the sign of an effective subtraction.
+  localparam int unsigned FMA_WINDOW_W = 76;
+  localparam int unsigned FMA_SUM_W = FMA_WINDOW_W + 1;
+  localparam int unsigned FMA_SHIFT_W = 7;
+  localparam int unsigned FMA_EXP_W = 11;  // signed exponent arithmetic
+
+  function automatic logic round_up(fpu_rm_e rm, logic sign, logic lsb, logic guard, logic sticky);
+    unique case (rm)
+      RM_RNE:  return guard && (sticky || lsb);
+      RM_RDN:  return sign && (guard || sticky);
+      RM_RUP:  return !sign && (guard || sticky);
+      RM_RMM:  return guard;
+      default: return 1'b0;
+    endcase
+  endfunction
+
 endpackage

@@ -14,3 +14,9 @@ lint_off -rule SYNCASYNCNET -file "*rtl/top/ams_reset_ctrl.sv" -match "*hart_rst
 // compared outputs of the main hart
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'lockstep_clear_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'main_out'*"
+// The FPU package's class helpers look at only some of their argument's fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu/ams_fpu_pkg.sv" -match "*'value'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu/ams_fpu_pkg.sv" -match "*'cls'*"
+// The leading-zero tree never reads whether its whole word is empty, since
+// the padding bit makes that impossible
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu/ams_fpu_lzc.sv" -match "*'empty'*"
