@@ -1,0 +1,2 @@
+rtl/fpu/ams_fpu_checker.sv
+rtl/fpu/ams_fpu_bind.sv
