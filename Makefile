@@ -61,6 +61,8 @@ lint-format:
 	@files=$$(find rtl -name '*.sv' | sort); \
 	  [ -n "$$files" ] || { echo "lint-format: no RTL files found" >&2; exit 1; }; \
 	  bad=0; for f in $$files; do \
+	    verible-verilog-syntax $$f >/dev/null 2>&1 || \
+	      { echo "lint-format: $$f does not parse" >&2; bad=1; }; \
 	    verible-verilog-format --flagfile=$(VERIBLE_FLAGS) --verify $$f >/dev/null 2>&1 || \
 	      { echo "lint-format: $$f is not formatted" >&2; bad=1; }; \
 	  done; [ $$bad -eq 0 ] && echo "lint-format: $$(echo $$files | wc -w) files formatted"

@@ -37,10 +37,10 @@ module ams_fpu_special
   assign any_signaling = multiplicand_class_i.signaling_nan || multiplier_class_i.signaling_nan ||
       (addend_present_i && addend_class_i.signaling_nan);
 
-  assign zero_times_infinity = (multiplicand_class_i.zero && multiplier_class_i.inf) ||
-      (multiplicand_class_i.inf && multiplier_class_i.zero);
-  assign product_infinite = multiplicand_class_i.inf || multiplier_class_i.inf;
-  assign addend_infinite = addend_present_i && addend_class_i.inf;
+  assign zero_times_infinity = (multiplicand_class_i.zero && multiplier_class_i.infinity) ||
+      (multiplicand_class_i.infinity && multiplier_class_i.zero);
+  assign product_infinite = multiplicand_class_i.infinity || multiplier_class_i.infinity;
+  assign addend_infinite = addend_present_i && addend_class_i.infinity;
   assign infinity_difference = product_infinite && addend_infinite &&
       (product_sign_i != addend_sign_i);
 
