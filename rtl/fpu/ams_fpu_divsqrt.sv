@@ -347,6 +347,8 @@ module ams_fpu_divsqrt
             triple_q <= TRIPLE_W'(1);
             exponent_q <= root_exponent;
           end else begin
+            // The divisor is held doubled, so that the dividend starts below
+            // it and every digit stays within 0 to 3
             operand_q   <= OPERAND_W'({b_unpacked.significand, 1'b0});
             remainder_q <= REMAINDER_W'(a_unpacked.significand);
             exponent_q  <= quotient_exponent;
