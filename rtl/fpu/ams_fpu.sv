@@ -83,7 +83,6 @@ module ams_fpu
   logic    valid_mem_q;
   logic    valid_wb_q;
 
-  // ---------------------------------------------------------------------------
   // EX
 
   // Op groups
@@ -366,7 +365,6 @@ module ams_fpu
     ex_mem.too_large = int_distance < 0;
   end
 
-  // ---------------------------------------------------------------------------
   // Stage registers
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,7 +389,6 @@ module ams_fpu
     end
   end
 
-  // ---------------------------------------------------------------------------
   // MEM
 
   logic [FMA_WINDOW_W-1:0] magnitude;
@@ -455,7 +452,6 @@ module ams_fpu
     end
   end
 
-  // ---------------------------------------------------------------------------
   // WB
 
   logic [31:0] rounded_result;
@@ -494,7 +490,6 @@ module ams_fpu
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Divide and square root
 
   ams_fpu_divsqrt u_divsqrt (
