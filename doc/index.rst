@@ -18,6 +18,7 @@ pages describe the units to their designers and verifiers.
    backend
    execute
    lsu_csr
+   fpu
    pmp
    irq
    debug
