@@ -1,3 +1,4 @@
+rtl/fpu/ams_fpu_pkg.sv
 rtl/pkg/ams_pkg.sv
 rtl/lib/ams_sync.sv
 rtl/lib/ams_rst_sync.sv

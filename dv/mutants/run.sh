@@ -39,7 +39,7 @@ file_list() {
 # The mutated design must still parse and elaborate, so a build error is never counted as a kill
 build_check() {
   local tree="$1" list="$2" log="$3" package=() search=() dir
-  grep -qx "rtl/pkg/ams_pkg.sv" "$tree/$list" || package=(rtl/pkg/ams_pkg.sv)
+  grep -qx "rtl/pkg/ams_pkg.sv" "$tree/$list" || package=(rtl/fpu/ams_fpu_pkg.sv rtl/pkg/ams_pkg.sv)
   for dir in "$tree"/rtl/*/; do
     search+=(-y "rtl/$(basename "$dir")")
   done

@@ -1,3 +1,4 @@
+rtl/fpu/ams_fpu_pkg.sv
 rtl/pkg/ams_pkg.sv
 rtl/fetch/ams_fetch_pkg.sv
 rtl/fetch/ams_btic.sv

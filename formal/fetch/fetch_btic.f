@@ -1,3 +1,4 @@
+rtl/fpu/ams_fpu_pkg.sv
 rtl/pkg/ams_pkg.sv
 rtl/tcm/ams_secded_pkg.sv
 formal/common/ams_secded_free.sv

@@ -1,3 +1,4 @@
+rtl/fpu/ams_fpu_pkg.sv
 rtl/pkg/ams_pkg.sv
 rtl/master/ams_master_pkg.sv
 rtl/lockstep/ams_lockstep_pkg.sv

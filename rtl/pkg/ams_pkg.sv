@@ -1,6 +1,9 @@
 // Shared definitions of the Amidships-MCU core complex
 package ams_pkg;
 
+  import ams_fpu_pkg::fpu_op_e;
+  import ams_fpu_pkg::fpu_rm_e;
+
   // Data path
   localparam int unsigned XLEN = 32;
   localparam int unsigned NUM_REGS = 32;
@@ -112,19 +115,21 @@ package ams_pkg;
   // Decoded instruction
 
   typedef enum logic [3:0] {
-    CLASS_ALU     = 4'd0,
-    CLASS_BRANCH  = 4'd1,
-    CLASS_JAL     = 4'd2,
-    CLASS_JALR    = 4'd3,
-    CLASS_LOAD    = 4'd4,
-    CLASS_STORE   = 4'd5,
-    CLASS_MUL     = 4'd6,
-    CLASS_DIV     = 4'd7,
-    CLASS_CSR     = 4'd8,
-    CLASS_SYSTEM  = 4'd9,   // ecall, ebreak, mret, wfi
-    CLASS_FENCE   = 4'd10,
-    CLASS_FENCE_I = 4'd11,
-    CLASS_ILLEGAL = 4'd12
+    CLASS_ALU      = 4'd0,
+    CLASS_BRANCH   = 4'd1,
+    CLASS_JAL      = 4'd2,
+    CLASS_JALR     = 4'd3,
+    CLASS_LOAD     = 4'd4,
+    CLASS_STORE    = 4'd5,
+    CLASS_MUL      = 4'd6,
+    CLASS_DIV      = 4'd7,
+    CLASS_CSR      = 4'd8,
+    CLASS_SYSTEM   = 4'd9,   // ecall, ebreak, mret, wfi
+    CLASS_FENCE    = 4'd10,
+    CLASS_FENCE_I  = 4'd11,
+    CLASS_ILLEGAL  = 4'd12,
+    CLASS_FPU      = 4'd13,  // pipelined float op
+    CLASS_FPU_ITER = 4'd14   // fdiv.s, fsqrt.s
   } instr_class_e;
 
   typedef enum logic [3:0] {
@@ -207,6 +212,10 @@ package ams_pkg;
     logic              csr_write;     // csrrw, or set/clear with a non-zero operand field
     logic [11:0]       csr_addr;
     sys_op_e           sys_op;
+    fpu_op_e           fpu_op;
+    fpu_rm_e           fpu_rm;        // rm field as encoded, RM_DYN included
+    logic [REG_AW-1:0] rs3;
+    logic              rs3_en;
     logic              compressed;
   } decoded_t;
 
@@ -228,6 +237,11 @@ package ams_pkg;
   localparam logic [4:0] EXC_STORE_ACCESS = 5'd7;
   localparam logic [4:0] EXC_ECALL_U = 5'd8;
   localparam logic [4:0] EXC_ECALL_M = 5'd11;
+
+  // Floating-point CSRs
+  localparam logic [11:0] CSR_FFLAGS = 12'h001;
+  localparam logic [11:0] CSR_FRM = 12'h002;
+  localparam logic [11:0] CSR_FCSR = 12'h003;
 
   // Standard machine CSRs
   localparam logic [11:0] CSR_MSTATUS = 12'h300;

@@ -1,3 +1,4 @@
+rtl/fpu/ams_fpu_pkg.sv
 rtl/pkg/ams_pkg.sv
 rtl/core/ams_rvc_expand.sv
 rtl/core/ams_decoder.sv

@@ -1,3 +1,4 @@
+rtl/fpu/ams_fpu_pkg.sv
 rtl/pkg/ams_pkg.sv
 -f rtl/core/lsucsr.f
 dv/unit/lsu/tb_csr.sv
