@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/top/ams_reset_ctrl.sv" -match "*hart_rst
 // compared outputs of the main hart
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'lockstep_clear_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ams_top.sv" -match "*'main_out'*"
+// The operand class helpers of the FPU package take whole words and classes
+// and look at some of their fields only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu/ams_fpu_pkg.sv" -match "*function variable*"
