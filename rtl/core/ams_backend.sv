@@ -2,11 +2,14 @@
 // two instructions in program order, branches and jumps to pipe 0 and memory
 // ops to pipe 1, and WB commits, takes traps, interrupts and debug halts and
 // redirects fetch. This module holds the redirect, issue and the register
-// file, and the stages sit in their own modules.
+// file, and the stages sit in their own modules. The FPU sits beside the back
+// end in the hart, and its ports here follow the multiplier's and the
+// divider's timing.
 module ams_backend
   import ams_pkg::*;
   import ams_backend_pkg::*;
   import ams_master_pkg::*;
+  import ams_fpu_pkg::*;
 #(
     parameter  int unsigned BTIC_ENTRIES = ams_pkg::BTIC_ENTRIES_DEFAULT,
     localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES)
@@ -101,11 +104,37 @@ module ams_backend
     output periph_req_t                               periph_req_o,
     input  periph_rsp_t                               periph_rsp_i = '0,
     output logic                                      periph_ack_o,
-    output logic                                      periph_stall_o
+    output logic                                      periph_stall_o,
+    // FPU: pipelined ops from EX to WB, fdiv.s and fsqrt.s like the divider
+    output logic                                      fpu_valid_ex_o,
+    output fpu_op_e                                   fpu_op_ex_o,
+    output fpu_rm_e                                   fpu_rm_ex_o,
+    output logic             [            31:0]       fpu_a_ex_o,
+    output logic             [            31:0]       fpu_b_ex_o,
+    output logic             [            31:0]       fpu_c_ex_o,
+    // Read by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                      fpu_valid_wb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [            31:0]       fpu_result_wb_i,
+    input  fpu_flags_t                                fpu_flags_wb_i,
+    output logic                                      fpu_iter_start_o,
+    output logic                                      fpu_iter_sqrt_o,
+    output fpu_rm_e                                   fpu_iter_rm_o,
+    output logic             [            31:0]       fpu_iter_a_o,
+    output logic             [            31:0]       fpu_iter_b_o,
+    output logic                                      fpu_iter_abort_o,
+    // Read by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                      fpu_iter_busy_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      fpu_iter_done_i,
+    input  logic             [            31:0]       fpu_iter_result_i,
+    input  fpu_flags_t                                fpu_iter_flags_i
 );
 
 
-  localparam int unsigned NUM_READ = 2 * ISSUE_WIDTH;
+  localparam int unsigned NUM_READ = 2 * ISSUE_WIDTH + 1;
 
   // Start, redirect and cycle count
 
@@ -210,33 +239,41 @@ module ams_backend
 
   // ID and issue
 
-  decoded_t  [ISSUE_WIDTH-1:0]             id_decoded;
-  ex_entry_t [ISSUE_WIDTH-1:0]             id_slot;
-  logic      [ISSUE_WIDTH-1:0][      31:0] id_pc;
-  logic      [ISSUE_WIDTH-1:0]             id_btic_hit;
-  logic      [   NUM_READ-1:0][REG_AW-1:0] regfile_raddr;
-  logic      [   NUM_READ-1:0][      31:0] regfile_rdata;
-  logic      [  NUM_PIPES-1:0]             regfile_we;
-  logic      [  NUM_PIPES-1:0][REG_AW-1:0] regfile_waddr;
-  logic      [  NUM_PIPES-1:0][      31:0] regfile_wdata;
-  logic      [ISSUE_WIDTH-1:0]             id_issue;
-  logic                                    slot_a_pipe1;
+  decoded_t   [ISSUE_WIDTH-1:0]             id_decoded;
+  ex_entry_t  [ISSUE_WIDTH-1:0]             id_slot;
+  logic       [ISSUE_WIDTH-1:0][      31:0] id_pc;
+  logic       [ISSUE_WIDTH-1:0]             id_btic_hit;
+  logic       [   NUM_READ-1:0][REG_AW-1:0] regfile_raddr;
+  logic       [   NUM_READ-1:0][      31:0] regfile_rdata;
+  logic       [  NUM_PIPES-1:0]             regfile_we;
+  logic       [  NUM_PIPES-1:0][REG_AW-1:0] regfile_waddr;
+  logic       [  NUM_PIPES-1:0][      31:0] regfile_wdata;
+  logic       [ISSUE_WIDTH-1:0]             id_issue;
+  logic                                     slot_a_pipe1;
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    issue_frozen;
-  logic                                    issue_released;
+  logic                                     issue_frozen;
+  logic                                     issue_released;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    div_busy;
-  logic                                    wfi_busy;
-  logic                                    wfi_wait;
-  logic                                    ex_itcm_load;
-  logic                                    ex_itcm_store;
-  logic      [ISSUE_WIDTH-1:0]             bp_match;
-  logic      [ISSUE_WIDTH-1:0]             bp_debug;
-  logic                                    debug_gpr_read;
-  logic      [     REG_AW-1:0]             debug_gpr_addr;
-  logic                                    debug_issue_hold;
-  logic                                    debug_issue_single;
+  logic                                     div_busy;
+  logic                                     wfi_busy;
+  logic                                     wfi_wait;
+  logic                                     ex_itcm_load;
+  logic                                     ex_itcm_store;
+  logic       [ISSUE_WIDTH-1:0]             bp_match;
+  logic       [ISSUE_WIDTH-1:0]             bp_debug;
+  logic                                     debug_gpr_read;
+  logic       [     REG_AW-1:0]             debug_gpr_addr;
+  logic                                     debug_issue_hold;
+  logic                                     debug_issue_single;
+  logic       [           31:0]             id_rs3_value;
+  logic       [ISSUE_WIDTH-1:0]             id_dynamic_rm;
+  logic                                     frm_write_busy;
+  logic       [      FRM_W-1:0]             csr_frm;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  fpu_flags_t                               csr_fflags;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ams_id_stage u_id_stage (
       .fetch_instr_i   (fetch_instr_i),
@@ -245,10 +282,13 @@ module ams_backend
       .bp_debug_i      (bp_debug),
       .debug_gpr_read_i(debug_gpr_read),
       .debug_gpr_addr_i(debug_gpr_addr),
+      .frm_i           (csr_frm),
       .regfile_raddr_o (regfile_raddr),
       .regfile_rdata_i (regfile_rdata),
       .decoded_o       (id_decoded),
       .slot_o          (id_slot),
+      .rs3_value_o     (id_rs3_value),
+      .dynamic_rm_o    (id_dynamic_rm),
       .pc_o            (id_pc),
       .btic_hit_o      (id_btic_hit)
   );
@@ -270,6 +310,8 @@ module ams_backend
       .irq_entry_i      (wb_redirect_irq),
       .debug_hold_i     (debug_issue_hold),
       .single_i         (debug_issue_single),
+      .dynamic_rm_i     (id_dynamic_rm),
+      .frm_write_busy_i (frm_write_busy),
       .issue_o          (id_issue),
       .slot_a_pipe1_o   (slot_a_pipe1),
       .frozen_o         (issue_frozen),
@@ -282,7 +324,9 @@ module ams_backend
   assign regfile_waddr_o = regfile_waddr;
   assign regfile_wdata_o = regfile_wdata;
 
-  ams_regfile u_regfile (
+  ams_regfile #(
+      .NUM_READ(NUM_READ)
+  ) u_regfile (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .raddr_i(regfile_raddr),
@@ -313,6 +357,8 @@ module ams_backend
   logic                              div_busy_unit;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              div_abort;
+  logic                              div_done_unit;
+  logic        [         31:0]       div_result_unit;
   logic                              div_done;
   logic        [         31:0]       div_result;
 
@@ -322,6 +368,7 @@ module ams_backend
       .freeze_i            (freeze_i),
       .id_slot_i           (id_slot),
       .id_btic_hit_i       (id_btic_hit),
+      .id_rs3_value_i      (id_rs3_value),
       .id_slot_a_pipe1_i   (slot_a_pipe1),
       .wb_redirect_i       (wb_redirect),
       .wb_view_i           (wb_view),
@@ -332,6 +379,7 @@ module ams_backend
       .pmp_cfg_i           (csr_pmp_cfg),
       .pmp_addr_i          (csr_pmp_addr),
       .div_abort_i         (div_abort),
+      .frm_i               (csr_frm),
       .ex_o                (ex_entry),
       .ex_redirect_o       (ex_redirect),
       .ex_redirect_target_o(ex_redirect_target),
@@ -346,8 +394,16 @@ module ams_backend
       .mem_pmp_fault_o     (mem_pmp_fault),
       .mul_result_o        (mul_result_wb),
       .div_busy_o          (div_busy_unit),
-      .div_done_o          (div_done),
-      .div_result_o        (div_result),
+      .div_done_o          (div_done_unit),
+      .div_result_o        (div_result_unit),
+      .fpu_valid_ex_o      (fpu_valid_ex_o),
+      .fpu_op_ex_o         (fpu_op_ex_o),
+      .fpu_rm_ex_o         (fpu_rm_ex_o),
+      .fpu_a_ex_o          (fpu_a_ex_o),
+      .fpu_b_ex_o          (fpu_b_ex_o),
+      .fpu_c_ex_o          (fpu_c_ex_o),
+      .fpu_iter_start_o    (fpu_iter_start_o),
+      .fpu_iter_sqrt_o     (fpu_iter_sqrt_o),
       .itcm_req_o          (itcm_req_o),
       .itcm_gnt_i          (itcm_gnt_i),
       .itcm_even_rdata_i   (itcm_even_rdata_i),
@@ -395,6 +451,7 @@ module ams_backend
   logic        div_wait;
   logic        div_flush;
   logic        mem_div;
+  logic        mem_fpu_iter;
   pipe_entry_t div_entry_q;
   logic        debug_enter;
 
@@ -421,6 +478,11 @@ module ams_backend
       .div_entry_i         (div_entry_q),
       .div_done_i          (div_done),
       .div_result_i        (div_result),
+      .fpu_result_i        (fpu_result_wb_i),
+      .fpu_flags_i         (fpu_flags_wb_i),
+      .fpu_iter_flags_i    (fpu_iter_flags_i),
+      .frm_o               (csr_frm),
+      .fflags_o            (csr_fflags),
       .div_wait_o          (div_wait),
       .div_flush_o         (div_flush),
       .wfi_wait_o          (wfi_wait),
@@ -507,7 +569,7 @@ module ams_backend
       if (slave_refetch || irq_take_o || debug_enter) begin
         div_entry_q.valid <= 1'b0;
       end else if (div_wait) begin
-        div_entry_q <= (wb_entry[1].valid && (wb_entry[1].dec.cls == CLASS_DIV)) ? wb_entry[1] :
+        div_entry_q <= (wb_entry[1].valid && is_iterative(wb_entry[1].dec.cls)) ? wb_entry[1] :
             wb_entry[0];
       end else if (div_done) begin
         div_entry_q.valid <= 1'b0;
@@ -515,19 +577,55 @@ module ams_backend
     end
   end
 
-  // A WB redirect drops a divide still in MEM, or one in WB behind the trap
+  // A WB redirect drops a divide still in MEM, or one in WB behind the trap.
+  // fdiv.s and fsqrt.s share the waiting register and every rule here, and
+  // both units see the abort, since only one of them can be busy.
   assign mem_div = (mem_entry[0].valid && (mem_entry[0].dec.cls == CLASS_DIV)) ||
       (mem_entry[1].valid && (mem_entry[1].dec.cls == CLASS_DIV));
-  assign div_abort = stage_en && ((wb_redirect && mem_div) || div_flush || slave_refetch
-                                  || ((irq_take_o || debug_enter) && div_entry_q.valid
-                                      && !div_done));
+  assign mem_fpu_iter = (mem_entry[0].valid && (mem_entry[0].dec.cls == CLASS_FPU_ITER)) ||
+      (mem_entry[1].valid && (mem_entry[1].dec.cls == CLASS_FPU_ITER));
+  assign div_abort = stage_en && ((wb_redirect && (mem_div || mem_fpu_iter)) || div_flush ||
+                                  slave_refetch || ((irq_take_o || debug_enter) &&
+                                  div_entry_q.valid && !div_done));
+  assign fpu_iter_abort_o = div_abort;
+  assign fpu_iter_rm_o = fpu_rm_ex_o;
+  assign fpu_iter_a_o = fpu_a_ex_o;
+  assign fpu_iter_b_o = fpu_b_ex_o;
 
-  assign div_busy = (ex_entry[0].valid && (ex_entry[0].dec.cls == CLASS_DIV)) ||
-      (ex_entry[1].valid && (ex_entry[1].dec.cls == CLASS_DIV)) ||
-      (mem_entry[0].valid && (mem_entry[0].dec.cls == CLASS_DIV)) ||
-      (mem_entry[1].valid && (mem_entry[1].dec.cls == CLASS_DIV)) ||
-      (wb_entry[0].valid && (wb_entry[0].dec.cls == CLASS_DIV)) ||
-      (wb_entry[1].valid && (wb_entry[1].dec.cls == CLASS_DIV)) || div_entry_q.valid;
+  // Result of the waiting entry
+  assign div_done = div_done_unit || fpu_iter_done_i;
+  assign div_result = (div_entry_q.dec.cls == CLASS_FPU_ITER) ? fpu_iter_result_i : div_result_unit;
+
+  // Divides, fdiv.s and fsqrt.s in flight
+  logic [NUM_PIPES-1:0] ex_iterative;
+  logic [NUM_PIPES-1:0] mem_iterative;
+  logic [NUM_PIPES-1:0] wb_iterative;
+
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : gen_iterative
+    assign ex_iterative[pipe]  = ex_entry[pipe].valid && is_iterative(ex_entry[pipe].dec.cls);
+    assign mem_iterative[pipe] = mem_entry[pipe].valid && is_iterative(mem_entry[pipe].dec.cls);
+    assign wb_iterative[pipe]  = wb_entry[pipe].valid && is_iterative(wb_entry[pipe].dec.cls);
+  end
+
+  assign div_busy = (ex_iterative != '0) || (mem_iterative != '0) || (wb_iterative != '0) ||
+      div_entry_q.valid;
+
+  // A CSR write of frm in EX, MEM or WB holds dynamic-rm float ops. CSR
+  // instructions issue alone, so they sit in pipe 0.
+  logic ex_frm_write;
+  logic mem_frm_write;
+  logic wb_frm_write;
+
+  assign ex_frm_write = ex_entry[0].valid && writes_frm(
+      ex_entry[0].dec.cls, ex_entry[0].dec.csr_write, ex_entry[0].dec.csr_addr
+  );
+  assign mem_frm_write = mem_entry[0].valid && writes_frm(
+      mem_entry[0].dec.cls, mem_entry[0].dec.csr_write, mem_entry[0].dec.csr_addr
+  );
+  assign wb_frm_write = wb_entry[0].valid && writes_frm(
+      wb_entry[0].dec.cls, wb_entry[0].dec.csr_write, wb_entry[0].dec.csr_addr
+  );
+  assign frm_write_busy = ex_frm_write || mem_frm_write || wb_frm_write;
 
   // wfi in EX, MEM or WB blocks issue
   assign wfi_busy = ((ex_entry[0].valid && (ex_entry[0].dec.cls == CLASS_SYSTEM) &&

@@ -79,6 +79,21 @@ package ams_backend_pkg;
     return (cls == CLASS_MUL) || (cls == CLASS_DIV);
   endfunction
 
+  // Float ops, pipelined or iterative
+  function automatic logic is_float(instr_class_e cls);
+    return (cls == CLASS_FPU) || (cls == CLASS_FPU_ITER);
+  endfunction
+
+  // Divides and fdiv.s or fsqrt.s: they run past WB and block issue
+  function automatic logic is_iterative(instr_class_e cls);
+    return (cls == CLASS_DIV) || (cls == CLASS_FPU_ITER);
+  endfunction
+
+  // A CSR instruction that writes frm, directly or through fcsr
+  function automatic logic writes_frm(instr_class_e cls, logic csr_write, logic [11:0] csr_addr);
+    return (cls == CLASS_CSR) && csr_write && ((csr_addr == CSR_FRM) || (csr_addr == CSR_FCSR));
+  endfunction
+
   function automatic logic is_transfer(instr_class_e cls);
     return (cls == CLASS_BRANCH) || (cls == CLASS_JAL) || (cls == CLASS_JALR);
   endfunction

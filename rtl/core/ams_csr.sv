@@ -2,11 +2,12 @@
 // A CSR instruction in WB reads through one flat address decode that also
 // yields the illegal and refetch flags in the same cycle, and its write is
 // applied at the end of that cycle together with any trap entry or mret.
-// Counters and PMP registers sit in their own submodules. The debug CSRs
+// Counters, PMP registers and the float CSRs sit in their own submodules. The debug CSRs
 // and the breakpoint comparators live in the debug unit, which says whether
 // an address exists and supplies its value, as the interrupt controller does.
 module ams_csr
   import ams_pkg::*;
+  import ams_fpu_pkg::*;
 #(
     parameter  int unsigned PmpEntries  = 16,
     parameter  int unsigned BticEntries = ams_pkg::BTIC_ENTRIES_DEFAULT,
@@ -60,6 +61,11 @@ module ams_csr
     // Counters
     input logic         [1:0] retire_cnt_i,
     input perf_events_t       events_i,
+
+    // Flags of the float ops that commit, and the float CSRs
+    input  fpu_flags_t             fflags_set_i = '0,
+    output logic       [FRM_W-1:0] frm_o,
+    output fpu_flags_t             fflags_o,
 
     // TCM side
     output logic                   arb_slot_mode_o,
@@ -147,6 +153,7 @@ module ams_csr
   logic  [             63:0]       counter_value;
   logic                            irq_range;
   logic                            debug_range;
+  logic  [             31:0]       float_rdata;
 
   always_comb begin
     mstatus_value                     = '0;
@@ -183,44 +190,45 @@ module ams_csr
     exists     = 1'b1;
 
     unique case (csr_addr_i)
-      CSR_MSTATUS:       read_value = mstatus_value;
-      CSR_MSTATUSH:      read_value = '0;
-      CSR_MISA:          read_value = MISA_VALUE;
-      CSR_MIE:           read_value[MieMeieBit] = mie_meie_q;
-      CSR_MIP:           read_value[MipMeipBit] = irq_pending_i;
-      CSR_MTVEC:         read_value = {mtvec_base_q, 2'b00};
-      CSR_MCOUNTEREN:    read_value = 32'(mcounteren_q);
-      CSR_MCOUNTINHIBIT: read_value = 32'(mcountinhibit_q);
-      CSR_MSCRATCH:      read_value = mscratch_q;
-      CSR_MEPC:          read_value = {mepc_q, 1'b0};
+      CSR_MSTATUS:                   read_value = mstatus_value;
+      CSR_MSTATUSH:                  read_value = '0;
+      CSR_MISA:                      read_value = MISA_VALUE;
+      CSR_MIE:                       read_value[MieMeieBit] = mie_meie_q;
+      CSR_MIP:                       read_value[MipMeipBit] = irq_pending_i;
+      CSR_MTVEC:                     read_value = {mtvec_base_q, 2'b00};
+      CSR_MCOUNTEREN:                read_value = 32'(mcounteren_q);
+      CSR_MCOUNTINHIBIT:             read_value = 32'(mcountinhibit_q);
+      CSR_MSCRATCH:                  read_value = mscratch_q;
+      CSR_MEPC:                      read_value = {mepc_q, 1'b0};
       CSR_MCAUSE: begin
         read_value[McauseIntBit]    = mcause_int_q;
         read_value[McauseCodeW-1:0] = mcause_code_q;
       end
-      CSR_MTVAL:         read_value = mtval_q;
-      CSR_MVENDORID:     read_value = MVENDORID_VALUE;
-      CSR_MARCHID:       read_value = MARCHID_VALUE;
-      CSR_MIMPID:        read_value = MIMPID_VALUE;
-      CSR_MHARTID:       read_value = mhartid_q;
-      CSR_MCONFIGPTR:    read_value = '0;
-      CSR_MTCMARB:       read_value[0] = tcm_arb_slot_q;
-      CSR_MBTICSEL:      read_value = 32'(mbticsel_q);
-      CSR_MBTICTAG:      read_value = btic_tag_rdata_i;
+      CSR_MTVAL:                     read_value = mtval_q;
+      CSR_MVENDORID:                 read_value = MVENDORID_VALUE;
+      CSR_MARCHID:                   read_value = MARCHID_VALUE;
+      CSR_MIMPID:                    read_value = MIMPID_VALUE;
+      CSR_MHARTID:                   read_value = mhartid_q;
+      CSR_MCONFIGPTR:                read_value = '0;
+      CSR_MTCMARB:                   read_value[0] = tcm_arb_slot_q;
+      CSR_MBTICSEL:                  read_value = 32'(mbticsel_q);
+      CSR_MBTICTAG:                  read_value = btic_tag_rdata_i;
       CSR_MITCMERR: begin
         read_value[CaptureValidBit]         = itcm_capture_i.valid;
         read_value[CaptureUncorrectableBit] = itcm_capture_i.uncorrectable;
         read_value[CaptureOverflowBit]      = itcm_capture_i.overflow;
         read_value[TCM_WORD_AW-1:0]         = itcm_capture_i.addr;
       end
-      CSR_MITCMSYN:      read_value[TCM_CHECK_W-1:0] = itcm_capture_i.syndrome;
+      CSR_MITCMSYN:                  read_value[TCM_CHECK_W-1:0] = itcm_capture_i.syndrome;
       CSR_MDTCMERR: begin
         read_value[CaptureValidBit]         = dtcm_capture_i.valid;
         read_value[CaptureUncorrectableBit] = dtcm_capture_i.uncorrectable;
         read_value[CaptureOverflowBit]      = dtcm_capture_i.overflow;
         read_value[TCM_WORD_AW-1:0]         = dtcm_capture_i.addr;
       end
-      CSR_MDTCMSYN:      read_value[TCM_CHECK_W-1:0] = dtcm_capture_i.syndrome;
-      CSR_MSLOTCNT:      read_value = 32'(slot_count_i);
+      CSR_MDTCMSYN:                  read_value[TCM_CHECK_W-1:0] = dtcm_capture_i.syndrome;
+      CSR_MSLOTCNT:                  read_value = 32'(slot_count_i);
+      CSR_FFLAGS, CSR_FRM, CSR_FCSR: read_value = float_rdata;
       default: begin
         if (csr_addr_i[11:5] == CSR_MCOUNTINHIBIT[11:5]) begin
           // mhpmevent3 to mhpmevent31; mhpmevent1 and 2 do not exist
@@ -593,6 +601,19 @@ module ams_csr
       .wdata_i  (wdata),
       .cfg_o    (pmp_cfg_o),
       .addr_o   (pmp_addr_o)
+  );
+
+  ams_csr_float u_float (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (en_i),
+      .addr_i     (csr_addr_i),
+      .we_i       (csr_we),
+      .wdata_i    (wdata[FRM_W+FFLAGS_W-1:0]),
+      .flags_set_i(fflags_set_i),
+      .rdata_o    (float_rdata),
+      .frm_o      (frm_o),
+      .fflags_o   (fflags_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -2,16 +2,19 @@
 // registers. Operands are bypassed from MEM, from WB and from last cycle's
 // write-back, pipe 0 resolves branches and jalr, and pipe 1 starts loads and
 // stores in the load-store unit, whose PMP check answers in MEM. The
-// multiplier and divider take their operands from the pipe they issued in.
+// multiplier, the divider and the FPU take their operands from the pipe they
+// issued in. The FPU sits outside the back end, so EX only drives its inputs.
 module ams_ex_stage
   import ams_pkg::*;
   import ams_backend_pkg::*;
+  import ams_fpu_pkg::*;
 (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          freeze_i,
     input  ex_entry_t       [ISSUE_WIDTH-1:0]             id_slot_i,
     input  logic            [ISSUE_WIDTH-1:0]             id_btic_hit_i,
+    input  logic            [           31:0]             id_rs3_value_i,
     input  logic                                          id_slot_a_pipe1_i,
     input  logic                                          wb_redirect_i,
     input  pipe_entry_t     [  NUM_PIPES-1:0]             wb_view_i,
@@ -22,6 +25,7 @@ module ams_ex_stage
     input  logic            [           15:0][       7:0] pmp_cfg_i,
     input  logic            [           15:0][      31:0] pmp_addr_i,
     input  logic                                          div_abort_i,
+    input  logic            [      FRM_W-1:0]             frm_i,
     output ex_entry_t       [  NUM_PIPES-1:0]             ex_o,
     output logic                                          ex_redirect_o,
     output logic            [           31:0]             ex_redirect_target_o,
@@ -38,6 +42,15 @@ module ams_ex_stage
     output logic                                          div_busy_o,
     output logic                                          div_done_o,
     output logic            [           31:0]             div_result_o,
+    // FPU, pipelined ops and fdiv.s or fsqrt.s
+    output logic                                          fpu_valid_ex_o,
+    output fpu_op_e                                       fpu_op_ex_o,
+    output fpu_rm_e                                       fpu_rm_ex_o,
+    output logic            [           31:0]             fpu_a_ex_o,
+    output logic            [           31:0]             fpu_b_ex_o,
+    output logic            [           31:0]             fpu_c_ex_o,
+    output logic                                          fpu_iter_start_o,
+    output logic                                          fpu_iter_sqrt_o,
     output tcm_req_t                                      itcm_req_o,
     input  logic                                          itcm_gnt_i,
     input  logic            [           71:0]             itcm_even_rdata_i,
@@ -60,6 +73,7 @@ module ams_ex_stage
   ex_entry_t [NUM_PIPES-1:0] ex_q;
   ex_entry_t [NUM_PIPES-1:0] ex_d;
   logic                      ex_redirect;
+  logic      [         31:0] ex_rs3_value_q;
 
   // The group issued while a redirect is being registered is younger than
   // the redirecting instruction and never enters EX
@@ -77,6 +91,15 @@ module ams_ex_stage
       ex_q <= '0;
     end else if (stage_en) begin
       ex_q <= ex_d;
+    end
+  end
+
+  // One rs3 value is enough, since a pair holds one float op at most
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_rs3_value_q <= '0;
+    end else if (stage_en) begin
+      ex_rs3_value_q <= id_rs3_value_i;
     end
   end
 
@@ -313,6 +336,37 @@ module ams_ex_stage
       .done_o  (div_done_o),
       .result_o(div_result_o)
   );
+
+  // FPU. Issue keeps a dynamic-rm op back while frm may change, so frm here
+  // is the value it had at issue.
+  logic           ex_fpu_pipe;
+  logic    [31:0] ex_rs3;
+  fpu_rm_e        ex_fpu_rm;
+
+  assign ex_fpu_pipe = ex_q[1].valid && is_float(ex_q[1].dec.cls);
+
+  ams_ex_bypass u_bypass_rs3 (
+      .rs_i           (ex_q[ex_fpu_pipe].dec.rs3),
+      .regfile_value_i(ex_rs3_value_q),
+      .mem_i          (mem_q),
+      .wb_i           (wb_view_i),
+      .last_write_i   (last_write_q),
+      .value_o        (ex_rs3)
+  );
+
+  assign ex_fpu_rm = (ex_q[ex_fpu_pipe].dec.fpu_rm == RM_DYN) ? fpu_rm_e'(frm_i) :
+      ex_q[ex_fpu_pipe].dec.fpu_rm;
+
+  assign fpu_valid_ex_o = ex_live[ex_fpu_pipe] && (ex_q[ex_fpu_pipe].dec.cls == CLASS_FPU);
+  assign fpu_op_ex_o = ex_q[ex_fpu_pipe].dec.fpu_op;
+  assign fpu_rm_ex_o = ex_fpu_rm;
+  assign fpu_a_ex_o = ex_rs1[ex_fpu_pipe];
+  assign fpu_b_ex_o = ex_rs2[ex_fpu_pipe];
+  assign fpu_c_ex_o = ex_rs3;
+
+  assign fpu_iter_start_o = stage_en && ex_live[ex_fpu_pipe] &&
+      (ex_q[ex_fpu_pipe].dec.cls == CLASS_FPU_ITER) && !ex_redirect;
+  assign fpu_iter_sqrt_o = ex_q[ex_fpu_pipe].dec.fpu_op == FPU_SQRT;
 
   // Next pc in program flow, kept for a slave refetch
   logic [NUM_PIPES-1:0][31:0] ex_next_pc;

@@ -7,7 +7,8 @@
 // first cycle after it, which already counts. An interrupt entry or tail
 // chain is a WB redirect whose handler issues seven cycles after it. Debug
 // holds issue while the hart is halted and lets one instruction through for a
-// single step.
+// single step. A float op with the dynamic rounding mode waits while a CSR
+// write of frm or fcsr is in EX, MEM or WB.
 module ams_issue
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -32,6 +33,9 @@ module ams_issue
     input  logic               debug_hold_i = 1'b0,
     // Single step: slot A alone
     input  logic               single_i = 1'b0,
+    // Float op with rm 111 in each slot, and a write of frm in flight
+    input  logic         [1:0] dynamic_rm_i = '0,
+    input  logic               frm_write_busy_i = 1'b0,
     output logic         [1:0] issue_o,
     output logic               slot_a_pipe1_o,
     output logic               frozen_o,
@@ -62,6 +66,7 @@ module ams_issue
   logic [         1:0]                ready;
   logic [         1:0]                mem_op;
   logic [         1:0]                transfer_taken;
+  logic [         1:0]                rm_ready;
   logic                               slot_a_ends_group;
   logic                               pair_conflict;
   logic                               pair_dependent;
@@ -71,7 +76,7 @@ module ams_issue
   function automatic logic [LATENCY_W-1:0] use_latency(instr_class_e cls);
     unique case (cls)
       CLASS_LOAD: return LATENCY_W'(1);
-      CLASS_MUL, CLASS_CSR: return LATENCY_W'(2);
+      CLASS_MUL, CLASS_CSR, CLASS_FPU: return LATENCY_W'(2);
       default: return LATENCY_W'(0);
     endcase
   endfunction
@@ -84,7 +89,9 @@ module ams_issue
   for (genvar slot = 0; slot < ISSUE_WIDTH; slot++) begin : gen_slot
     assign ready[slot] =
         !(decoded_i[slot].rs1_en && (scoreboard_q[decoded_i[slot].rs1] != '0)) &&
-        !(decoded_i[slot].rs2_en && (scoreboard_q[decoded_i[slot].rs2] != '0));
+        !(decoded_i[slot].rs2_en && (scoreboard_q[decoded_i[slot].rs2] != '0)) &&
+        !(decoded_i[slot].rs3_en && (scoreboard_q[decoded_i[slot].rs3] != '0));
+    assign rm_ready[slot] = !(dynamic_rm_i[slot] && frm_write_busy_i);
     assign mem_op[slot] = is_mem(decoded_i[slot].cls);
     // A predicted transfer that the PMP refused still sent fetch to its
     // target, so the release rule waits as after any transfer. It traps in
@@ -98,12 +105,13 @@ module ams_issue
   assign issue_allowed = state_en && !redirect_valid_i && released_o && !frozen_o && !div_busy_i &&
       !debug_hold_i;
 
-  assign issue_a = issue_allowed && fetch_instr_i[0].valid && ready[0] &&
+  assign issue_a = issue_allowed && fetch_instr_i[0].valid && ready[0] && rm_ready[0] &&
       !(mem_op[0] && store_issued_q);
 
   // Slot B
-  assign slot_a_ends_group = transfer_taken[0] || (decoded_i[0].cls == CLASS_JALR) ||
-      (decoded_i[0].cls == CLASS_DIV);
+  assign slot_a_ends_group = transfer_taken[0] || (decoded_i[0].cls == CLASS_JALR) || is_iterative(
+      decoded_i[0].cls
+  );
 
   assign pair_conflict = issues_alone(
       decoded_i[0].cls
@@ -117,15 +125,20 @@ module ams_issue
       decoded_i[0].cls
   ) && is_transfer(
       decoded_i[1].cls
+  )) || (is_float(
+      decoded_i[0].cls
+  ) && is_float(
+      decoded_i[1].cls
   ));
 
   assign pair_dependent = decoded_i[0].rd_en && (
       (decoded_i[1].rs1_en && (decoded_i[1].rs1 == decoded_i[0].rd)) ||
       (decoded_i[1].rs2_en && (decoded_i[1].rs2 == decoded_i[0].rd)) ||
+      (decoded_i[1].rs3_en && (decoded_i[1].rs3 == decoded_i[0].rd)) ||
       (decoded_i[1].rd_en && (decoded_i[1].rd == decoded_i[0].rd)));
 
   assign issue_b = issue_a && !single_i && fetch_instr_i[1].valid && !slot_a_ends_group && !pair_conflict &&
-      !pair_dependent && ready[1] && !(mem_op[1] && store_issued_q);
+      !pair_dependent && ready[1] && rm_ready[1] && !(mem_op[1] && store_issued_q);
 
   assign issue_o = {issue_b, issue_a};
 

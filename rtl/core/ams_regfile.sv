@@ -1,20 +1,22 @@
 // Integer register file: 31 flop registers, x0 reads zero.
-// Four combinational read ports serve both pipes' two operands and two write
-// ports take WB of pipe 0 and pipe 1. A write becomes visible the cycle after
-// it, so the back end bypasses same-cycle write-back itself.
+// Five combinational read ports serve both pipes' two operands and the third
+// operand of a float multiply-add, and two write ports take WB of pipe 0 and
+// pipe 1. A write becomes visible the cycle after it, so the back end
+// bypasses same-cycle write-back itself.
 module ams_regfile
   import ams_pkg::*;
-(
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic [3:0][REG_AW-1:0] raddr_i,
-    output logic [3:0][  XLEN-1:0] rdata_o,
-    input  logic [1:0]             we_i,
-    input  logic [1:0][REG_AW-1:0] waddr_i,
-    input  logic [1:0][  XLEN-1:0] wdata_i
+#(
+    parameter int unsigned NUM_READ = 5
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic [NUM_READ-1:0][REG_AW-1:0] raddr_i,
+    output logic [NUM_READ-1:0][  XLEN-1:0] rdata_o,
+    input  logic [         1:0]             we_i,
+    input  logic [         1:0][REG_AW-1:0] waddr_i,
+    input  logic [         1:0][  XLEN-1:0] wdata_i
 );
 
-  localparam int unsigned NUM_READ = 4;
   localparam int unsigned NUM_WRITE = 2;
 
   logic [NUM_REGS-1:1][XLEN-1:0] regs_q;

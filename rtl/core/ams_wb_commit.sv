@@ -4,13 +4,15 @@
 // taken as a trap. An interrupt taken in the same cycle wins over that
 // exception, and an mret may chain into the next handler. Traps, interrupt
 // entries, mret, fence.i, wfi, stores into ITCM, refetching CSR writes and
-// slave writes into ITCM give a WB redirect, and a divide that finishes
-// commits alone through pipe 0's port. Debug entry is taken here too, from a
+// slave writes into ITCM give a WB redirect, and a divide, fdiv.s or fsqrt.s
+// that finishes commits alone through pipe 0's port. Every committing float
+// op hands its flags to fflags in its commit cycle. Debug entry is taken here too, from a
 // halt request, the end of a step, an ebreak or a breakpoint comparator, and
 // so is the resume that leaves debug mode.
 module ams_wb_commit
   import ams_pkg::*;
   import ams_backend_pkg::*;
+  import ams_fpu_pkg::*;
 (
     input logic hold_i,
     input logic [31:0] cycle_i,
@@ -22,6 +24,10 @@ module ams_wb_commit
     input logic refetch_after_i,  // the same, behind a peripheral access that commits now
     input logic [31:0] commit_pc_i,  // pc after the last commit
     input logic [31:0] mul_result_i,
+    input logic [31:0] fpu_result_i,
+    input fpu_flags_t fpu_flags_i,
+    input fpu_flags_t fpu_iter_flags_i,
+    output fpu_flags_t fflags_set_o,
     // Only the commit fields of the waiting divide are read
     /* verilator lint_off UNUSEDSIGNAL */
     input pipe_entry_t div_entry_i,
@@ -206,7 +212,7 @@ module ams_wb_commit
         end
       end
       exc_valid[pipe] = wb_i[pipe].valid && exc[pipe].valid;
-      is_div[pipe] = wb_i[pipe].dec.cls == CLASS_DIV;
+      is_div[pipe] = is_iterative(wb_i[pipe].dec.cls);
     end
   end
 
@@ -417,6 +423,7 @@ module ams_wb_commit
     always_comb begin
       unique case (wb_i[pipe].dec.cls)
         CLASS_MUL: pipe_wdata[pipe] = mul_result_i;
+        CLASS_FPU: pipe_wdata[pipe] = fpu_result_i;
         CLASS_CSR: pipe_wdata[pipe] = csr_rdata_i;
         default:   pipe_wdata[pipe] = wb_i[pipe].result;
       endcase
@@ -435,6 +442,20 @@ module ams_wb_commit
     we_o[1]    = pipe_retire[1] && wb_i[1].dec.rd_en;
     waddr_o[1] = wb_i[1].dec.rd;
     wdata_o[1] = pipe_wdata[1];
+  end
+
+  // Float flags. A pair holds one float op at most, and a finishing fdiv.s
+  // or fsqrt.s finds WB empty.
+  always_comb begin
+    fflags_set_o = '0;
+    for (int unsigned pipe = 0; pipe < 2; pipe++) begin
+      if (pipe_retire[pipe] && (wb_i[pipe].dec.cls == CLASS_FPU)) begin
+        fflags_set_o = fflags_set_o | fpu_flags_i;
+      end
+    end
+    if (div_commit && (div_entry_i.dec.cls == CLASS_FPU_ITER)) begin
+      fflags_set_o = fflags_set_o | fpu_iter_flags_i;
+    end
   end
 
   // Counters

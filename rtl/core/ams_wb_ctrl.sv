@@ -6,6 +6,7 @@
 module ams_wb_ctrl
   import ams_pkg::*;
   import ams_backend_pkg::*;
+  import ams_fpu_pkg::*;
 #(
     parameter  int unsigned BTIC_ENTRIES = ams_pkg::BTIC_ENTRIES_DEFAULT,
     localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES)
@@ -31,6 +32,11 @@ module ams_wb_ctrl
     input  pipe_entry_t                                     div_entry_i,
     input  logic                                            div_done_i,
     input  logic             [            31:0]             div_result_i,
+    input  logic             [            31:0]             fpu_result_i,
+    input  fpu_flags_t                                      fpu_flags_i,
+    input  fpu_flags_t                                      fpu_iter_flags_i,
+    output logic             [       FRM_W-1:0]             frm_o,
+    output fpu_flags_t                                      fflags_o,
     output logic                                            div_wait_o,
     output logic                                            div_flush_o,
     output logic                                            wfi_wait_o,
@@ -136,6 +142,7 @@ module ams_wb_ctrl
   logic         [       1:0]       retire_cnt;
   perf_events_t                    perf_events;
   perf_events_t                    csr_events;
+  fpu_flags_t                      fflags_set;
   logic                            csr_trap_interrupt;
   logic                            wb_trap;
   logic         [       4:0]       wb_trap_cause;
@@ -207,6 +214,10 @@ module ams_wb_ctrl
       .div_entry_i         (div_entry_i),
       .div_done_i          (div_done_i),
       .div_result_i        (div_result_i),
+      .fpu_result_i        (fpu_result_i),
+      .fpu_flags_i         (fpu_flags_i),
+      .fpu_iter_flags_i    (fpu_iter_flags_i),
+      .fflags_set_o        (fflags_set),
       .ecc_corrected_i     (ecc_corrected_i),
       .irq_req_i           (irq_req_i),
       .irq_chain_i         (irq_chain_i),
@@ -448,6 +459,9 @@ module ams_wb_ctrl
       .pmp_addr_o          (pmp_addr_o),
       .retire_cnt_i        (retire_cnt),
       .events_i            (csr_events),
+      .fflags_set_i        (fflags_set),
+      .frm_o               (frm_o),
+      .fflags_o            (fflags_o),
       .arb_slot_mode_o     (arb_slot_mode_o),
       .slot_count_i        (slot_count_i),
       .itcm_capture_i      (itcm_capture_i),

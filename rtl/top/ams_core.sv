@@ -4,7 +4,8 @@
 // Interrupts and debug halts are taken at WB, and an interrupt enters through
 // the vector table, which fetch reads in the cycles the release rule waits
 // anyway. A peripheral access in WB freezes fetch and the back end alike
-// until its response.
+// until its response. The FPU is a unit of its own beside the back end, which
+// feeds it from EX and takes its results in WB.
 module ams_core #(
     parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
     parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
@@ -86,6 +87,7 @@ module ams_core #(
 
   import ams_pkg::*;
   import ams_fetch_pkg::*;
+  import ams_fpu_pkg::*;
 
   localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES);
 
@@ -258,6 +260,52 @@ module ams_core #(
       .vector_target_o        (fetch_backend_vector_target)
   );
 
+  // FPU
+  logic              backend_fpu_valid_ex;
+  fpu_op_e           backend_fpu_op_ex;
+  fpu_rm_e           backend_fpu_rm_ex;
+  logic       [31:0] backend_fpu_a_ex;
+  logic       [31:0] backend_fpu_b_ex;
+  logic       [31:0] backend_fpu_c_ex;
+  logic              fpu_backend_valid_wb;
+  logic       [31:0] fpu_backend_result_wb;
+  fpu_flags_t        fpu_backend_flags_wb;
+  logic              backend_fpu_iter_start;
+  logic              backend_fpu_iter_sqrt;
+  fpu_rm_e           backend_fpu_iter_rm;
+  logic       [31:0] backend_fpu_iter_a;
+  logic       [31:0] backend_fpu_iter_b;
+  logic              backend_fpu_iter_abort;
+  logic              fpu_backend_iter_busy;
+  logic              fpu_backend_iter_done;
+  logic       [31:0] fpu_backend_iter_result;
+  fpu_flags_t        fpu_backend_iter_flags;
+
+  ams_fpu u_fpu (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .en_i         (!hart_freeze),
+      .valid_ex_i   (backend_fpu_valid_ex),
+      .op_ex_i      (backend_fpu_op_ex),
+      .rm_ex_i      (backend_fpu_rm_ex),
+      .a_ex_i       (backend_fpu_a_ex),
+      .b_ex_i       (backend_fpu_b_ex),
+      .c_ex_i       (backend_fpu_c_ex),
+      .valid_wb_o   (fpu_backend_valid_wb),
+      .result_wb_o  (fpu_backend_result_wb),
+      .flags_wb_o   (fpu_backend_flags_wb),
+      .iter_start_i (backend_fpu_iter_start),
+      .iter_sqrt_i  (backend_fpu_iter_sqrt),
+      .iter_rm_i    (backend_fpu_iter_rm),
+      .iter_a_i     (backend_fpu_iter_a),
+      .iter_b_i     (backend_fpu_iter_b),
+      .iter_abort_i (backend_fpu_iter_abort),
+      .iter_busy_o  (fpu_backend_iter_busy),
+      .iter_done_o  (fpu_backend_iter_done),
+      .iter_result_o(fpu_backend_iter_result),
+      .iter_flags_o (fpu_backend_iter_flags)
+  );
+
   ams_backend #(
       .BTIC_ENTRIES(BTIC_ENTRIES)
   ) u_backend (
@@ -342,7 +390,26 @@ module ams_core #(
       .periph_req_o        (periph_req_o),
       .periph_rsp_i        (periph_rsp_i),
       .periph_ack_o        (periph_ack_o),
-      .periph_stall_o      (backend_periph_stall)
+      .periph_stall_o      (backend_periph_stall),
+      .fpu_valid_ex_o      (backend_fpu_valid_ex),
+      .fpu_op_ex_o         (backend_fpu_op_ex),
+      .fpu_rm_ex_o         (backend_fpu_rm_ex),
+      .fpu_a_ex_o          (backend_fpu_a_ex),
+      .fpu_b_ex_o          (backend_fpu_b_ex),
+      .fpu_c_ex_o          (backend_fpu_c_ex),
+      .fpu_valid_wb_i      (fpu_backend_valid_wb),
+      .fpu_result_wb_i     (fpu_backend_result_wb),
+      .fpu_flags_wb_i      (fpu_backend_flags_wb),
+      .fpu_iter_start_o    (backend_fpu_iter_start),
+      .fpu_iter_sqrt_o     (backend_fpu_iter_sqrt),
+      .fpu_iter_rm_o       (backend_fpu_iter_rm),
+      .fpu_iter_a_o        (backend_fpu_iter_a),
+      .fpu_iter_b_o        (backend_fpu_iter_b),
+      .fpu_iter_abort_o    (backend_fpu_iter_abort),
+      .fpu_iter_busy_i     (fpu_backend_iter_busy),
+      .fpu_iter_done_i     (fpu_backend_iter_done),
+      .fpu_iter_result_i   (fpu_backend_iter_result),
+      .fpu_iter_flags_i    (fpu_backend_iter_flags)
   );
 
 endmodule
