@@ -7,7 +7,7 @@ bind ams_backend ams_divide_checker u_divide_checker (
     .div_abort_i      (div_abort),
     .div_state_i      (u_ex_stage.u_div.state_q),
     .div_count_i      (u_ex_stage.u_div.count_q),
-    .div_entry_valid_i(div_entry_q.valid),
+    .div_entry_valid_i(div_entry_q.valid && (div_entry_q.dec.cls == ams_pkg::CLASS_DIV)),
     .wfi_wait_i       (wfi_wait),
     .halted_i         (u_wb_ctrl.dbg_halted_o),
     .mem_div_i        (mem_div),

@@ -18,5 +18,11 @@ bind ams_backend ams_backend_checker u_backend_checker (
     .wb_q           (wb_entry),
     .regfile_we     (regfile_we),
     .regfile_waddr  (regfile_waddr),
+    .regfile_raddr  (regfile_raddr),
+    .div_entry_float(div_entry_q.valid && (div_entry_q.dec.cls == ams_pkg::CLASS_FPU_ITER)),
+    .fpu_valid_wb   (fpu_valid_wb_i),
+    .fpu_iter_busy  (fpu_iter_busy_i),
+    .fflags         (csr_fflags),
+    .debug_halted   (dbg_halted_o),
     .commit_trace_o (commit_trace_o)
 );

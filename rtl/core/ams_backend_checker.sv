@@ -2,6 +2,7 @@
 module ams_backend_checker
   import ams_pkg::*;
   import ams_backend_pkg::*;
+  import ams_fpu_pkg::*;
 (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -21,6 +22,12 @@ module ams_backend_checker
     input pipe_entry_t   [1:0]             wb_q,
     input logic          [1:0]             regfile_we,
     input logic          [1:0][REG_AW-1:0] regfile_waddr,
+    input logic          [4:0][REG_AW-1:0] regfile_raddr,
+    input logic                            div_entry_float,
+    input logic                            fpu_valid_wb,
+    input logic                            fpu_iter_busy,
+    input fpu_flags_t                      fflags,
+    input logic                            debug_halted,
     // The cycle number is not checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input commit_trace_t                   commit_trace_o
@@ -103,5 +110,45 @@ module ams_backend_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (regfile_we == 2'b11) |-> (regfile_waddr[0] != regfile_waddr[1]))
   else $error("both write ports write x%0d", regfile_waddr[0]);
+
+  // Float ops
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_iter_busy |-> (id_issue == '0))
+  else $error("issue while fdiv.s or fsqrt.s runs");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_iter_busy |-> div_busy)
+  else $error("fdiv.s or fsqrt.s busy with none in flight");
+
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_float_wb
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wb_q[pipe].valid && (wb_q[pipe].dec.cls == CLASS_FPU)) |-> fpu_valid_wb)
+    else $error("float op in WB of pipe %0d without a result from the FPU", pipe);
+  end
+
+  // The rs3 port reads for the multiply-add that issues
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_rs3
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (id_issue[slot] && id_decoded[slot].rs3_en) |-> (regfile_raddr[4] == id_decoded[slot].rs3))
+    else $error("rs3 port does not read for the multiply-add in slot %0d", slot);
+  end
+
+  // fflags moves only when a float op commits, a CSR instruction writes it
+  // or the debug port accesses CSRs
+  logic float_in_wb;
+  logic fflags_csr_write;
+  logic fflags_may_change;
+
+  assign float_in_wb = (wb_q[0].valid && (wb_q[0].dec.cls == CLASS_FPU)) ||
+      (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_FPU)) || (div_done && div_entry_float);
+  assign fflags_csr_write = wb_q[0].valid && (wb_q[0].dec.cls == CLASS_CSR) &&
+      wb_q[0].dec.csr_write &&
+      ((wb_q[0].dec.csr_addr == CSR_FFLAGS) || (wb_q[0].dec.csr_addr == CSR_FCSR));
+  assign fflags_may_change = !freeze_i && (float_in_wb || fflags_csr_write || debug_halted);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fflags != $past(
+      fflags
+  )) |-> $past(
+      fflags_may_change
+  ))
+  else $error("fflags changed without a float commit or a write");
 
 endmodule
