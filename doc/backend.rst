@@ -14,7 +14,7 @@ module               contents
 ===================  ============================================================
 ``ams_backend``      boot redirect and cycle count, fetch redirects, slave write
                      refetch, issue, register file, divide and ``wfi`` hold of
-                     issue, and the stage modules below
+                     issue, the FPU ports, and the stage modules below
 ``ams_id_stage``     decoders, exceptions found in ID, register read addresses
 ``ams_issue``        pairing, scoreboard, store rule, frozen cycles, release rule
 ``ams_ex_stage``     EX registers, bypass, ALUs, branch and ``jalr`` resolve,
@@ -43,7 +43,7 @@ Stages
 stage       work
 ==========  ==================================================================
 ID          decode both slots, pair, check the scoreboard and the release
-            rule, read four registers, issue into the EX registers
+            rule, read five registers, issue into the EX registers
 EX          bypass, two ALUs, branch and ``jalr`` resolve in pipe 0, address
             add and TCM request in pipe 1, multiplier operands, divider start
 MEM         load data from the load-store unit, store write, multiplier
@@ -89,7 +89,8 @@ producer                            latency
 ALU, ``lui``, ``auipc``, link       0
 load                                1
 multiply, CSR read                  2
-divide                              0, issue is blocked while it runs
+float op but fdiv.s and fsqrt.s     2
+divide, fdiv.s, fsqrt.s             0, issue is blocked while it runs
 ==================================  =======
 
 A younger producer of the same register overwrites the count, and WB writes
@@ -372,6 +373,57 @@ redirect flushes in MEM, or in WB behind a trapping older instruction, is
 dropped with ``abort_i``. An interrupt taken while a divide sits in MEM, WB or
 the waiting register drops it the same way, and ``mepc`` then points at the
 divide, which runs again after the mret.
+
+Float ops
+---------
+
+The FPU ``ams_fpu`` is a unit of its own in ``ams_core``, next to the back
+end, and the back end drives it the way it drives the multiplier and the
+divider. A pipelined float op (``CLASS_FPU``) enters the unit in EX with the
+bypassed operands of the pipe it landed in and its resolved rounding mode,
+and the unit returns the result and flags combinationally in the op's WB
+cycle. WB writes the result through that pipe's register port, as for a
+multiply. fdiv.s and fsqrt.s (``CLASS_FPU_ITER``) start the unit's iterative
+part in EX and from then on follow every rule of the divide above: they end
+their group, block issue, wait in the divide's register, commit alone
+through pipe 0's port when ``fpu_iter_done_i`` comes, and are dropped with
+the same abort.
+
+A pair holds at most one float op. A multiply-add reads its third operand
+through a fifth register read port, which serves slot A when slot A holds a
+multiply-add and slot B otherwise. One EX register keeps the value, and it
+passes the same bypass as ``rs1`` and ``rs2``.
+
+The decoder keeps the rm field as encoded. ID makes an op with rm 111
+illegal when ``frm`` holds 5, 6 or 7, and issue holds every float op with
+rm 111 while a CSR instruction that writes ``frm`` or ``fcsr`` is in EX, MEM
+or WB. ``frm`` in ID is then the value that all older instructions wrote,
+and it cannot change before the op reaches EX, where 111 is replaced by it.
+For example, ``csrw frm, a0`` that issues in cycle ``c`` lets a ``fadd.s``
+with rm 111 issue in ``c+4``.
+
+A committing float op ORs its flags into ``fflags`` in its commit cycle, and
+a flushed one leaves no flag.
+
+==================================  =========  ======================================================
+port of ``ams_backend``             direction  meaning
+==================================  =========  ======================================================
+``fpu_valid_ex_o``                  out        a pipelined float op is in EX
+``fpu_op_ex_o``, ``fpu_rm_ex_o``    out        its operation and resolved mode
+``fpu_a_ex_o`` to ``fpu_c_ex_o``    out        rs1, rs2 and rs3 after the bypass
+``fpu_valid_wb_i``                  in         an op is in WB (read by the checker only)
+``fpu_result_wb_i``                 in         result of the op in WB
+``fpu_flags_wb_i``                  in         flags of the op in WB
+``fpu_iter_start_o``                out        fdiv.s or fsqrt.s starts, as the divider's ``start_i``
+``fpu_iter_sqrt_o``                 out        the started op is fsqrt.s
+``fpu_iter_rm_o``                   out        its resolved mode
+``fpu_iter_a_o``, ``fpu_iter_b_o``  out        rs1 and rs2 after the bypass
+``fpu_iter_abort_o``                out        drop the op in flight, as the divider's ``abort_i``
+``fpu_iter_busy_i``                 in         the unit runs (read by the checker only)
+``fpu_iter_done_i``                 in         result ready, 17 moving cycles after the start
+``fpu_iter_result_i``               in         result
+``fpu_iter_flags_i``                in         flags
+==================================  =========  ======================================================
 
 Start and cycle count
 ---------------------

@@ -3,7 +3,7 @@ Execute leaves
 
 The back end builds ID and EX from a small set of leaf modules: two decoders,
 the register file, two ALUs, the branch comparator of pipe 0, the multiplier
-and the divider. All of them are plain combinational blocks or short fixed
+and the divider. The FPU sits outside the back end (see *Back end*). All of them are plain combinational blocks or short fixed
 pipelines, and none of them ever stalls. The back end decides when they run
 and supplies ``en_i`` so that a frozen cycle holds them.
 
@@ -51,14 +51,26 @@ an immediate, ``c.addi`` with ``rd`` zero or a zero immediate, ``c.li``,
 by zero) are legal and run as their base instruction. For example ``c.mv
 x0, a1`` decodes as ``add x0, x0, a1`` with ``rd_en`` low.
 
+The float instructions of Zfinx decode to ``CLASS_FPU``, or to
+``CLASS_FPU_ITER`` for ``fdiv.s`` and ``fsqrt.s``, with the operation in
+``fpu_op`` and the rm field as encoded in ``fpu_rm`` (zero for the ops
+without one). Only a multiply-add sets ``rs3`` and ``rs3_en``, and the
+single-operand forms (``fsqrt.s``, ``fclass.s``, the conversions) leave
+``rs2`` zero. A format other than single, an rm of 101 or 110, ``fmv.x.w``,
+``fmv.w.x``, unused funct3 and rs2 values and every other funct7 are
+illegal, and so are the LOAD-FP and STORE-FP opcodes and the compressed
+float loads and stores. An rm of 111 is legal here, because the check
+against ``frm`` is made in ID.
+
 CSR privilege and existence are not the decoder's business. ``ams_csr``
 checks them in WB.
 
 Register file, ALU and branch compare
 -------------------------------------
 
-``ams_regfile`` holds 31 registers in flops, reset to zero. Its four read
-ports are combinational and ``x0`` reads zero. A write lands at the clock
+``ams_regfile`` holds 31 registers in flops, reset to zero. Its five read
+ports (two for each slot and one for the third operand of a float
+multiply-add) are combinational and ``x0`` reads zero. A write lands at the clock
 edge, so a read in the same cycle still sees the old value and the back end
 bypasses the write-back itself. The two write ports must never name the same
 register in one cycle, which the bound checker asserts.

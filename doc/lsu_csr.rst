@@ -128,7 +128,7 @@ writes, and that the held copy is used only after a frozen cycle.
 CSR file
 --------
 
-The file is split into three modules.
+The file is split into four modules.
 
 =====================  ============================================================
 module                 contents
@@ -138,6 +138,7 @@ module                 contents
                        machine registers, ``mtcmarb``, the capture clears
 ``ams_csr_counters``   ``mcycle``, ``minstret`` and ``mhpmcounter3`` to ``6``
 ``ams_csr_pmp_regs``   ``pmpcfg0`` to ``3`` and ``pmpaddr0`` to ``15`` with their locks
+``ams_csr_float``      ``fflags`` and ``frm``, also read and written as ``fcsr``
 =====================  ============================================================
 
 The access is decoded in one flat case on the 12-bit address. Its result gives
@@ -205,6 +206,27 @@ ITCM takes two slots and counts two. For example, in slot mode with the slave
 port idle the counter stands still while ``mcycle`` runs on, and in strict
 mode it counts the slots that the port's ITCM writes open. The reference model
 marks reads of this counter as unknown, so no program checks its value.
+
+Float CSRs
+~~~~~~~~~~
+
+``fflags`` (0x001), ``frm`` (0x002) and ``fcsr`` (0x003) are open to U-mode,
+and the debug register port reaches them by number like every other CSR.
+Both resets clear them.
+
+==========  ===========================================================
+CSR         fields
+==========  ===========================================================
+``fflags``  [4:0] NV, DZ, OF, UF, NX
+``frm``     [2:0] rounding mode, any value can be written
+``fcsr``    [7:5] ``frm``, [4:0] ``fflags``
+==========  ===========================================================
+
+Bits above these read 0 and ignore writes. A float op that commits ORs its
+flags into ``fflags`` through ``fflags_set_i`` at the end of its commit cycle,
+on top of a CSR write in the same cycle, because the float op is then the
+younger of the two. ``frm_o`` goes to ID and EX, where the dynamic rounding
+mode is resolved. ``mstatus.FS`` and ``SD`` stay 0, and ``misa`` is unchanged.
 
 PMP registers
 ~~~~~~~~~~~~~

@@ -40,7 +40,7 @@ Hierarchy
           ams_id_stage         decode and exceptions in ID
             ams_decoder (x2)   RV32IMC decode with RVC expansion
           ams_issue            pairing, scoreboard, frozen cycles, release rule
-          ams_regfile          4 read, 2 write ports
+          ams_regfile          5 read, 2 write ports
           ams_ex_stage         EX and its stage registers
             ams_ex_bypass (x4) operand select, two per pipe
             ams_alu (x2)
