@@ -36,13 +36,14 @@ Hierarchy
           ams_btic             16 entries, four pending fills
           ams_fetch_queue
           ams_fetch_aligner
+        ams_fpu                single-precision FPU on the integer registers
         ams_backend            ID, EX, MEM and WB, redirects
           ams_id_stage         decode and exceptions in ID
             ams_decoder (x2)   RV32IMC decode with RVC expansion
           ams_issue            pairing, scoreboard, frozen cycles, release rule
           ams_regfile          5 read, 2 write ports
           ams_ex_stage         EX and its stage registers
-            ams_ex_bypass (x4) operand select, two per pipe
+            ams_ex_bypass (x5) operand select, two per pipe and rs3
             ams_alu (x2)
             ams_branch_cmp
             ams_lsu            load-store unit
@@ -57,6 +58,7 @@ Hierarchy
             ams_csr            CSR file, privilege, traps
               ams_csr_counters mcycle, minstret, mhpmcounter3 to 6
               ams_csr_pmp_regs pmpcfg and pmpaddr with their locks
+              ams_csr_float    fflags and frm
             ams_debug          halt and step state, dcsr, dpc, dscratch0,
                                have-reset, register access port
               ams_debug_breakpoint  four comparators, mbpaddr and mbpctrl
