@@ -834,9 +834,9 @@ program                             fault (site, hart, bit)   first   what it sh
 ``lockstep_pipeline_if2``           IF2, 1, 0                 any     a pipeline register of each stage, with
 ``lockstep_pipeline_if3``           IF3, 1, 67                        straight-line ALU code filling every stage
 ``lockstep_pipeline_queue``         fetch queue, 1, 0
-``lockstep_pipeline_ex``            EX, 1, 519
-``lockstep_pipeline_mem``           MEM, 1, 653
-``lockstep_pipeline_wb``            WB, 1, 653
+``lockstep_pipeline_ex``            EX, 1, 547
+``lockstep_pipeline_mem``           MEM, 1, 681
+``lockstep_pipeline_wb``            WB, 1, 681
 ``lockstep_csr_mstatus``            ``mstatus``, 1, 3 (MIE)   80      no interrupt is enabled, so only ``csrr``
                                                                       shows it
 ``lockstep_csr_mepc``               ``mepc``, 1, 8            80      read back by ``csrr``

@@ -10,7 +10,8 @@ bind ams_backend ams_divide_props u_divide_props (
     .div_entry_valid_i(div_entry_q.valid && (div_entry_q.dec.cls == ams_pkg::CLASS_DIV)),
     .wfi_wait_i       (wfi_wait),
     .halted_i         (u_wb_ctrl.dbg_halted_o),
-    .mem_div_i        (mem_div),
+    .mem_div_i        ((mem_entry[0].valid && (mem_entry[0].dec.cls == ams_pkg::CLASS_DIV)) ||
+                       (mem_entry[1].valid && (mem_entry[1].dec.cls == ams_pkg::CLASS_DIV))),
     .wb_entry_i       (wb_entry),
     .mem_entry_i      (mem_entry),
     .ex_entry_i       (ex_entry)

@@ -451,7 +451,6 @@ module ams_backend
   logic        div_wait;
   logic        div_flush;
   logic        mem_div;
-  logic        mem_fpu_iter;
   pipe_entry_t div_entry_q;
   logic        debug_enter;
 
@@ -580,13 +579,14 @@ module ams_backend
   // A WB redirect drops a divide still in MEM, or one in WB behind the trap.
   // fdiv.s and fsqrt.s share the waiting register and every rule here, and
   // both units see the abort, since only one of them can be busy.
-  assign mem_div = (mem_entry[0].valid && (mem_entry[0].dec.cls == CLASS_DIV)) ||
-      (mem_entry[1].valid && (mem_entry[1].dec.cls == CLASS_DIV));
-  assign mem_fpu_iter = (mem_entry[0].valid && (mem_entry[0].dec.cls == CLASS_FPU_ITER)) ||
-      (mem_entry[1].valid && (mem_entry[1].dec.cls == CLASS_FPU_ITER));
-  assign div_abort = stage_en && ((wb_redirect && (mem_div || mem_fpu_iter)) || div_flush ||
-                                  slave_refetch || ((irq_take_o || debug_enter) &&
-                                  div_entry_q.valid && !div_done));
+  assign mem_div = (mem_entry[0].valid && is_iterative(
+      mem_entry[0].dec.cls
+  )) || (mem_entry[1].valid && is_iterative(
+      mem_entry[1].dec.cls
+  ));
+  assign div_abort = stage_en && ((wb_redirect && mem_div) || div_flush || slave_refetch
+                                  || ((irq_take_o || debug_enter) && div_entry_q.valid
+                                      && !div_done));
   assign fpu_iter_abort_o = div_abort;
   assign fpu_iter_rm_o = fpu_rm_ex_o;
   assign fpu_iter_a_o = fpu_a_ex_o;
