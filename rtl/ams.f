@@ -1,3 +1,4 @@
+rtl/fpu/ams_fpu_pkg.sv
 rtl/pkg/ams_pkg.sv
 rtl/lib/ams_sync.sv
 rtl/lib/ams_rst_sync.sv
@@ -32,6 +33,7 @@ rtl/core/ams_div.sv
 rtl/core/ams_lsu.sv
 rtl/core/ams_csr_counters.sv
 rtl/core/ams_csr_pmp_regs.sv
+rtl/core/ams_csr_float.sv
 rtl/core/ams_csr.sv
 rtl/master/ams_master_pkg.sv
 rtl/lockstep/ams_lockstep_pkg.sv
