@@ -79,9 +79,11 @@ Flags and rounding mode
 
 The unit returns each result with its five flags. The back end ORs them into
 ``fflags`` in the WB cycle of the instruction's commit, so a flushed
-instruction leaves none. ID replaces the dynamic rounding mode by ``frm``
-before the instruction reaches the unit, and the issue rule of the timing
-page makes sure that value is the one every older instruction has left.
+instruction leaves none. EX replaces the dynamic rounding mode by ``frm`` as
+it hands the op to the unit, and ID checks the same ``frm`` for the reserved
+modes. The issue rule of the timing page keeps every write of ``frm`` out of
+EX, MEM and WB while a dynamic-mode op waits to issue, so both see the value
+that every older instruction has left.
 
 Checkers
 --------

@@ -34,3 +34,7 @@ rtl/slave/ams_axi_slave_read_checker.sv
 rtl/slave/ams_axi_slave_bind.sv
 rtl/master/ams_axi_master_checker.sv
 rtl/master/ams_axi_master_bind.sv
+rtl/fpu/ams_fpu_checker.sv
+rtl/fpu/ams_fpu_bind.sv
+rtl/fpu/ams_fpu_divsqrt_checker.sv
+rtl/fpu/ams_fpu_divsqrt_bind.sv
