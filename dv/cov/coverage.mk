@@ -93,7 +93,8 @@ $(COV_BUILD)/unit/run/$(1)_$(2).result: $(COV_BUILD)/unit/$(1)/V$(1) $(6)
 endef
 
 COV_DECODER_ARGS = +RVC=$(DECODER_OUT)/rvc.hex +BASE=$(DECODER_OUT)/base.hex \
-                   +BASE32=$(DECODER_OUT)/base32.hex +RANDOM=100000
+                   +BASE32=$(DECODER_OUT)/base32.hex +FLOAT32=$(DECODER_OUT)/float32.hex \
+                   +RANDOM=100000
 $(foreach seed,$(DECODER_SEEDS),$(eval $(call COV_UNIT_RUN,tb_decoder,$(seed),0,exit,$(COV_DECODER_ARGS),$(DECODER_HEX))))
 $(foreach seed,$(FETCH_SEEDS),$(eval $(call COV_UNIT_RUN,tb_fetch,$(seed),0,passed,+seed=$(seed) +cycles=$(FETCH_CYCLES))))
 $(foreach seed,$(FETCH_SMALL_SEEDS),$(eval $(call COV_UNIT_RUN,tb_fetch_small,$(seed),0,passed,+seed=$(seed) +cycles=$(FETCH_CYCLES))))

@@ -1,9 +1,10 @@
 // Decoder unit test
 // Assembled compressed and 32-bit pairs must decode alike, 32-bit forms are
-// compared with a mask-and-match reference, and every 16-bit encoding is swept
-// for reserved and illegal forms.
+// compared with a mask-and-match reference and a float decode, and every 16-bit
+// encoding and every float field value is swept for reserved and illegal forms.
 module tb_decoder;
   import ams_pkg::*;
+  import ams_fpu_pkg::*;
 
   typedef enum int {
     FMT_U,
@@ -34,6 +35,7 @@ module tb_decoder;
   decoded_t        dut_decoded;
   int              errors;
   int              checks;
+  int              float_seen  [string];
 
   ams_decoder u_dut (
       .instr_i  (dut_instr),
@@ -130,6 +132,166 @@ module tb_decoder;
   endfunction
   // verilator lint_on WIDTHEXPAND
 
+  // Float opcodes
+  localparam int RM_LEGAL[6] = '{0, 1, 2, 3, 4, 7};
+  localparam logic [6:0] OPC_LOAD_FP = 7'h07;
+  localparam logic [6:0] OPC_STORE_FP = 7'h27;
+  localparam logic [6:0] OPC_MADD = 7'h43;
+  localparam logic [6:0] OPC_MSUB = 7'h47;
+  localparam logic [6:0] OPC_NMSUB = 7'h4b;
+  localparam logic [6:0] OPC_NMADD = 7'h4f;
+  localparam logic [6:0] OPC_OP_FP = 7'h53;
+
+  function automatic bit is_float_opcode(logic [6:0] opcode);
+    return opcode inside {OPC_LOAD_FP, OPC_STORE_FP, OPC_MADD, OPC_MSUB, OPC_NMSUB, OPC_NMADD,
+                          OPC_OP_FP};
+  endfunction
+
+  // rm 101 and 110 are reserved, 111 is left to ID
+  function automatic bit rm_legal(logic [2:0] rm);
+    return rm != 3'b101 && rm != 3'b110;
+  endfunction
+
+  // Reference decode of the float opcodes, written from the Zfinx instruction
+  // table. Every name that decodes legal gets a key in float_seen.
+  function automatic decoded_t reference_float(logic [31:0] word, output string name);
+    decoded_t       expected;
+    logic     [6:0] opcode;
+    logic     [6:0] funct7;
+    logic     [2:0] rm;
+    logic     [4:0] rs2_field;
+    bit             has_rm;
+    bit             has_rs2;
+    bit             legal;
+
+    expected = '0;
+    expected.cls = CLASS_ILLEGAL;
+    name = "illegal";
+    opcode = word[6:0];
+    funct7 = word[31:25];
+    rm = word[14:12];
+    rs2_field = word[24:20];
+    has_rm = 1'b0;
+    has_rs2 = 1'b1;
+    legal = 1'b1;
+
+    // Only single format
+    if (word[26:25] != 2'b00) return expected;
+
+    unique case (opcode)
+      OPC_MADD: begin
+        name = "fmadd.s";
+        expected.fpu_op = FPU_MADD;
+      end
+      OPC_MSUB: begin
+        name = "fmsub.s";
+        expected.fpu_op = FPU_MSUB;
+      end
+      OPC_NMSUB: begin
+        name = "fnmsub.s";
+        expected.fpu_op = FPU_NMSUB;
+      end
+      OPC_NMADD: begin
+        name = "fnmadd.s";
+        expected.fpu_op = FPU_NMADD;
+      end
+      OPC_OP_FP: begin
+        unique case (funct7)
+          7'b0000000: begin
+            name = "fadd.s";
+            expected.fpu_op = FPU_ADD;
+            has_rm = 1'b1;
+          end
+          7'b0000100: begin
+            name = "fsub.s";
+            expected.fpu_op = FPU_SUB;
+            has_rm = 1'b1;
+          end
+          7'b0001000: begin
+            name = "fmul.s";
+            expected.fpu_op = FPU_MUL;
+            has_rm = 1'b1;
+          end
+          7'b0001100: begin
+            name = "fdiv.s";
+            expected.fpu_op = FPU_DIV;
+            has_rm = 1'b1;
+          end
+          7'b0101100: begin
+            name = "fsqrt.s";
+            expected.fpu_op = FPU_SQRT;
+            has_rm = 1'b1;
+            has_rs2 = 1'b0;
+            legal = rs2_field == 5'd0;
+          end
+          7'b0010000: begin
+            legal = rm <= 3'b010;
+            name = rm == 3'b000 ? "fsgnj.s" : rm == 3'b001 ? "fsgnjn.s" : "fsgnjx.s";
+            expected.fpu_op = rm == 3'b000 ? FPU_SGNJ : rm == 3'b001 ? FPU_SGNJN : FPU_SGNJX;
+          end
+          7'b0010100: begin
+            legal = rm <= 3'b001;
+            name = rm == 3'b000 ? "fmin.s" : "fmax.s";
+            expected.fpu_op = rm == 3'b000 ? FPU_MIN : FPU_MAX;
+          end
+          7'b1010000: begin
+            legal = rm <= 3'b010;
+            name = rm == 3'b000 ? "fle.s" : rm == 3'b001 ? "flt.s" : "feq.s";
+            expected.fpu_op = rm == 3'b000 ? FPU_LE : rm == 3'b001 ? FPU_LT : FPU_EQ;
+          end
+          7'b1110000: begin
+            // funct3 000 with rs2 0 is fmv.x.w, which Zfinx removes
+            legal = rm == 3'b001 && rs2_field == 5'd0;
+            name = "fclass.s";
+            expected.fpu_op = FPU_CLASS;
+            has_rs2 = 1'b0;
+          end
+          7'b1100000: begin
+            legal = rs2_field <= 5'd1;
+            name = rs2_field == 5'd0 ? "fcvt.w.s" : "fcvt.wu.s";
+            expected.fpu_op = rs2_field == 5'd0 ? FPU_CVT_W_S : FPU_CVT_WU_S;
+            has_rm = 1'b1;
+            has_rs2 = 1'b0;
+          end
+          7'b1101000: begin
+            legal = rs2_field <= 5'd1;
+            name = rs2_field == 5'd0 ? "fcvt.s.w" : "fcvt.s.wu";
+            expected.fpu_op = rs2_field == 5'd0 ? FPU_CVT_S_W : FPU_CVT_S_WU;
+            has_rm = 1'b1;
+            has_rs2 = 1'b0;
+          end
+          default: legal = 1'b0;
+        endcase
+      end
+      default: legal = 1'b0;  // LOAD-FP, STORE-FP
+    endcase
+
+    if (opcode != OPC_OP_FP) begin
+      has_rm = 1'b1;
+      expected.rs3 = word[31:27];
+      expected.rs3_en = 1'b1;
+    end
+    if (has_rm && !rm_legal(rm)) legal = 1'b0;
+    if (!legal) begin
+      name = "illegal";
+      expected = '0;
+      expected.cls = CLASS_ILLEGAL;
+      return expected;
+    end
+
+    expected.cls = expected.fpu_op inside {FPU_DIV, FPU_SQRT} ? CLASS_FPU_ITER : CLASS_FPU;
+    expected.rd = word[11:7];
+    expected.rd_en = expected.rd != 5'd0;
+    expected.rs1 = word[19:15];
+    expected.rs1_en = 1'b1;
+    if (has_rs2) begin
+      expected.rs2 = rs2_field;
+      expected.rs2_en = 1'b1;
+    end
+    if (has_rm) expected.fpu_rm = fpu_rm_e'(rm);
+    return expected;
+  endfunction
+
   // Reference decode of a 32-bit word. Fields an instruction does not use are zero.
   function automatic decoded_t reference_decode(logic [31:0] word, output string name);
     decoded_t       expected;
@@ -138,6 +300,8 @@ module tb_decoder;
     logic     [4:0] rd_field;
     logic     [4:0] rs1_field;
     logic     [4:0] rs2_field;
+
+    if (is_float_opcode(word[6:0])) return reference_float(word, name);
 
     expected = '0;
     expected.cls = CLASS_ILLEGAL;
@@ -287,6 +451,10 @@ module tb_decoder;
     expected = reference_decode(word, name);
     apply(word);
     checks++;
+    if (expected.cls inside {CLASS_FPU, CLASS_FPU_ITER}) begin
+      float_seen[name]++;
+      float_seen[$sformatf("%s rm %0d", name, word[14:12])]++;
+    end
     if (dut_decoded !== expected) begin
       fail($sformatf("%08h (%s): decoded %p, expected %p", word, name, dut_decoded, expected));
     end
@@ -347,7 +515,7 @@ module tb_decoder;
       if (dut_decoded.cls == CLASS_ILLEGAL)
         fail($sformatf("%08h decodes as illegal", words[index]));
     end
-    $display("base: %0d assembled 32-bit instructions checked", words.size());
+    $display("base: %0d assembled 32-bit instructions checked from %s", words.size(), path);
   endtask
 
   // Every halfword, with random upper bits that the decoder must ignore
@@ -381,9 +549,123 @@ module tb_decoder;
     $display("sweep: 49152 compressed encodings, %0d legal", legal_count);
   endtask
 
+  // Every float opcode, funct7, fmt, funct3 or rm and rs2 value, with
+  // random registers
+  task automatic run_float_sweep();
+    localparam logic [6:0] FMA_OPCODES[4] = '{OPC_MADD, OPC_MSUB, OPC_NMSUB, OPC_NMADD};
+    int count;
+    int legal_count;
+    count = 0;
+    legal_count = 0;
+
+    for (int funct7 = 0; funct7 < 128; funct7++) begin
+      for (int funct3 = 0; funct3 < 8; funct3++) begin
+        for (int rs2 = 0; rs2 < 32; rs2++) begin
+          logic [31:0] word;
+          word = $urandom();
+          word[6:0] = OPC_OP_FP;
+          word[14:12] = 3'(funct3);
+          word[24:20] = 5'(rs2);
+          word[31:25] = 7'(funct7);
+          check_word(word);
+          count++;
+          if (dut_decoded.cls != CLASS_ILLEGAL) legal_count++;
+        end
+      end
+    end
+
+    foreach (FMA_OPCODES[index]) begin
+      for (int fmt = 0; fmt < 4; fmt++) begin
+        for (int rm = 0; rm < 8; rm++) begin
+          for (int rs3 = 0; rs3 < 32; rs3++) begin
+            logic [31:0] word;
+            word = $urandom();
+            word[6:0] = FMA_OPCODES[index];
+            word[14:12] = 3'(rm);
+            word[26:25] = 2'(fmt);
+            word[31:27] = 5'(rs3);
+            check_word(word);
+            count++;
+            if (dut_decoded.cls != CLASS_ILLEGAL) legal_count++;
+          end
+        end
+      end
+    end
+
+    // LOAD-FP and STORE-FP, every width
+    for (int funct3 = 0; funct3 < 8; funct3++) begin
+      for (int repeat_index = 0; repeat_index < 64; repeat_index++) begin
+        logic [31:0] word;
+        word = $urandom();
+        word[6:0] = repeat_index % 2 == 0 ? OPC_LOAD_FP : OPC_STORE_FP;
+        word[14:12] = 3'(funct3);
+        check_word(word);
+        count++;
+        if (dut_decoded.cls != CLASS_ILLEGAL) legal_count++;
+      end
+    end
+    $display("float sweep: %0d words, %0d legal", count, legal_count);
+  endtask
+
+  // Every legal float instruction, and each one with an rm field in every
+  // legal rounding mode, must have been generated
+  task automatic check_float_coverage();
+    string with_rm[] = '{
+        "fadd.s",
+        "fsub.s",
+        "fmul.s",
+        "fdiv.s",
+        "fsqrt.s",
+        "fcvt.w.s",
+        "fcvt.wu.s",
+        "fcvt.s.w",
+        "fcvt.s.wu",
+        "fmadd.s",
+        "fmsub.s",
+        "fnmsub.s",
+        "fnmadd.s"
+    };
+    string without_rm[] = '{
+        "fsgnj.s",
+        "fsgnjn.s",
+        "fsgnjx.s",
+        "fmin.s",
+        "fmax.s",
+        "fle.s",
+        "flt.s",
+        "feq.s",
+        "fclass.s"
+    };
+    int missing;
+    missing = 0;
+    foreach (with_rm[index]) begin
+      foreach (RM_LEGAL[rm]) begin
+        if (!float_seen.exists($sformatf("%s rm %0d", with_rm[index], RM_LEGAL[rm]))) begin
+          fail($sformatf("%s with rm %0d never generated", with_rm[index], RM_LEGAL[rm]));
+          missing++;
+        end
+      end
+    end
+    foreach (without_rm[index]) begin
+      if (!float_seen.exists(without_rm[index])) begin
+        fail($sformatf("%s never generated", without_rm[index]));
+        missing++;
+      end
+    end
+    $display("float coverage: %0d instructions, %0d names and modes seen, %0d missing",
+             with_rm.size() + without_rm.size(), float_seen.size(), missing);
+  endtask
+
   // Random words, steered towards real opcodes and funct7 values
   task automatic run_random(int count);
-    localparam logic [6:0] OPCODES[11] = '{
+    localparam logic [6:0] OPCODES[18] = '{
+        7'h07,
+        7'h27,
+        7'h43,
+        7'h47,
+        7'h4b,
+        7'h4f,
+        7'h53,
         7'h37,
         7'h17,
         7'h6f,
@@ -396,7 +678,20 @@ module tb_decoder;
         7'h0f,
         7'h73
     };
-    localparam logic [6:0] FUNCT7S[4] = '{7'h00, 7'h20, 7'h01, 7'h40};
+    localparam logic [6:0] FUNCT7S[12] = '{
+        7'h00,
+        7'h20,
+        7'h01,
+        7'h40,
+        7'h04,
+        7'h0c,
+        7'h2c,
+        7'h10,
+        7'h14,
+        7'h50,
+        7'h60,
+        7'h70
+    };
     localparam logic [31:0] SYSTEMS[4] = '{
         32'h0000_0073,
         32'h0010_0073,
@@ -410,10 +705,11 @@ module tb_decoder;
       int          kind;
       word = $urandom();
       kind = $urandom_range(0, 9);
-      if (kind < 7) word[6:0] = OPCODES[$urandom_range(0, 10)];
+      if (kind < 7) word[6:0] = OPCODES[$urandom_range(0, $size(OPCODES)-1)];
       else if (kind == 7) word[1:0] = 2'b11;
       else if (kind == 8) word = SYSTEMS[$urandom_range(0, 3)] ^ (32'd1 << $urandom_range(7, 31));
-      if (kind < 7 && $urandom_range(0, 1) == 1) word[31:25] = FUNCT7S[$urandom_range(0, 3)];
+      if (kind < 7 && $urandom_range(0, 1) == 1)
+        word[31:25] = FUNCT7S[$urandom_range(0, $size(FUNCT7S)-1)];
       if (kind == 9) word = SYSTEMS[$urandom_range(0, 3)];
       if (word[1:0] != 2'b11) word[1:0] = 2'b11;
       check_word(word);
@@ -426,6 +722,7 @@ module tb_decoder;
     string rvc_path;
     string base_path;
     string base32_path;
+    string float32_path;
     int    random_count;
     errors = 0;
     checks = 0;
@@ -433,12 +730,16 @@ module tb_decoder;
     if (!$value$plusargs("RVC=%s", rvc_path)) $fatal(1, "+RVC= missing");
     if (!$value$plusargs("BASE=%s", base_path)) $fatal(1, "+BASE= missing");
     if (!$value$plusargs("BASE32=%s", base32_path)) $fatal(1, "+BASE32= missing");
+    if (!$value$plusargs("FLOAT32=%s", float32_path)) $fatal(1, "+FLOAT32= missing");
     if (!$value$plusargs("RANDOM=%d", random_count)) random_count = 100000;
 
     run_pairs(rvc_path, base_path);
     run_base(base32_path);
+    run_base(float32_path);
     run_compressed_sweep();
+    run_float_sweep();
     run_random(random_count);
+    check_float_coverage();
 
     if (errors != 0) $fatal(1, "decoder test failed: %0d errors in %0d checks", errors, checks);
     $display("decoder test passed: %0d checks", checks);
