@@ -1,6 +1,7 @@
 // CSR file testbench: random accesses, traps, mret and chains against a model of the CSR rules
 module tb_csr;
   import ams_pkg::*;
+  import ams_fpu_pkg::*;
 
   localparam int unsigned PmpEntries = 16;
   localparam int unsigned ResetEvery = 4000;
@@ -44,6 +45,9 @@ module tb_csr;
   logic             [PmpEntries-1:0][31:0] pmp_addr;
   logic             [           1:0]       retire_cnt;
   perf_events_t                            events;
+  fpu_flags_t                              fflags_set;
+  logic             [     FRM_W-1:0]       frm;
+  fpu_flags_t                              fflags;
   logic                                    arb_slot_mode;
   logic             [           3:0]       slot_count;
   tcm_ecc_capture_t                        itcm_capture;
@@ -93,6 +97,9 @@ module tb_csr;
       .pmp_addr_o          (pmp_addr),
       .retire_cnt_i        (retire_cnt),
       .events_i            (events),
+      .fflags_set_i        (fflags_set),
+      .frm_o               (frm),
+      .fflags_o            (fflags),
       .arb_slot_mode_o     (arb_slot_mode),
       .slot_count_i        (slot_count),
       .itcm_capture_i      (itcm_capture),
@@ -134,6 +141,8 @@ module tb_csr;
     logic [7:0]  pmpcfg[PmpEntries];
     logic [31:0] pmpaddr[PmpEntries];
     logic [63:0] counter[7];           // 0 mcycle, 2 minstret, 3 to 6 events
+    logic [4:0]  fflags;
+    logic [2:0]  frm;
   } model_t;
 
   model_t      model;
@@ -162,6 +171,8 @@ module tb_csr;
       model.pmpaddr[i] = 0;
     end
     for (int i = 0; i < 7; i++) model.counter[i] = 0;
+    model.fflags = 0;
+    model.frm = 0;
     started = 0;
   endtask
 
@@ -184,6 +195,7 @@ module tb_csr;
   function automatic bit model_exists(logic [11:0] addr);
     int unsigned a = 32'(addr);
     if (irq_range(addr)) return irq_csr_hit;
+    if (a >= 'h001 && a <= 'h003) return 1;
     if (a inside {'h300, 'h301, 'h304, 'h305, 'h306, 'h310, 'h320, 'h340, 'h341, 'h342, 'h343,
                   'h344})
       return 1;
@@ -226,6 +238,9 @@ module tb_csr;
     int unsigned index = a % 32;
     logic [63:0] count;
     case (a)
+      'h001: return {27'd0, model.fflags};
+      'h002: return {29'd0, model.frm};
+      'h003: return {24'd0, model.frm, model.fflags};
       'h300:
       return {14'd0, model.mprv, 4'd0, 2'(model.mpp), 3'd0, model.mpie, 3'd0, model.mie, 3'd0};
       'h301: return 32'h4010_1104;
@@ -284,6 +299,12 @@ module tb_csr;
   task automatic model_write(logic [11:0] addr, logic [31:0] value);
     int unsigned a = 32'(addr);
     case (a)
+      'h001: model.fflags = value[4:0];
+      'h002: model.frm = value[2:0];
+      'h003: begin
+        model.frm    = value[7:5];
+        model.fflags = value[4:0];
+      end
       'h300: begin
         model.mie  = value[3];
         model.mpie = value[7];
@@ -323,6 +344,10 @@ module tb_csr;
   // ---------------------------------------------------------------------------
 
   logic [11:0] interesting[] = '{
+      12'h001,
+      12'h002,
+      12'h003,
+      12'h004,
       12'h300,
       12'h301,
       12'h304,
@@ -446,6 +471,12 @@ module tb_csr;
   int unsigned count_fault = 0;
   int unsigned count_irq_write = 0;
   int unsigned count_btic_write = 0;
+  int unsigned count_float_read = 0;
+  int unsigned count_float_write = 0;
+  int unsigned count_float_user = 0;
+  int unsigned count_flag_set = 0;
+  int unsigned count_flag_write_set = 0;
+  int unsigned count_status_fs = 0;
 
   task automatic check(bit condition, string what);
     if (!condition) begin
@@ -510,6 +541,7 @@ module tb_csr;
     irq_pending    = 0;
     retire_cnt     = 0;
     events         = '0;
+    fflags_set     = '0;
     slot_count     = 0;
     itcm_capture   = '0;
     dtcm_capture   = '0;
@@ -541,6 +573,7 @@ module tb_csr;
       csr_op    = csr_op_e'($urandom_range(1, 3));
       pick      = $urandom_range(99);
       if (pick < 25) csr_addr = hot[$urandom_range(hot.size()-1)];
+      else if (pick < 35) csr_addr = 12'($urandom_range(1, 3));
       else if (pick < 85) csr_addr = interesting[$urandom_range(interesting.size()-1)];
       else csr_addr = 12'($urandom);
       csr_operand    = random_operand();
@@ -577,6 +610,9 @@ module tb_csr;
       slot_count     = 4'($urandom);
       itcm_capture   = tcm_ecc_capture_t'(24'($urandom));
       dtcm_capture   = tcm_ecc_capture_t'(24'($urandom));
+
+      // A committing float op raises its flags in an enabled WB cycle only
+      fflags_set     = (en && $urandom_range(99) < 30) ? fpu_flags_t'(5'($urandom)) : '0;
       #1;
 
       // Access answer
@@ -636,6 +672,18 @@ module tb_csr;
         count_irq_write++;
       end
 
+      if (csr_valid && csr_addr >= 12'h001 && csr_addr <= 12'h003 && legal) begin
+        count_float_read++;
+        if (model.priv == 0) count_float_user++;
+      end
+      if (write_applies && csr_addr >= 12'h001 && csr_addr <= 12'h003) begin
+        count_float_write++;
+        if (fflags_set != '0) count_flag_write_set++;
+      end
+      if (fflags_set != '0) count_flag_set++;
+      if (write_applies && csr_addr == 12'h300 && (write_value[14:13] != 0 || write_value[31]))
+        count_status_fs++;
+
       if (csr_valid) begin
         if (legal) count_legal++;
         else count_illegal++;
@@ -671,6 +719,9 @@ module tb_csr;
       // Registers, then trap entry or mret on top
       old_priv = model.priv;
       if (write_applies) model_write(csr_addr, write_value);
+
+      // Flags of a float op land on top of a CSR write, whatever else WB does
+      model.fflags = model.fflags | fflags_set;
       if (trap_applies) begin
         old_mie      = model.mie;
         model.mepc   = trap_epc & 32'hFFFF_FFFE;
@@ -720,6 +771,9 @@ module tb_csr;
       check(mret_irq_enabled == model_mret_enabled(), $sformatf(
             "mret returns with interrupts enabled %0b", mret_irq_enabled));
       check(btic_index == model.mbticsel, "mbticsel index");
+      check(frm == model.frm, $sformatf("frm 0x%0h, expected 0x%0h", frm, model.frm));
+      check(fflags == model.fflags, $sformatf(
+            "fflags 0x%02h, expected 0x%02h", fflags, model.fflags));
       check(arb_slot_mode == model.slot_mode, "slot mode");
       for (int i = 0; i < PmpEntries; i++) begin
         check(pmp_cfg[i] == model.pmpcfg[i], $sformatf(
@@ -739,6 +793,15 @@ module tb_csr;
     check(count_chain > cycles / 2000 && count_fault > cycles / 400 &&
           count_irq_write > cycles / 800 && count_btic_write > cycles / 2000,
           "too few chains, vector faults or controller and BTIC writes");
+
+    $display("csr: %0d float CSR reads (%0d from U-mode), %0d writes (%0d with flags raised)",
+             count_float_read, count_float_user, count_float_write, count_flag_write_set);
+    $display("csr: %0d cycles with flags raised, %0d mstatus writes with FS or SD set",
+             count_flag_set, count_status_fs);
+    check(count_float_read > cycles / 100 && count_float_user > cycles / 1000 &&
+          count_float_write > cycles / 200 && count_flag_write_set > cycles / 1000 &&
+          count_flag_set > cycles / 10 && count_status_fs > cycles / 2000,
+          "too few float CSR accesses, flag updates or mstatus writes");
 
     if (errors != 0) $fatal(1, "csr: %0d errors", errors);
     $display("csr: PASS");
