@@ -112,8 +112,19 @@ qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 # Keep generated sources for the testbench and for debugging
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_PROGRAMS)))
 
+# Float arithmetic against SoftFloat, on fixed seeds
+FPU_LIB = $(MODEL_BUILD)/libams_model_fpu.so
+
+$(FPU_LIB): dv/model/ams_model_fpu.c dv/model/ams_model_fpu.h
+	@mkdir -p $(@D)
+	$(HOST_CC) -O2 -Wall -Wextra -Werror -std=c11 -fPIC -shared -o $@ dv/model/ams_model_fpu.c
+
+.PHONY: test-softfloat
+test-softfloat: $(FPU_LIB) dv/scripts/softfloat_check.py
+	$(PYTHON) dv/scripts/softfloat_check.py --lib $(FPU_LIB) --seed 1
+
 # Part of make test
-TOP_TESTS += model-isa model-btic model-random qemu-check qemu-check-random
+TOP_TESTS += test-softfloat model-isa model-btic model-random qemu-check qemu-check-random
 
 # Interrupt programs: each must pass on the model with the schedule on its
 # tb-args line
