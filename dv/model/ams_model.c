@@ -1,9 +1,10 @@
-/* Reference model of the Amidships-MCU hart: RV32IMC, Zicsr, Zifencei, M and
-   U modes, both TCMs, and the issue timing that fixes every commit cycle.
+/* Reference model of the Amidships-MCU hart: RV32IMC, Zicsr, Zifencei, Zfinx,
+   M and U modes, both TCMs, and the issue timing that fixes every commit cycle.
    The model walks the committed path in program order and places each
    instruction in its issue cycle with the pairing, use latency, frozen-cycle
    and release rules, so that wrong-path instructions never exist here. */
 #include "ams_model.h"
+#include "ams_model_fpu.h"
 
 #include <inttypes.h>
 #include <stdarg.h>
@@ -75,12 +76,23 @@
 #define MIMPID_VALUE 1u
 #define COUNTER_MASK 0x7Du /* CY, IR, HPM3 to HPM6 */
 
+/* Float CSRs */
+#define CSR_FFLAGS 0x001u
+#define CSR_FRM 0x002u
+#define CSR_FCSR 0x003u
+#define FFLAGS_MASK 0x1Fu
+#define FRM_MASK 0x7u
+#define FRM_SHIFT 5
+#define RM_DYNAMIC 7
+#define FRM_WRITE_SHADOW 3 /* a CSR write of frm sits in EX, MEM and WB */
+
 /* Use latencies and fixed offsets of the timing page */
 #define LAT_ALU 0
 #define LAT_LOAD 1
 #define LAT_MUL 2
 #define LAT_CSR 2
 #define LAT_DIV 18
+#define LAT_FP 2
 #define WB_OFFSET 3
 #define DIV_WB_OFFSET 18
 #define K_BTIC_HIT 0
@@ -154,6 +166,8 @@ typedef enum {
   CLASS_STORE,
   CLASS_MUL,
   CLASS_DIV,
+  CLASS_FP,     /* every pipelined float instruction */
+  CLASS_FP_DIV, /* fdiv.s and fsqrt.s */
   CLASS_CSR,
   CLASS_SYSTEM,
   CLASS_FENCE,
@@ -170,8 +184,10 @@ typedef struct {
   uint32_t expanded; /* 32-bit equivalent */
   int length;
   insn_class_t cls;
-  int rd, rs1, rs2;
-  int reads_rs1, reads_rs2, writes_rd;
+  int rd, rs1, rs2, rs3;
+  int reads_rs1, reads_rs2, reads_rs3, writes_rd;
+  int fp_op;       /* fpu_op_e of a float instruction */
+  int rm;          /* its rm field, -1 when it has none */
   uint32_t fetch_tval;
   int fetch_ecc;     /* the fetch fault is an uncorrectable packet */
   int trigger_debug; /* a matched comparator asks for debug mode */
@@ -270,6 +286,7 @@ typedef struct {
   uint32_t pmpaddr[16];
   uint32_t mbpaddr[BP_COMPARATORS];
   uint32_t mbpctrl;
+  uint32_t fflags, frm;
 
   /* Debug. dcsr keeps ebreakm, ebreaku, cause, step and prv; xdebugver is
      added on reads. Cycles are real cycles. */
@@ -295,13 +312,14 @@ typedef struct {
   int slot_b;        /* the last instruction issued as slot B */
   int prev_pairable; /* the previous instruction was a slot A that lets B join */
   int prev_rd;       /* register the previous slot A writes, 0 if none */
-  int prev_mem, prev_muldiv, prev_branch;
+  int prev_mem, prev_muldiv, prev_branch, prev_fp;
   int new_stream;
   int64_t stream_anchor;
   int stream_k;
   int64_t ready[32];
   int64_t last_store_issue;
   int64_t div_block_until;
+  int64_t frm_write_issue; /* the last CSR instruction that wrote frm or fcsr */
   int64_t freeze_cycle[FREEZE_RING];
 
   /* BTIC in program order */
@@ -676,6 +694,88 @@ static uint32_t expand_rvc(uint32_t c) {
   }
 }
 
+/* OP-FP and the four FMA opcodes, on the integer registers. A dynamic rm
+   is checked against frm as every older instruction has left it, which is
+   the model's current frm since it runs in program order. The rm field
+   stays set on an instruction that only frm makes illegal, because it still
+   waits for a CSR write of frm like any dynamic-rm instruction. */
+static void decode_fp(insn_t *in) {
+  uint32_t w = in->expanded;
+  int opcode = w & 0x7F;
+  int f3 = bits(w, 14, 12);
+  int funct5 = bits(w, 31, 27);
+  int rounds = 1;
+  int reads_rs2 = 1;
+  int op;
+
+  if (bits(w, 26, 25) != 0) return;
+  switch (opcode) {
+    case 0x43: op = AMS_FPU_MADD; break;
+    case 0x47: op = AMS_FPU_MSUB; break;
+    case 0x4B: op = AMS_FPU_NMSUB; break;
+    case 0x4F: op = AMS_FPU_NMADD; break;
+    default:
+      rounds = 0;
+      switch (funct5) {
+        case 0x00: op = AMS_FPU_ADD; rounds = 1; break;
+        case 0x01: op = AMS_FPU_SUB; rounds = 1; break;
+        case 0x02: op = AMS_FPU_MUL; rounds = 1; break;
+        case 0x03: op = AMS_FPU_DIV; rounds = 1; break;
+        case 0x0B:
+          if (in->rs2 != 0) return;
+          op = AMS_FPU_SQRT;
+          rounds = 1;
+          reads_rs2 = 0;
+          break;
+        case 0x04:
+          if (f3 > 2) return;
+          op = AMS_FPU_SGNJ + f3;
+          break;
+        case 0x05:
+          if (f3 > 1) return;
+          op = AMS_FPU_MIN + f3;
+          break;
+        case 0x14:
+          if (f3 > 2) return;
+          op = f3 == 0 ? AMS_FPU_LE : f3 == 1 ? AMS_FPU_LT : AMS_FPU_EQ;
+          break;
+        case 0x1C: /* funct3 000 is fmv.x.w, which Zfinx removes */
+          if (f3 != 1 || in->rs2 != 0) return;
+          op = AMS_FPU_CLASS;
+          reads_rs2 = 0;
+          break;
+        case 0x18:
+          if (in->rs2 > 1) return;
+          op = AMS_FPU_CVT_W_S + in->rs2;
+          rounds = 1;
+          reads_rs2 = 0;
+          break;
+        case 0x1A:
+          if (in->rs2 > 1) return;
+          op = AMS_FPU_CVT_S_W + in->rs2;
+          rounds = 1;
+          reads_rs2 = 0;
+          break;
+        default:
+          return;
+      }
+  }
+
+  if (rounds) {
+    if (f3 == 5 || f3 == 6) return;
+    in->rm = f3;
+    if (f3 == RM_DYNAMIC && m->frm > AMS_FPU_RMM) return;
+  }
+  in->cls = op == AMS_FPU_DIV || op == AMS_FPU_SQRT ? CLASS_FP_DIV : CLASS_FP;
+  in->fp_op = op;
+  in->reads_rs1 = in->writes_rd = 1;
+  in->reads_rs2 = reads_rs2;
+  if (opcode != 0x53) {
+    in->rs3 = funct5;
+    in->reads_rs3 = 1;
+  }
+}
+
 /* Classify a 32-bit instruction; fills the class and register use */
 static void decode32(insn_t *in) {
   uint32_t w = in->expanded;
@@ -685,7 +785,8 @@ static void decode32(insn_t *in) {
   in->rd = bits(w, 11, 7);
   in->rs1 = bits(w, 19, 15);
   in->rs2 = bits(w, 24, 20);
-  in->reads_rs1 = in->reads_rs2 = in->writes_rd = 0;
+  in->reads_rs1 = in->reads_rs2 = in->reads_rs3 = in->writes_rd = 0;
+  in->rm = -1;
   in->cls = CLASS_ILLEGAL;
   switch (opcode) {
     case 0x37:
@@ -733,6 +834,13 @@ static void decode32(insn_t *in) {
       }
       in->reads_rs1 = in->reads_rs2 = in->writes_rd = 1;
       break;
+    case 0x53:
+    case 0x43:
+    case 0x47:
+    case 0x4B:
+    case 0x4F:
+      decode_fp(in);
+      break;
     case 0x0F:
       if (f3 == 0) in->cls = CLASS_FENCE;
       if (f3 == 1) in->cls = CLASS_FENCE_I;
@@ -750,7 +858,7 @@ static void decode32(insn_t *in) {
     default:
       break;
   }
-  if (in->cls == CLASS_ILLEGAL) in->reads_rs1 = in->reads_rs2 = in->writes_rd = 0;
+  if (in->cls == CLASS_ILLEGAL) in->reads_rs1 = in->reads_rs2 = in->reads_rs3 = in->writes_rd = 0;
   if (in->rd == 0) in->writes_rd = 0;
 }
 
@@ -1447,6 +1555,7 @@ static int csr_exists(uint32_t csr) {
   if (csr >= 0x323 && csr <= 0x33F) return 1;
   if (csr >= CSR_MBPADDR0 && csr <= CSR_MBPCTRL) return 1;
   if (csr >= CSR_DCSR && csr <= CSR_DSCRATCH0) return m->halted;
+  if (csr >= CSR_FFLAGS && csr <= CSR_FCSR) return 1;
   if ((csr >= 0xB03 && csr <= 0xB1F) || (csr >= 0xB83 && csr <= 0xB9F)) return 1;
   if ((csr >= 0xC03 && csr <= 0xC1F) || (csr >= 0xC83 && csr <= 0xC9F)) return 1;
   switch (csr) {
@@ -1512,6 +1621,9 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
   if (csr >= 0x323 && csr <= 0x326) return csr - 0x322;
   if (csr >= 0x327 && csr <= 0x33F) return 0;
   switch (csr) {
+    case CSR_FFLAGS: *taint = 0; return m->fflags;
+    case CSR_FRM: *taint = 0; return m->frm;
+    case CSR_FCSR: *taint = 0; return m->frm << FRM_SHIFT | m->fflags;
     case 0x300: return m->mstatus;
     case 0x301: return MISA_VALUE;
     case 0x304: *taint = 0; return m->mie;
@@ -1610,6 +1722,12 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
   }
   ecc_capture_clear(csr);
   switch (csr) {
+    case CSR_FFLAGS: m->fflags = value & FFLAGS_MASK; break;
+    case CSR_FRM: m->frm = value & FRM_MASK; break;
+    case CSR_FCSR:
+      m->fflags = value & FFLAGS_MASK;
+      m->frm = (value >> FRM_SHIFT) & FRM_MASK;
+      break;
     case 0x300: {
       uint32_t mpp = (value & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
       uint32_t keep = m->mstatus & MSTATUS_MPP;
@@ -1697,6 +1815,10 @@ static int issues_alone(const insn_t *in) {
 
 static int is_mem(const insn_t *in) { return in->cls == CLASS_LOAD || in->cls == CLASS_STORE; }
 static int is_muldiv(const insn_t *in) { return in->cls == CLASS_MUL || in->cls == CLASS_DIV; }
+static int is_fp(const insn_t *in) { return in->cls == CLASS_FP || in->cls == CLASS_FP_DIV; }
+
+/* Divides and fdiv.s, fsqrt.s: 18 cycles, nothing issues meanwhile */
+static int is_long(const insn_t *in) { return in->cls == CLASS_DIV || in->cls == CLASS_FP_DIV; }
 static int is_transfer(const insn_t *in) {
   return in->cls == CLASS_BRANCH || in->cls == CLASS_JAL || in->cls == CLASS_JALR;
 }
@@ -1704,14 +1826,21 @@ static int is_transfer(const insn_t *in) {
 static int backward_branch(const insn_t *in) { return (in->expanded >> 31) & 1; }
 
 static int ends_group(const insn_t *in) {
-  return in->cls == CLASS_JAL || in->cls == CLASS_JALR || in->cls == CLASS_DIV ||
+  return in->cls == CLASS_JAL || in->cls == CLASS_JALR || is_long(in) ||
          (in->cls == CLASS_BRANCH && backward_branch(in));
 }
 
 static int sources_ready(const insn_t *in, int64_t cycle) {
   if (in->reads_rs1 && m->ready[in->rs1] > cycle) return 0;
   if (in->reads_rs2 && m->ready[in->rs2] > cycle) return 0;
+  if (in->reads_rs3 && m->ready[in->rs3] > cycle) return 0;
   return 1;
+}
+
+/* A dynamic-rm instruction waits while a CSR write of frm or fcsr is in EX,
+   MEM or WB */
+static int frm_rule_ok(const insn_t *in, int64_t cycle) {
+  return in->rm != RM_DYNAMIC || cycle > m->frm_write_issue + FRM_WRITE_SHADOW;
 }
 
 static int store_rule_ok(const insn_t *in, int64_t cycle) {
@@ -1730,13 +1859,15 @@ static int pairs_with_previous(const insn_t *in) {
   if (!m->prev_valid || !m->prev_pairable || m->new_stream || issues_alone(in)) return 0;
   int64_t cycle = m->prev_issue;
   int conflict = (is_mem(in) && m->prev_mem) || (is_muldiv(in) && m->prev_muldiv) ||
-                 (is_transfer(in) && m->prev_branch);
+                 (is_transfer(in) && m->prev_branch) || (is_fp(in) && m->prev_fp);
   if (m->prev_rd) {
     if (in->reads_rs1 && in->rs1 == m->prev_rd) conflict = 1;
     if (in->reads_rs2 && in->rs2 == m->prev_rd) conflict = 1;
+    if (in->reads_rs3 && in->rs3 == m->prev_rd) conflict = 1;
     if (in->writes_rd && in->rd == m->prev_rd) conflict = 1;
   }
-  return !conflict && sources_ready(in, cycle) && store_rule_ok(in, cycle);
+  return !conflict && sources_ready(in, cycle) && store_rule_ok(in, cycle) &&
+         frm_rule_ok(in, cycle);
 }
 
 /* The next instruction in program order joins this one, which has just been
@@ -1747,6 +1878,7 @@ static int partner_goes_out(const insn_t *in, int64_t issue) {
   if (m->slot_b || issues_alone(in) || ends_group(in) || !m->bus_present) return 0;
   int prev_valid = m->prev_valid, prev_pairable = m->prev_pairable, prev_rd = m->prev_rd;
   int prev_mem = m->prev_mem, prev_muldiv = m->prev_muldiv, prev_branch = m->prev_branch;
+  int prev_fp = m->prev_fp;
   int new_stream = m->new_stream;
   int64_t prev_issue = m->prev_issue;
 
@@ -1757,6 +1889,7 @@ static int partner_goes_out(const insn_t *in, int64_t issue) {
   m->prev_mem = is_mem(in);
   m->prev_muldiv = is_muldiv(in);
   m->prev_branch = is_transfer(in);
+  m->prev_fp = is_fp(in);
   m->new_stream = 0;
   insn_t next;
   uint32_t addr;
@@ -1769,6 +1902,7 @@ static int partner_goes_out(const insn_t *in, int64_t issue) {
   m->prev_mem = prev_mem;
   m->prev_muldiv = prev_muldiv;
   m->prev_branch = prev_branch;
+  m->prev_fp = prev_fp;
   m->new_stream = new_stream;
   m->prev_issue = prev_issue;
   return result;
@@ -1783,7 +1917,7 @@ static int64_t schedule(const insn_t *in) {
 
   int64_t cycle = m->prev_issue + 1;
   while (is_frozen(cycle) || cycle <= m->div_block_until || !sources_ready(in, cycle) ||
-         !store_rule_ok(in, cycle) || !released(cycle))
+         !store_rule_ok(in, cycle) || !frm_rule_ok(in, cycle) || !released(cycle))
     cycle++;
   m->slot_b = 0;
   return cycle;
@@ -1976,6 +2110,18 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
       out->rd_value = muldiv(f3, a, b);
       out->rd_we = in->writes_rd;
       return;
+    case CLASS_FP:
+    case CLASS_FP_DIV: {
+      /* Flags accrue at commit, so a flushed float instruction leaves none */
+      uint32_t raised;
+      int rm = in->rm == RM_DYNAMIC ? (int)m->frm : in->rm;
+      out->rd_value = ams_model_fpu_op(in->fp_op, rm < 0 ? AMS_FPU_RNE : rm, a, b, m->x[in->rs3],
+                                       &raised);
+      out->rd_we = in->writes_rd;
+      out->rd_taint = source_taint || (in->reads_rs3 && m->x_taint[in->rs3]);
+      m->fflags |= raised & FFLAGS_MASK;
+      return;
+    }
     case CLASS_JAL: {
       uint32_t imm = bits(w, 31, 31) << 20 | bits(w, 19, 12) << 12 | bits(w, 20, 20) << 11 |
                      bits(w, 30, 21) << 1;
@@ -2348,6 +2494,7 @@ int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   m->prev_valid = 0;
   m->last_store_issue = -10;
   m->div_block_until = -1;
+  m->frm_write_issue = -10;
   m->new_stream = 1;
   m->stream_anchor = -1;
   m->stream_k = K_HART_START;
@@ -2638,7 +2785,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     fetch_decode(m->pc, &in);
     int slot_b_before = m->slot_b;
     issue = schedule(&in);
-    wb = issue + (in.cls == CLASS_DIV ? DIV_WB_OFFSET : WB_OFFSET);
+    wb = issue + (is_long(&in) ? DIV_WB_OFFSET : WB_OFFSET);
 
     /* The real cycles in which the instruction sits in WB, the cycles
        before the last one being slots. An older partner may already have
@@ -2920,7 +3067,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     if (in.cls == CLASS_LOAD) latency = LAT_LOAD;
     if (in.cls == CLASS_MUL) latency = LAT_MUL;
     if (in.cls == CLASS_CSR) latency = LAT_CSR;
-    if (in.cls == CLASS_DIV) latency = LAT_DIV;
+    if (is_long(&in)) latency = LAT_DIV;
+    if (in.cls == CLASS_FP) latency = LAT_FP;
     m->ready[in.rd] = issue + 1 + latency;
   }
   if (out.itcm_access) {
@@ -2928,7 +3076,12 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     if (out.itcm_access == 2) freeze(issue + 3);
   }
   if (in.cls == CLASS_STORE) m->last_store_issue = issue;
-  if (in.cls == CLASS_DIV) m->div_block_until = issue + LAT_DIV;
+  if (is_long(&in)) m->div_block_until = issue + LAT_DIV;
+  if (!out.trap && in.cls == CLASS_CSR) {
+    uint32_t csr = bits(in.expanded, 31, 20);
+    int write = bits(in.expanded, 13, 12) == 1 || bits(in.expanded, 19, 15) != 0;
+    if (write && (csr == CSR_FRM || csr == CSR_FCSR)) m->frm_write_issue = issue;
+  }
 
   /* Pairing state for the next instruction */
   m->prev_valid = 1;
@@ -2939,6 +3092,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   m->prev_mem = is_mem(&in);
   m->prev_muldiv = is_muldiv(&in);
   m->prev_branch = is_transfer(&in);
+  m->prev_fp = is_fp(&in);
 
   /* Release rule for a new stream */
   m->new_stream = out.redirect != REDIRECT_NONE;
@@ -2961,7 +3115,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   if (slave_deferred && out.redirect == REDIRECT_NONE) {
     insn_t partner;
     fetch_decode(out.next_pc, &partner);
-    if (pairs_with_previous(&partner) && partner.cls != CLASS_DIV) {
+    if (pairs_with_previous(&partner) && !is_long(&partner)) {
       m->refetch_after_partner = 1;
       refetch_now = 0;
     }

@@ -5,13 +5,15 @@ HOST_CC ?= cc
 PYTHON ?= python3
 MODEL_BUILD = $(BUILD_DIR)/model
 MODEL_BIN = $(MODEL_BUILD)/ams_model
-MODEL_SOURCES = dv/model/ams_model.c dv/model/ams_model_ecc.inc dv/model/ams_model_main.c dv/model/ams_model.h
+MODEL_SOURCES = dv/model/ams_model.c dv/model/ams_model_ecc.inc dv/model/ams_model_main.c dv/model/ams_model.h \
+                dv/model/ams_model_fpu.c dv/model/ams_model_fpu.h
 
 RUN_MODEL = $(PYTHON) dv/scripts/run_model.py --model $(MODEL_BIN) --nm $(RISCV_PREFIX)nm
 
 $(MODEL_BIN): $(MODEL_SOURCES)
 	@mkdir -p $(@D)
-	$(HOST_CC) -O2 -g -Wall -Wextra -Werror -std=c11 -o $@ dv/model/ams_model.c dv/model/ams_model_main.c
+	$(HOST_CC) -O2 -g -Wall -Wextra -Werror -std=c11 -o $@ dv/model/ams_model.c dv/model/ams_model_fpu.c \
+	  dv/model/ams_model_main.c
 
 .PHONY: model
 model: $(MODEL_BIN)
@@ -176,3 +178,20 @@ model-periph: $(MODEL_BIN) $(PERIPH_HEX)
 	done; exit $$status
 
 TOP_TESTS += model-irq model-pmp model-periph
+
+# Float programs: each must pass on the model
+FP_SOURCES = $(wildcard dv/tests/cases/fp/*.S)
+FP_PROGRAMS = $(sort $(basename $(notdir $(FP_SOURCES))))
+FP_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(FP_PROGRAMS)))
+
+.PHONY: model-fp
+model-fp: $(MODEL_BIN) $(FP_HEX)
+	@status=0; for program in $(FP_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
+TOP_TESTS += model-fp

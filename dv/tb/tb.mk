@@ -2,8 +2,8 @@
 
 TB_FILES = dv/tb/tb.f
 TB_BUILD = $(BUILD_DIR)/tb
-TB_MODEL_C = dv/model/ams_model.c
-TB_MODEL_PARTS = $(TB_MODEL_C) $(wildcard dv/model/*.inc) dv/model/ams_model.h
+TB_MODEL_C = dv/model/ams_model.c dv/model/ams_model_fpu.c
+TB_MODEL_PARTS = $(TB_MODEL_C) $(wildcard dv/model/*.inc) dv/model/ams_model.h dv/model/ams_model_fpu.h
 TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 
 # Extra plusargs for every run (for example +trace)
@@ -36,9 +36,9 @@ run-top: $(SW_BUILD)/$(PROGRAM).hex
 
 # Verilator build of the same testbench, with coverage for the coverage run
 TB_VERILATOR_FLAGS = --binary --timing --assert --top-module ams_tb -Wno-fatal
-TB_MODEL_OBJ = $(TB_BUILD)/ams_model.o
+TB_MODEL_OBJ = $(TB_BUILD)/ams_model.o $(TB_BUILD)/ams_model_fpu.o
 
-$(TB_MODEL_OBJ): $(TB_MODEL_PARTS)
+$(TB_MODEL_OBJ): $(TB_BUILD)/%.o: dv/model/%.c $(TB_MODEL_PARTS)
 	@mkdir -p $(@D)
 	$(HOST_CC) -O2 -c -o $@ $<
 
