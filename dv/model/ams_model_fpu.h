@@ -54,11 +54,12 @@ enum ams_model_fpu_rm {
 #define AMS_FPU_CANONICAL_NAN 0x7FC00000u
 
 /* One operation: a = rs1, b = rs2, c = rs3 (operands an operation does not
-   read are ignored). rm must be one of the five modes, since the dynamic mode
-   is resolved by the caller; any other value, or an unknown op, returns 0
-   and sets *flags to 0xFFFFFFFF. Otherwise *flags receives exactly the flags
-   the operation raises (bits 4:0). Integer results (compares, fclass, fcvt.w
-   and fcvt.wu) come back as the 32-bit register value. */
+   read are ignored). An operation that rounds needs one of the five modes in
+   rm, since the caller resolves the dynamic mode, and the others ignore rm.
+   An unknown op, or a rounding op with any other rm, returns 0 and sets
+   *flags to 0xFFFFFFFF. Otherwise *flags receives exactly the flags the
+   operation raises (bits 4:0). Integer results (compares, fclass, fcvt.w and
+   fcvt.wu) come back as the 32-bit register value. */
 uint32_t ams_model_fpu_op(int op, int rm, uint32_t a, uint32_t b, uint32_t c, uint32_t *flags);
 
 #ifdef __cplusplus

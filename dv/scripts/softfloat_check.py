@@ -436,6 +436,13 @@ def main():
     print(f"softfloat_check: softfloatpy {sf.__version__}, seed {args.seed}")
     checker = Checker(args.lib, args.show)
 
+    # arguments the entry point refuses
+    for op, rm in ((len(OPS), 0), (-1, 0), (OP["fadd"], 5), (OP["fsqrt"], 7), (OP["fcvt.s.w"], -1)):
+        result = checker.model(op, rm, 0x3F800000, 0x3F800000, 0, checker.flags_pointer)
+        if result != 0 or checker.flags.value != 0xFFFFFFFF:
+            print(f"MISMATCH op {op} rm {rm} is not refused")
+            checker.mismatches += 1
+
     # special-value and halfway cases, every mode
     for name, a, b, c in directed_cases():
         for rm in range(5) if name in ROUNDING_OPS else [0]:
