@@ -5,13 +5,15 @@ HOST_CC ?= cc
 PYTHON ?= python3
 MODEL_BUILD = $(BUILD_DIR)/model
 MODEL_BIN = $(MODEL_BUILD)/ams_model
-MODEL_SOURCES = dv/model/ams_model.c dv/model/ams_model_ecc.inc dv/model/ams_model_main.c dv/model/ams_model.h
+MODEL_SOURCES = dv/model/ams_model.c dv/model/ams_model_ecc.inc dv/model/ams_model_main.c dv/model/ams_model.h \
+                dv/model/ams_model_fpu.c dv/model/ams_model_fpu.h
 
 RUN_MODEL = $(PYTHON) dv/scripts/run_model.py --model $(MODEL_BIN) --nm $(RISCV_PREFIX)nm
 
 $(MODEL_BIN): $(MODEL_SOURCES)
 	@mkdir -p $(@D)
-	$(HOST_CC) -O2 -g -Wall -Wextra -Werror -std=c11 -o $@ dv/model/ams_model.c dv/model/ams_model_main.c
+	$(HOST_CC) -O2 -g -Wall -Wextra -Werror -std=c11 -o $@ dv/model/ams_model.c dv/model/ams_model_fpu.c \
+	  dv/model/ams_model_main.c
 
 .PHONY: model
 model: $(MODEL_BIN)
@@ -112,8 +114,19 @@ qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 # Keep generated sources for the testbench and for debugging
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_PROGRAMS)))
 
+# Float arithmetic against SoftFloat, on fixed seeds
+FPU_LIB = $(MODEL_BUILD)/libams_model_fpu.so
+
+$(FPU_LIB): dv/model/ams_model_fpu.c dv/model/ams_model_fpu.h
+	@mkdir -p $(@D)
+	$(HOST_CC) -O2 -Wall -Wextra -Werror -std=c11 -fPIC -shared -o $@ dv/model/ams_model_fpu.c
+
+.PHONY: test-softfloat
+test-softfloat: $(FPU_LIB) dv/scripts/softfloat_check.py
+	$(PYTHON) dv/scripts/softfloat_check.py --lib $(FPU_LIB) --seed 1
+
 # Part of make test
-TOP_TESTS += model-isa model-btic model-random qemu-check qemu-check-random
+TOP_TESTS += test-softfloat model-isa model-btic model-random qemu-check qemu-check-random
 
 # Interrupt programs: each must pass on the model with the schedule on its
 # tb-args line
@@ -165,3 +178,20 @@ model-periph: $(MODEL_BIN) $(PERIPH_HEX)
 	done; exit $$status
 
 TOP_TESTS += model-irq model-pmp model-periph
+
+# Float programs: each must pass on the model
+FP_SOURCES = $(wildcard dv/tests/cases/fp/*.S)
+FP_PROGRAMS = $(sort $(basename $(notdir $(FP_SOURCES))))
+FP_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(FP_PROGRAMS)))
+
+.PHONY: model-fp
+model-fp: $(MODEL_BIN) $(FP_HEX)
+	@status=0; for program in $(FP_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
+TOP_TESTS += model-fp
