@@ -9,6 +9,7 @@ dv/cov/ams_lsu_cover.sv
 dv/cov/ams_issue_cover.sv
 dv/cov/ams_decoder_cover.sv
 dv/cov/ams_muldiv_cover.sv
+dv/cov/ams_fpu_cover.sv
 dv/cov/ams_fetch_cover.sv
 dv/cov/ams_top_cover.sv
 dv/cov/ams_lockstep_cover.sv

@@ -68,14 +68,22 @@ COV_BENCHES = tb_decoder:dv/unit/decoder/files.f \
               tb_tcm:dv/unit/tcm/tcm_sim.f \
               tb_ram72:dv/unit/tcm/ram72_sim.f \
               tb_debug:dv/unit/debug/files.f \
-              tb_lockstep:dv/unit/lockstep/files.f
+              tb_lockstep:dv/unit/lockstep/files.f \
+              tb_fpu:dv/unit/fpu/files.f
+
+# C objects a bench calls over DPI
+COV_BENCH_OBJECTS_tb_fpu = $(COV_BUILD)/unit/ams_model_fpu.o
+
+$(COV_BUILD)/unit/ams_model_fpu.o: $(FPU_MODEL_C) $(dir $(FPU_MODEL_C))ams_model_fpu.h
+	@mkdir -p $(@D)
+	$(HOST_CC) -O2 -c -o $@ $<
 
 define COV_BENCH_RULE
-$(COV_BUILD)/unit/$(1)/V$(1): cov-force
+$(COV_BUILD)/unit/$(1)/V$(1): cov-force $$(COV_BENCH_OBJECTS_$(1))
 	@mkdir -p $$(@D)
 	+verilator $$(COV_VERILATOR_FLAGS) --top-module $(1) -Mdir $$(@D) \
 	  -CFLAGS "-DVM_PREFIX=V$(1) -DVM_PREFIX_INCLUDE='<V$(1).h>'" \
-	  dv/cov/coverage_main.cpp -f $(2) \
+	  dv/cov/coverage_main.cpp -f $(2) $$(abspath $$(COV_BENCH_OBJECTS_$(1))) \
 	  > $(COV_BUILD)/unit/$(1).build.log 2>&1 && \
 	  $$(MAKE) --no-print-directory -C $$(@D) -f V$(1).mk >> $(COV_BUILD)/unit/$(1).build.log 2>&1 || \
 	  { tail -n 40 $(COV_BUILD)/unit/$(1).build.log; exit 1; }
@@ -120,6 +128,9 @@ $(foreach seed,1 2,$(eval $(call COV_UNIT_RUN,tb_ram72,$(seed),0,exit)))
 $(foreach seed,$(DEBUG_SEEDS),$(eval $(call COV_UNIT_RUN,tb_debug,$(seed),0,debug,+seed=$(seed))))
 $(foreach seed,$(LOCKSTEP_SEEDS),$(eval $(call COV_UNIT_RUN,tb_lockstep,$(seed),0,passed,+seed=$(seed) +cycles=$(LOCKSTEP_CYCLES))))
 $(eval $(call COV_UNIT_RUN,tb_lockstep,11,1,passed,+seed=11 +cycles=$(LOCKSTEP_CYCLES)))
+$(foreach seed,$(FPU_SEEDS),$(eval $(call COV_UNIT_RUN,tb_fpu,$(seed),0,passed)))
+$(eval $(call COV_UNIT_RUN,tb_fpu,4,0,passed,+ENABLE_PERCENT=50))
+$(eval $(call COV_UNIT_RUN,tb_fpu,5,1,passed))
 
 # Every unit folder must have a bench here, so a new unit test is not left out
 COV_UNIT_FOLDERS = $(sort $(foreach bench,$(COV_BENCHES),$(word 3,$(subst /, ,$(bench)))))
