@@ -9,7 +9,7 @@ TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 # Extra plusargs for every run (for example +trace)
 TB_PLUSARGS ?=
 
-TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep
+TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep fp
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
 TOP_PROGRAMS = $(sort $(basename $(notdir $(TOP_SOURCES)))) $(RANDOM_PROGRAMS) $(RANDOM_TRAFFIC_PROGRAMS)
 TOP_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix .result,$(TOP_PROGRAMS)))
