@@ -321,6 +321,11 @@ field is 111 (dynamic) does not issue while a CSR instruction that writes
 ``frm`` or ``fcsr`` is in EX, MEM or WB. After ``csrw frm, a0`` issued in
 cycle ``c``, a dynamic-mode instruction issues in ``c+4`` at the earliest,
 where it would otherwise go in ``c+1``. A static ``rm`` has no such wait.
+The wait also holds an instruction that the new ``frm`` will make illegal,
+since that is only known once the write is done. An encoding that is illegal
+for another reason, an instruction that carries an instruction access fault
+and one that a breakpoint comparator matches issue at once, alone, like any
+other trapping instruction.
 
 Flags need no wait in either direction. A CSR instruction issues alone, so a
 read of ``fflags`` or ``fcsr`` in WB cycle ``w`` sees the flags of every older

@@ -939,7 +939,8 @@ static void apply_breakpoint(uint32_t pc, insn_t *in) {
   if (comparator < 0) return;
   in->cls = CLASS_TRIGGER;
   in->trigger_debug = (m->mbpctrl >> (MBPCTRL_ACTION_SHIFT + comparator)) & 1u;
-  in->reads_rs1 = in->reads_rs2 = in->writes_rd = 0;
+  in->reads_rs1 = in->reads_rs2 = in->reads_rs3 = in->writes_rd = 0;
+  in->rm = -1;
 }
 
 static void fetch_decode_raw(uint32_t pc, insn_t *in);
