@@ -14,7 +14,8 @@ module ams_lsu_cover
     input logic                  mem_kill_i,
     input logic                  mem_corrected,
     input logic                  mem_uncorrectable,
-    input logic                  mem_snoop_hit,
+    input logic                  mem_itcm_snoop_hit,
+    input logic                  mem_dtcm_snoop_hit,
     input logic       [MEM_OP_W-1:0] mem_op_q
 );
   // Same layout as the MEM stage register of the unit
@@ -91,7 +92,8 @@ module ams_lsu_cover
 
   // Stores held in MEM
   store_killed_in_mem : cover property (mem_taken && mem_op.store && mem_kill_i);
-  store_held_word_snooped : cover property (!en_i && mem_op.valid && mem_op.store && mem_snoop_hit);
+  store_held_word_snooped : cover property (!en_i && mem_op.valid && mem_op.store
+                                     && (mem_itcm_snoop_hit || mem_dtcm_snoop_hit));
 endmodule
 
 bind ams_lsu ams_lsu_cover u_lsu_cover (.*);

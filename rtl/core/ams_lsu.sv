@@ -150,13 +150,15 @@ module ams_lsu
   // The read data bus shows the word only in the cycle after the read. When
   // that cycle is frozen we keep the word, and every write granted to it by
   // another requester replaces the kept copy, so the merge is never stale.
-  logic     [TCM_WORD_W-1:0] mem_live_word;
-  logic     [TCM_WORD_W-1:0] mem_word;
-  tcm_req_t                  mem_snoop;
-  logic                      mem_snoop_hit;
-  logic                      mem_held_valid_q;
-  logic     [TCM_WORD_W-1:0] mem_held_word_q;
-  logic                      mem_held_load;
+  logic [TCM_WORD_W-1:0] mem_live_word;
+  logic [TCM_WORD_W-1:0] mem_word;
+  logic                  mem_itcm_snoop_hit;
+  logic                  mem_dtcm_snoop_hit;
+  logic                  mem_held_valid_q;
+  logic [TCM_WORD_W-1:0] mem_held_word_q;
+  logic [TCM_WORD_W-1:0] mem_held_word_kept;
+  logic [TCM_WORD_W-1:0] mem_held_word_d;
+  logic                  mem_held_load;
 
   always_comb begin
     if (!mem_op_q.itcm) begin
@@ -169,8 +171,6 @@ module ams_lsu
   end
 
   assign mem_word      = mem_held_valid_q ? mem_held_word_q : mem_live_word;
-  assign mem_snoop     = mem_op_q.itcm ? itcm_snoop_i : dtcm_snoop_i;
-  assign mem_snoop_hit = mem_snoop.req && mem_snoop.we && (mem_snoop.addr == mem_op_q.word_addr);
   assign mem_held_load = mem_op_q.valid && !en_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,10 +183,22 @@ module ams_lsu
     end
   end
 
+  // The snoops arrive late in the cycle, so each one is compared on its own
+  // and picks its write data last, in front of the flops.
+  assign mem_itcm_snoop_hit = mem_held_load && mem_op_q.itcm && itcm_snoop_i.req && itcm_snoop_i.we
+                            && itcm_snoop_i.addr == mem_op_q.word_addr;
+  assign mem_dtcm_snoop_hit = mem_held_load && !mem_op_q.itcm && dtcm_snoop_i.req && dtcm_snoop_i.we
+                            && dtcm_snoop_i.addr == mem_op_q.word_addr;
+  assign mem_held_word_kept = mem_held_load ? mem_word : mem_held_word_q;
+
+  always_comb begin
+    mem_held_word_d = mem_held_word_kept;
+    if (mem_itcm_snoop_hit) mem_held_word_d = itcm_snoop_i.wdata;
+    if (mem_dtcm_snoop_hit) mem_held_word_d = dtcm_snoop_i.wdata;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (mem_held_load) begin
-      mem_held_word_q <= mem_snoop_hit ? mem_snoop.wdata : mem_word;
-    end
+    mem_held_word_q <= mem_held_word_d;
   end
 
   // MEM: correction
