@@ -79,7 +79,10 @@ therefore copies the word into a held register in the first frozen cycle and
 takes it from there in MEM. In every frozen cycle it also watches the TCM's
 snoop port, and a write granted to the same word by another requester replaces
 the held copy. A store then merges into the newest contents and never reads
-again, so it can never write its merge over a newer write.
+again, so it can never write its merge over a newer write. The snoop comes
+late in the cycle, so the ITCM and DTCM snoops are compared each on their own,
+and a hit picks the write data in front of the held register, after the rest
+of its next value is ready.
 
 For example, with slot mode on, a store to DTCM word 0x10 reads in cycle 14.
 Cycle 15 is the slave port's slot, the hart is frozen and the slave port
