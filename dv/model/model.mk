@@ -53,11 +53,20 @@ model-btic: $(MODEL_BIN) $(BTIC_HEX)
 	  fi; \
 	done; exit $$status
 
+# Float programs run on a QEMU CPU with Zfinx in place of F and D. QEMU has
+# no interrupt controller, slot mode or debug module, so the programs that
+# rely on them run on the model and in the testbench only.
+QEMU_ZFINX_CPU = rv32,f=false,d=false,zfa=false,zfinx=true
+QEMU_FPU_SKIP = $(filter fpu_irq_% fpu_slot_% fpu_debug_% fpu_lockstep_%,$(FPU_PROGRAMS))
+QEMU_FPU = $(filter-out $(QEMU_FPU_SKIP),$(FPU_PROGRAMS))
+
 .PHONY: qemu-check
-qemu-check: $(MODEL_BIN) $(ISA_HEX) $(BTIC_HEX)
-	@echo "not run on QEMU: $(QEMU_SKIP)"
+qemu-check: $(MODEL_BIN) $(ISA_HEX) $(BTIC_HEX) $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(QEMU_FPU)))
+	@echo "not run on QEMU: $(QEMU_SKIP) $(QEMU_FPU_SKIP)"
 	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) \
 	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(QEMU_ISA)))
+	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) --cpu $(QEMU_ZFINX_CPU) \
+	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(QEMU_FPU)))
 
 # Random programs on fixed seeds. The fault seeds add misaligned and
 # out-of-map accesses, which QEMU does not trap the same way.
@@ -70,9 +79,16 @@ RANDOM_ISS_PROGRAMS = $(addprefix random_,$(RANDOM_USED_SEEDS))
 # from the seed, and with faults also bus errors and misaligned ones
 RANDOM_PERIPH_SEEDS = 3 6 9 12
 RANDOM_PERIPH_FAULT_SEEDS = 5 10
+# Float seeds mix Zfinx instructions in, on random and special operands in
+# every rounding mode, and the float fault seeds also write illegal values to
+# frm and add illegal float encodings
+RANDOM_FLOAT_SEEDS = 1 2 3 4 5 6
+RANDOM_FLOAT_FAULT_SEEDS = 7 8
+RANDOM_FLOAT_PROGRAMS = $(addprefix random_float_,$(RANDOM_FLOAT_SEEDS))
 RANDOM_PROGRAMS = $(RANDOM_ISS_PROGRAMS) $(addprefix random_fault_,$(RANDOM_FAULT_SEEDS)) \
                   $(addprefix random_periph_,$(RANDOM_PERIPH_SEEDS)) \
-                  $(addprefix random_periph_fault_,$(RANDOM_PERIPH_FAULT_SEEDS))
+                  $(addprefix random_periph_fault_,$(RANDOM_PERIPH_FAULT_SEEDS)) \
+                  $(RANDOM_FLOAT_PROGRAMS) $(addprefix random_float_fault_,$(RANDOM_FLOAT_FAULT_SEEDS))
 RANDOM_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(RANDOM_PROGRAMS)))
 
 $(SW_BUILD)/gen/random_periph_fault_%.S: dv/scripts/gen_random.py
@@ -82,6 +98,16 @@ $(SW_BUILD)/gen/random_periph_fault_%.S: dv/scripts/gen_random.py
 $(SW_BUILD)/gen/random_periph_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/scripts/gen_random.py --seed $* --periph --output $@
+
+$(SW_BUILD)/gen/random_float_fault_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --faults --float --output $@
+
+$(SW_BUILD)/gen/random_float_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --float --output $@
+
+$(SW_BUILD)/random_float_%.elf: SW_EXTRA_FLAGS = $(SW_FLOAT_MARCH)
 
 $(SW_BUILD)/gen/random_fault_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
@@ -108,12 +134,27 @@ model-random: $(MODEL_BIN) $(RANDOM_HEX)
 qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) \
 	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(RANDOM_ISS_PROGRAMS)))
+	$(PYTHON) dv/scripts/qemu_check.py --model $(MODEL_BIN) --cpu $(QEMU_ZFINX_CPU) \
+	  $(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(RANDOM_FLOAT_PROGRAMS)))
 
 # Keep generated sources for the testbench and for debugging
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_PROGRAMS)))
 
 # Part of make test
 TOP_TESTS += model-isa model-btic model-random qemu-check qemu-check-random
+
+# Float programs: each must pass on the model with its tb-args line
+.PHONY: model-fpu
+model-fpu: $(MODEL_BIN) $(FPU_HEX)
+	@status=0; for program in $(FPU_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status
+
+TOP_TESTS += model-fpu
 
 # Interrupt programs: each must pass on the model with the schedule on its
 # tb-args line

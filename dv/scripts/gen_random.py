@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Random RV32IMC program for the model, the testbench and QEMU."""
+"""Random RV32IMC program, with Zfinx float instructions on request, for the model,
+the testbench and QEMU."""
 
 import argparse
 import random
@@ -25,6 +26,25 @@ STORES = [("sb", 1), ("sh", 2), ("sw", 4)]
 CSR_READS = ["mcycle", "minstret", "mscratch", "mhpmcounter3", "mhpmcounter4", "mhartid",
              "mcycleh", "misa"]
 INTERESTING = [0, 1, -1, 0x7FFFFFFF, -0x80000000, 0x80000001, 0xFFFF, 2, -2]
+
+# Float operands: zeros, infinities, quiet and signaling NaNs, subnormals, the
+# extremes of the normal range, values at the edges of the int32 and uint32
+# ranges and halfway cases for the conversions
+FLOAT_SPECIAL = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00000,
+                 0x7FA00000, 0xFF800001, 0x00000001, 0x807FFFFF, 0x00400000, 0x00800000,
+                 0x80800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x3F800000, 0xBF800000, 0x3F000000,
+                 0x3FC00000, 0x40200000, 0xC0200000, 0x4F000000, 0xCF000000, 0x4EFFFFFF,
+                 0x4F800000, 0x4F7FFFFF, 0xCF000001, 0x34000000, 0x33800000, 0x3EAAAAAB]
+FLOAT_RR = ["fadd.s", "fsub.s", "fmul.s", "fdiv.s"]
+FLOAT_FMA = ["fmadd.s", "fmsub.s", "fnmsub.s", "fnmadd.s"]
+FLOAT_NO_RM = ["fsgnj.s", "fsgnjn.s", "fsgnjx.s", "fmin.s", "fmax.s", "feq.s", "flt.s", "fle.s"]
+FLOAT_CONVERT = ["fcvt.w.s", "fcvt.wu.s", "fcvt.s.w", "fcvt.s.wu"]
+ROUNDING = ["rne", "rtz", "rdn", "rup", "rmm", "dyn"]
+FLOAT_CSRS = ["fflags", "frm", "fcsr"]
+# Encodings that Zfinx makes illegal, all 32 bits long: flw, fsw, fmv.x.w,
+# fmv.w.x, fadd.d, fadd.h, fmadd.q, rm 5 and 6 of fadd.s and fsqrt.s with rs2 1
+FLOAT_ILLEGAL = [0x0000A007, 0x00002027, 0xE0000053, 0xF0000053, 0x02000053, 0x04000053,
+                 0x06000043, 0x0000D053, 0x0000E053, 0x58100053]
 
 # Peripheral programs: x28 is loaded with the upper bits of the address right
 # before each access, so the sink register never steers anything. The
@@ -59,6 +79,8 @@ MBPCTRL = 0x7E4
 DEBUG_WRITABLE = [r for r in POOL if r not in (5, 6, 7)]
 DEBUG_READS = ["dpc", "dcsr", "mstatus", "mepc", "mcause", "mtval", "mscratch", "dscratch0",
                "mcycle", "minstret", "bc7", "bc2", "bc9", "bc6", "7c8", "fc0", "b03"]
+# fflags, frm and fcsr by number
+DEBUG_FLOAT_READS = ["1", "2", "3"]
 
 
 class Source:
@@ -74,8 +96,9 @@ class TrafficPlan:
     """What runs beside one random program: interrupt lines, DMA, the
     peripheral responder and the debug module, all drawn from the seed."""
 
-    def __init__(self, seed, mixed=False):
+    def __init__(self, seed, mixed=False, float_ops=False):
         rng = random.Random(seed * 7919 + 17)
+        self.float_ops = float_ops
         self.rng = rng
         self.slot_mode = seed % 2 == 1
         self.slot_phase = rng.randrange(16)
@@ -166,8 +189,9 @@ class TrafficPlan:
         latest = cycle
         while True:
             work = []
+            reads = DEBUG_READS + (DEBUG_FLOAT_READS if self.float_ops else [])
             for _ in range(rng.randint(1, 5)):
-                name = rng.choice(DEBUG_READS + [f"x{r}" for r in range(1, 32)])
+                name = rng.choice(reads + [f"x{r}" for r in range(1, 32)])
                 work.append(f"r:{name}")
             for _ in range(rng.randint(0, 2)):
                 target = rng.choice(["mscratch", "dscratch0"] +
@@ -270,8 +294,9 @@ class TrafficPlan:
 
 
 class Generator:
-    def __init__(self, seed, blocks, faults, periph=0, traffic=None):
+    def __init__(self, seed, blocks, faults, periph=0, traffic=None, float_ops=False):
         self.rng = random.Random(seed)
+        self.float_ops = float_ops
         self.blocks = blocks
         self.faults = faults
         self.periph = periph
@@ -308,9 +333,9 @@ class Generator:
     # Straight-line instructions, safe inside loops and skipped regions
     def simple(self):
         kind = self.rng.choices(
-            ["alu", "rvc", "load", "store", "mul", "div", "csr", "system", "periph", "irq"],
+            ["alu", "rvc", "load", "store", "mul", "div", "csr", "system", "periph", "irq", "float"],
             [30, 25, 12, 10, 8, 3, 4, 3, 10 if self.periph else 0,
-             4 if self.traffic and not self.in_critical else 0])[0]
+             4 if self.traffic and not self.in_critical else 0, 30 if self.float_ops else 0])[0]
         getattr(self, "gen_" + kind)()
 
     def gen_alu(self):
@@ -387,6 +412,48 @@ class Generator:
                 offset += self.rng.randrange(1, size)
         self.emit(f"lui x28, 0x{base:x}")
         self.emit(f"{op} {self.reg()}, {offset}(x28)")
+
+    # A float instruction, at times on a special operand loaded just before
+    # it. frm only ever holds a legal mode, except in fault programs, where a
+    # dynamic-rm instruction may then trap as illegal.
+    def gen_float(self):
+        rng = self.rng
+        if rng.random() < 0.35:
+            special = f"x{rng.choice(POOL)}"
+            self.emit(f"li {special}, 0x{rng.choice(FLOAT_SPECIAL):08x}")
+            sources = [special, self.reg(), self.reg()]
+            rng.shuffle(sources)
+        else:
+            sources = [self.reg(), self.reg(), self.reg()]
+        rd = self.reg()
+        mode = rng.choice(ROUNDING)
+        choice = rng.random()
+        if choice < 0.3:
+            self.emit(f"{rng.choice(FLOAT_RR)} {rd}, {sources[0]}, {sources[1]}, {mode}")
+        elif choice < 0.42:
+            self.emit(f"{rng.choice(FLOAT_FMA)} {rd}, {sources[0]}, {sources[1]}, {sources[2]}, "
+                      f"{mode}")
+        elif choice < 0.47:
+            self.emit(f"fsqrt.s {rd}, {sources[0]}, {mode}")
+        elif choice < 0.67:
+            self.emit(f"{rng.choice(FLOAT_NO_RM)} {rd}, {sources[0]}, {sources[1]}")
+        elif choice < 0.7:
+            self.emit(f"fclass.s {rd}, {sources[0]}")
+        elif choice < 0.85:
+            self.emit(f"{rng.choice(FLOAT_CONVERT)} {rd}, {sources[0]}, {mode}")
+        elif choice < 0.9:
+            self.emit(f"csrr {rd}, {rng.choice(FLOAT_CSRS)}")
+        elif choice < 0.94:
+            top = 7 if self.faults else 4
+            self.emit(f"fsrmi {rd}, {rng.randint(0, top)}")
+        elif choice < 0.97:
+            self.emit(f"fsflags {rd}, {sources[0]}")
+        elif self.faults:
+            self.emit(f".word 0x{rng.choice(FLOAT_ILLEGAL):08x}")
+        else:
+            self.emit(f"csrw fcsr, {sources[0]}")
+            # the upper bits of a random frm may be 5 to 7, so they are put right
+            self.emit(f"fsrmi {rng.randint(0, 4)}")
 
     def gen_mul(self):
         self.emit(f"{self.rng.choice(MUL)} {self.reg()}, {self.reg()}, {self.reg()}")
@@ -764,6 +831,8 @@ class Generator:
         self.emit("csrw pmpcfg0, x28")
         if self.traffic:
             self.controller_setup()
+        if self.float_ops:
+            self.emit("fsrmi 0")
         for reg in POOL + SINKS:
             self.emit(f"li x{reg}, 0x{self.value():08x}")
         for _ in range(self.blocks):
@@ -827,16 +896,20 @@ def main():
     parser.add_argument("--mixed", action="store_true",
                         help="with --traffic, also controller writes from the thread, breakpoint "
                              "comparators and partial, multi-word and data ITCM writes")
+    parser.add_argument("--float", dest="float_ops", action="store_true",
+                        help="add Zfinx float instructions on random and special operands in "
+                             "every rounding mode")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
     if args.mixed and not args.traffic:
         parser.error("--mixed needs --traffic")
     if args.traffic:
-        plan = TrafficPlan(args.seed, args.mixed)
-        generator = Generator(args.seed, args.blocks, plan.faults, plan.periph_latency, plan)
+        plan = TrafficPlan(args.seed, args.mixed, args.float_ops)
+        generator = Generator(args.seed, args.blocks, plan.faults, plan.periph_latency, plan,
+                              args.float_ops)
     else:
         latency = random.Random(args.seed).randint(1, 8) if args.periph else 0
-        generator = Generator(args.seed, args.blocks, args.faults, latency)
+        generator = Generator(args.seed, args.blocks, args.faults, latency, None, args.float_ops)
     text = generator.program(args.seed)
     with open(args.output, "w") as handle:
         handle.write(text)

@@ -42,9 +42,9 @@ def run_model(model, hexfile, max_steps):
 class QemuStream:
     """CPU states and traps from QEMU's per-instruction log, read as it runs."""
 
-    def __init__(self, qemu, elf, timeout):
+    def __init__(self, qemu, elf, timeout, cpu=None):
         self.deadline = time.monotonic() + timeout
-        command = [qemu, "-M", "virt", "-bios", "none", "-nographic", "-monitor", "none",
+        command = [qemu, "-M", "virt"] + (["-cpu", cpu] if cpu else []) + ["-bios", "none", "-nographic", "-monitor", "none",
                    "-serial", "none", "-kernel", elf,
                    "-accel", "tcg,one-insn-per-tb=on", "-d", "cpu,int,nochain",
                    "-D", "/dev/stdout"]
@@ -162,6 +162,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--model", required=True, help="standalone model executable")
     parser.add_argument("--qemu", default="qemu-system-riscv32")
+    parser.add_argument("--cpu", help="QEMU CPU model and extensions, for example the Zfinx "
+                                      "programs' rv32,f=false,d=false,zfa=false,zfinx=true")
     parser.add_argument("--boot", default="0x80000000")
     parser.add_argument("--timeout", type=float, default=120.0)
     parser.add_argument("--max-steps", type=int, default=500000)
@@ -176,7 +178,7 @@ def main():
             commits, model_note = run_model(args.model, hexfile, args.max_steps)
             if not commits or "E" not in commits[-1]["flags"]:
                 raise RuntimeError("the model did not reach the tohost store")
-            stream = QemuStream(args.qemu, elf, args.timeout)
+            stream = QemuStream(args.qemu, elf, args.timeout, args.cpu)
             try:
                 errors, compared, note = compare(commits, stream, int(args.boot, 0))
             finally:

@@ -13,6 +13,12 @@ SW_CFLAGS = -march=rv32imc_zicsr_zifencei -mabi=ilp32 -O2 -nostdlib -nostartfile
             -mno-relax -ffreestanding -fno-tree-loop-distribute-patterns \
             -T dv/sw/link.ld -Wl,--no-warn-rwx-segments -Idv/sw -Wall
 SW_COMMON = dv/sw/crt0.S dv/sw/ams_test.h dv/sw/link.ld
+
+# Float programs run on Zfinx: the float instructions read and write the
+# integer registers. Every other program keeps plain rv32imc, so that a float
+# instruction there is a build error.
+SW_FLOAT_MARCH = -march=rv32imc_zfinx_zicsr_zifencei
+SW_EXTRA_FLAGS =
 SW_GROUPS = $(notdir $(wildcard dv/tests/cases/*))
 
 # Every program lands in one folder, so names must be unique across groups
@@ -25,17 +31,17 @@ endif
 define SW_GROUP_RULES
 $$(SW_BUILD)/%.elf: dv/tests/cases/$(1)/%.S $$(SW_COMMON)
 	@mkdir -p $$(@D)
-	$$(RISCV_CC) $$(SW_CFLAGS) -o $$@ dv/sw/crt0.S $$<
+	$$(RISCV_CC) $$(SW_CFLAGS) $$(SW_EXTRA_FLAGS) -o $$@ dv/sw/crt0.S $$<
 
 $$(SW_BUILD)/%.elf: dv/tests/cases/$(1)/%.c $$(SW_COMMON)
 	@mkdir -p $$(@D)
-	$$(RISCV_CC) $$(SW_CFLAGS) -o $$@ dv/sw/crt0.S $$<
+	$$(RISCV_CC) $$(SW_CFLAGS) $$(SW_EXTRA_FLAGS) -o $$@ dv/sw/crt0.S $$<
 endef
 $(foreach group,$(SW_GROUPS),$(eval $(call SW_GROUP_RULES,$(group))))
 
 $(SW_BUILD)/%.elf: $(SW_BUILD)/gen/%.S $(SW_COMMON)
 	@mkdir -p $(@D)
-	$(RISCV_CC) $(SW_CFLAGS) -o $@ dv/sw/crt0.S $<
+	$(RISCV_CC) $(SW_CFLAGS) $(SW_EXTRA_FLAGS) -o $@ dv/sw/crt0.S $<
 
 $(SW_BUILD)/%.hex: $(SW_BUILD)/%.elf
 	$(RISCV_OBJCOPY) -O verilog $< $@
@@ -59,8 +65,12 @@ RANDOM_TRAFFIC_SEEDS = $(shell seq 1 24) 38 40 125 185 325 327 159 225 241 289
 # are the ones of a run over seeds 1 to 120 that failed at first: resumes in
 # a write slot, a BTIC fill notice after a write slot and a wfi woken in one.
 MIXED_TRAFFIC_SEEDS = 14 26 29 32 66
+# Float traffic programs mix float instructions with random operands and
+# rounding modes into the traffic programs
+FLOAT_TRAFFIC_SEEDS = 1 2 3 4 5 6
 RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS)) \
-                          $(addprefix mixed_traffic_,$(MIXED_TRAFFIC_SEEDS))
+                          $(addprefix mixed_traffic_,$(MIXED_TRAFFIC_SEEDS)) \
+                          $(addprefix float_traffic_,$(FLOAT_TRAFFIC_SEEDS))
 
 $(SW_BUILD)/gen/random_traffic_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
@@ -69,6 +79,12 @@ $(SW_BUILD)/gen/random_traffic_%.S: dv/scripts/gen_random.py
 $(SW_BUILD)/gen/mixed_traffic_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
 	python3 dv/scripts/gen_random.py --seed $* --traffic --mixed --output $@
+
+$(SW_BUILD)/gen/float_traffic_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/gen_random.py --seed $* --traffic --float --output $@
+
+$(SW_BUILD)/float_traffic_%.elf: SW_EXTRA_FLAGS = $(SW_FLOAT_MARCH)
 
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_TRAFFIC_PROGRAMS)))
 
@@ -79,6 +95,16 @@ ISA_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(ISA_PROGRAMS)))
 
 .PHONY: sw-isa
 sw-isa: $(ISA_HEX)
+
+# Float programs
+FPU_SOURCES = $(wildcard dv/tests/cases/fpu/*.S dv/tests/cases/fpu/*.c)
+FPU_PROGRAMS = $(sort $(basename $(notdir $(FPU_SOURCES))))
+FPU_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(FPU_PROGRAMS)))
+
+$(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(FPU_PROGRAMS))): SW_EXTRA_FLAGS = $(SW_FLOAT_MARCH)
+
+.PHONY: sw-fpu
+sw-fpu: $(FPU_HEX)
 
 # BTIC programs
 BTIC_SOURCES = $(wildcard dv/tests/cases/btic/*.S dv/tests/cases/btic/*.c)
