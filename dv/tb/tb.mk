@@ -9,9 +9,14 @@ TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 # Extra plusargs for every run (for example +trace)
 TB_PLUSARGS ?=
 
-TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep
+TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep fpu
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
-TOP_PROGRAMS = $(sort $(basename $(notdir $(TOP_SOURCES)))) $(RANDOM_PROGRAMS) $(RANDOM_TRAFFIC_PROGRAMS)
+
+# Fault runs whose site is not in the testbench yet
+TOP_PENDING = fpu_lockstep_pipeline
+
+TOP_PROGRAMS = $(filter-out $(TOP_PENDING),$(sort $(basename $(notdir $(TOP_SOURCES))))) \
+               $(RANDOM_PROGRAMS) $(RANDOM_TRAFFIC_PROGRAMS)
 TOP_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix .result,$(TOP_PROGRAMS)))
 
 TB_RUN_ENV = SIM="$(SIM)" RTL_SIM_FILES="$(RTL_SIM_FILES)" TB_FILES="$(TB_FILES)" \
@@ -80,15 +85,41 @@ $(SW_BUILD)/foc.elf: $(FOC_BUILD)/crt0.o $(FOC_TARGET_SOURCES) $(FOC_DIR)/foc.h 
 
 TOP_RESULTS += $(TB_BUILD)/run/foc.result
 
+# The float step on Zfinx, checked bit for bit against the host build. Both
+# builds keep to single precision, fuse only the fmaf calls and round
+# divide, square root and fmaf correctly, so they agree exactly.
+FOC_FLOAT_TARGET_SOURCES = $(FOC_DIR)/foc_float.c $(FOC_DIR)/foc_float_step.c
+FOC_FLOAT_CFLAGS = -O2 -march=rv32imc_zfinx -mabi=ilp32 -ffp-contract=off -fno-math-errno \
+                   -nostdlib -nostartfiles -T dv/sw/link.ld -Wl,--no-warn-rwx-segments \
+                   -Idv/sw -I$(FOC_BUILD) -I$(FOC_DIR) -Wall
+
+$(FOC_BUILD)/foc_float_reference: $(FOC_DIR)/foc_float_reference.c $(FOC_DIR)/foc_float_step.c \
+                                  $(FOC_DIR)/foc_float.h
+	@mkdir -p $(@D)
+	$(HOST_CC) -O2 -Wall -Wextra -ffp-contract=off -fno-math-errno -o $@ \
+	  $(FOC_DIR)/foc_float_reference.c $(FOC_DIR)/foc_float_step.c -lm
+
+$(FOC_BUILD)/foc_float_expected.h: $(FOC_BUILD)/foc_float_reference
+	$< > $@
+
+$(SW_BUILD)/foc_float.elf: $(FOC_BUILD)/crt0.o $(FOC_FLOAT_TARGET_SOURCES) $(FOC_DIR)/foc_float.h \
+                           $(FOC_BUILD)/foc_float_expected.h dv/sw/link.ld
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(FOC_FLOAT_CFLAGS) -o $@ $(FOC_BUILD)/crt0.o $(FOC_FLOAT_TARGET_SOURCES)
+
+TOP_RESULTS += $(TB_BUILD)/run/foc_float.result
+
 # Figures come from the testbench's dump of foc_measure: steps, cycles,
 # instructions, errors, BTIC misses, mispredicts and jalr. A run that fails
 # gives no figure.
+# The float step has no IPC target and is printed beside the fixed-point one.
 .PHONY: ipc
-ipc: $(SW_BUILD)/foc.hex
+ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex
 	@mkdir -p $(TB_BUILD)/run
-	@rm -f $(TB_BUILD)/run/foc.result
-	@$(TB_RUN_ENV) dv/tb/run_program.sh foc $< $(TB_BUILD)/run/foc.result
-	@cat $(TB_BUILD)/run/foc.result
+	@rm -f $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result
+	@$(TB_RUN_ENV) dv/tb/run_program.sh foc $(SW_BUILD)/foc.hex $(TB_BUILD)/run/foc.result
+	@$(TB_RUN_ENV) dv/tb/run_program.sh foc_float $(SW_BUILD)/foc_float.hex $(TB_BUILD)/run/foc_float.result
+	@cat $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result
 	@grep -q '^PASS' $(TB_BUILD)/run/foc.result || { echo "ipc: the FOC run failed, no figure"; exit 1; }
 	@awk -v target=$(FOC_IPC_TARGET) '/^ams_tb: dump/ { value[n++] = $$5 } \
 	  END { if (n < 6 || value[1] == 0) { print "ipc: no measurement in the log"; exit 1 } \
@@ -97,6 +128,13 @@ ipc: $(SW_BUILD)/foc.hex
 	          (value[2] / value[1] >= target) ? "met" : "missed"; \
 	        printf "ipc: in the steps, %d BTIC misses and %d mispredicts or jalr\n", value[4], value[5] }' \
 	  $(TB_BUILD)/run/foc.seed1.log
+	@grep -q '^PASS' $(TB_BUILD)/run/foc_float.result || { echo "ipc: the float FOC run failed, no figure"; exit 1; }
+	@awk '/^ams_tb: dump/ { value[n++] = $$5 } \
+	  END { if (n < 6 || value[1] == 0) { print "ipc: no float measurement in the log"; exit 1 } \
+	        printf "ipc: %d float FOC steps, %d instructions in %d cycles, IPC %.3f, %.1f cycles a step\n", \
+	          value[0], value[2], value[1], value[2] / value[1], value[1] / value[0]; \
+	        printf "ipc: in the float steps, %d BTIC misses and %d mispredicts or jalr\n", value[4], value[5] }' \
+	  $(TB_BUILD)/run/foc_float.seed1.log
 
 # The check itself must be able to fail: two data bits flipped behind the
 # model's back in a word that use_latency loads must give a mismatch
@@ -224,7 +262,8 @@ $(TB_BUILD)/run/%_dma_boot.result: $(SW_BUILD)/%.hex $(TB_DEPS)
 	@$(TB_RUN_ENV) TB_PLUSARGS="$(TB_PLUSARGS) +dma_boot +dma_delay=1" \
 	  dv/tb/run_program.sh $*_dma_boot $< $@
 
-TOP_RESULTS += $(TB_BUILD)/run/foc_dma_boot.result $(TB_BUILD)/run/loadstore_dma_boot.result
+TOP_RESULTS += $(TB_BUILD)/run/foc_dma_boot.result $(TB_BUILD)/run/loadstore_dma_boot.result \
+               $(TB_BUILD)/run/foc_float_dma_boot.result
 
 # What the random programs with traffic reached, against the floors in the
 # script: entries, chains, nesting, wfi, halts, steps, DMA and bus traffic
