@@ -18,6 +18,9 @@ MRET = 0x30200073
 WFI = 0x10500073
 CSRW_THRESHOLD = 0xBC6 << 20 | 0x1073
 CSRW_MASK = 0xFFF0707F
+OP_FP = 0x53
+FLOAT_OPCODES = {OP_FP, 0x43, 0x47, 0x4B, 0x4F}
+FDIV_FSQRT = {0x0C, 0x2C}
 
 # Floors for the whole set. Each is a count the set must reach, so that a
 # change to the generator that loses a kind of event shows.
@@ -38,6 +41,10 @@ FLOORS = {
     "programs with ITCM writes while running": 4,
     "peripheral accesses": 200,
     "peripheral error responses": 10,
+    "float instructions": 600,
+    "fdiv.s and fsqrt.s": 70,
+    "float instructions with a dynamic rm": 60,
+    "interrupt entries behind a float op": 6,
 }
 
 
@@ -128,6 +135,14 @@ def count(log, elf, source, nm, totals):
                 totals["wfi that waited"] += 1
             if instr & CSRW_MASK == CSRW_THRESHOLD and not trap:
                 totals["threshold writes"] += 1
+            if instr & 0x7F in FLOAT_OPCODES and not trap:
+                totals["float instructions"] += 1
+                if instr & 0x7F == OP_FP and instr >> 25 in FDIV_FSQRT:
+                    totals["fdiv.s and fsqrt.s"] += 1
+                if (instr >> 12) & 7 == 7:
+                    totals["float instructions with a dynamic rm"] += 1
+            if pc in handlers and previous is not None and previous[1] & 0x7F in FLOAT_OPCODES:
+                totals["interrupt entries behind a float op"] += 1
 
             # The thread enters U-mode by its own mret and leaves by ecall
             if trap and cause == 8:
