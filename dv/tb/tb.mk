@@ -2,14 +2,14 @@
 
 TB_FILES = dv/tb/tb.f
 TB_BUILD = $(BUILD_DIR)/tb
-TB_MODEL_C = dv/model/ams_model.c
-TB_MODEL_PARTS = $(TB_MODEL_C) $(wildcard dv/model/*.inc) dv/model/ams_model.h
+TB_MODEL_C = dv/model/ams_model.c dv/model/ams_model_fpu.c
+TB_MODEL_PARTS = $(TB_MODEL_C) $(wildcard dv/model/*.inc) dv/model/ams_model.h dv/model/ams_model_fpu.h
 TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 
 # Extra plusargs for every run (for example +trace)
 TB_PLUSARGS ?=
 
-TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep fpu
+TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep fp fpu
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
 
 # Fault runs whose site is not in the testbench yet
@@ -41,9 +41,9 @@ run-top: $(SW_BUILD)/$(PROGRAM).hex
 
 # Verilator build of the same testbench, with coverage for the coverage run
 TB_VERILATOR_FLAGS = --binary --timing --assert --top-module ams_tb -Wno-fatal
-TB_MODEL_OBJ = $(TB_BUILD)/ams_model.o
+TB_MODEL_OBJ = $(TB_BUILD)/ams_model.o $(TB_BUILD)/ams_model_fpu.o
 
-$(TB_MODEL_OBJ): $(TB_MODEL_PARTS)
+$(TB_MODEL_OBJ): $(TB_BUILD)/%.o: dv/model/%.c $(TB_MODEL_PARTS)
 	@mkdir -p $(@D)
 	$(HOST_CC) -O2 -c -o $@ $<
 

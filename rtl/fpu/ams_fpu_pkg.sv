@@ -82,7 +82,7 @@ package ams_fpu_pkg;
     logic zero;
     logic subnormal;
     logic normal;
-    logic inf;
+    logic infinity;
     logic signaling_nan;
     logic quiet_nan;
   } fp_class_t;
@@ -98,7 +98,7 @@ package ams_fpu_pkg;
     cls.zero = exponent_zero && mantissa_zero;
     cls.subnormal = exponent_zero && !mantissa_zero;
     cls.normal = !exponent_zero && !exponent_ones;
-    cls.inf = exponent_ones && mantissa_zero;
+    cls.infinity = exponent_ones && mantissa_zero;
     cls.signaling_nan = exponent_ones && !mantissa_zero && !value.mantissa[MAN_W-1];
     cls.quiet_nan = exponent_ones && value.mantissa[MAN_W-1];
     return cls;
@@ -106,6 +106,24 @@ package ams_fpu_pkg;
 
   function automatic logic is_nan(fp_class_t cls);
     return cls.signaling_nan || cls.quiet_nan;
+  endfunction
+
+  // Fused multiply-add datapath. The sum window holds the aligned addend at
+  // its top 24 bits and the 48-bit product at its bottom, and one more bit
+  // carries the sign of an effective subtraction.
+  localparam int unsigned FMA_WINDOW_W = 76;
+  localparam int unsigned FMA_SUM_W = FMA_WINDOW_W + 1;
+  localparam int unsigned FMA_SHIFT_W = 7;
+  localparam int unsigned FMA_EXP_W = 11;  // signed exponent arithmetic
+
+  function automatic logic round_up(fpu_rm_e rm, logic sign, logic lsb, logic guard, logic sticky);
+    unique case (rm)
+      RM_RNE:  return guard && (sticky || lsb);
+      RM_RDN:  return sign && (guard || sticky);
+      RM_RUP:  return !sign && (guard || sticky);
+      RM_RMM:  return guard;
+      default: return 1'b0;
+    endcase
   endfunction
 
 endpackage
