@@ -55,12 +55,14 @@ model-btic: $(MODEL_BIN) $(BTIC_HEX)
 	  fi; \
 	done; exit $$status
 
-# Float programs and the float FOC step run on a QEMU CPU with Zfinx in place
-# of F and D. QEMU has no interrupt controller, slot mode or debug module, so
-# the programs that rely on them run on the model and in the testbench only.
+# The programs of both float groups and the float FOC step run on a QEMU CPU
+# with Zfinx in place of F and D. QEMU has no interrupt controller, slot mode
+# or debug module, so the programs that rely on them run on the model and in
+# the testbench only.
 QEMU_ZFINX_CPU = rv32,f=false,d=false,zfa=false,zfinx=true
-QEMU_FPU_SKIP = $(filter fpu_irq% fpu_slot% fpu_debug% fpu_lockstep%,$(FPU_PROGRAMS))
-QEMU_FPU = $(filter-out $(QEMU_FPU_SKIP),$(FPU_PROGRAMS)) foc_float
+QEMU_FLOAT_PROGRAMS = $(FPU_PROGRAMS) $(sort $(basename $(notdir $(wildcard dv/tests/cases/fp/*.S))))
+QEMU_FPU_SKIP = $(filter fp_irq% fpu_irq% fpu_slot% fpu_debug% fpu_lockstep%,$(QEMU_FLOAT_PROGRAMS))
+QEMU_FPU = $(filter-out $(QEMU_FPU_SKIP),$(QEMU_FLOAT_PROGRAMS)) foc_float
 
 .PHONY: qemu-check
 qemu-check: $(MODEL_BIN) $(ISA_HEX) $(BTIC_HEX) $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(QEMU_FPU)))
