@@ -1151,6 +1151,7 @@ module ams_tb #(
         "irq_level":    return FAULT_SITE_IRQ_LEVEL;
         "lockstep_in":  return FAULT_SITE_LOCKSTEP_IN;
         "lockstep_out": return FAULT_SITE_LOCKSTEP_OUT;
+        "fpu":          return FAULT_SITE_FPU;
         default:        $fatal(1, "ams_tb: no fault site '%s'", name);
       endcase
       return -1;

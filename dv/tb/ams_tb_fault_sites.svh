@@ -36,8 +36,10 @@ localparam int FAULT_SITE_IRQ_LEVEL = 12;
 localparam int FAULT_SITE_LOCKSTEP_IN = 13;
 // First output delay flop of the main side (core_out_t), hart ignored
 localparam int FAULT_SITE_LOCKSTEP_OUT = 14;
+// FPU stage register between MEM and WB (bit 41 is the sign of a rounded result)
+localparam int FAULT_SITE_FPU = 15;
 
-localparam int FAULT_SITES = 15;
+localparam int FAULT_SITES = 16;
 
 // Wide enough for the largest site (the BTIC entries, 3,136 bits)
 localparam int FAULT_MASK_W = 4096;
@@ -101,6 +103,7 @@ task automatic fault_flip(input int site, input int hart, input int bit_index);
     `AMS_FAULT_FLIP(dut.gen_lockstep.u_lockstep.u_in_line.main_checker_in_d1_q, bit_index);
     FAULT_SITE_LOCKSTEP_OUT:
     `AMS_FAULT_FLIP(dut.gen_lockstep.u_lockstep.u_out_line.main_out_d1_q, bit_index);
+    FAULT_SITE_FPU:         `AMS_FAULT_FLIP_HART(u_fpu.mem_wb_q, bit_index);
     default: $fatal(1, "fault_flip: no site %0d", site);
   endcase
 endtask

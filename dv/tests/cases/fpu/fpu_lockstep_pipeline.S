@@ -1,7 +1,7 @@
 // One bit flipped in the checker hart's FPU pipeline while a stream of
 // dependent float ops keeps every stage busy. The op carrying the bit writes
 // a wrong result, so the error rises at the register-file write port alone.
-// tb-args: +lockstep_fault=fpu:1:0:150 +lockstep_expect=80
+// tb-args: +lockstep_fault=fpu:1:41:150 +lockstep_expect=80
 #include "../lockstep/lockstep.h"
 #include "fpu.h"
 
