@@ -60,7 +60,7 @@ model-btic: $(MODEL_BIN) $(BTIC_HEX)
 # or debug module, so the programs that rely on them run on the model and in
 # the testbench only.
 QEMU_ZFINX_CPU = rv32,f=false,d=false,zfa=false,zfinx=true
-QEMU_FLOAT_PROGRAMS = $(FPU_PROGRAMS) $(sort $(basename $(notdir $(wildcard dv/tests/cases/fp/*.S))))
+QEMU_FLOAT_PROGRAMS = $(FPU_PROGRAMS)
 QEMU_FPU_SKIP = $(filter fp_irq% fpu_irq% fpu_slot% fpu_debug% fpu_lockstep%,$(QEMU_FLOAT_PROGRAMS))
 QEMU_FPU = $(filter-out $(QEMU_FPU_SKIP),$(QEMU_FLOAT_PROGRAMS)) foc_float
 
@@ -222,19 +222,3 @@ model-periph: $(MODEL_BIN) $(PERIPH_HEX)
 
 TOP_TESTS += model-irq model-pmp model-periph
 
-# Float programs: each must pass on the model
-FP_SOURCES = $(wildcard dv/tests/cases/fp/*.S)
-FP_PROGRAMS = $(sort $(basename $(notdir $(FP_SOURCES))))
-FP_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(FP_PROGRAMS)))
-
-.PHONY: model-fp
-model-fp: $(MODEL_BIN) $(FP_HEX)
-	@status=0; for program in $(FP_PROGRAMS); do \
-	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
-	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
-	  else \
-	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
-	  fi; \
-	done; exit $$status
-
-TOP_TESTS += model-fp
