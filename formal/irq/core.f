@@ -2,6 +2,8 @@
 formal/common/ams_formal_reset.sv
 formal/common/ams_divide_props.sv
 formal/common/ams_divide_props_bind.sv
+formal/common/ams_fpu_iter_props.sv
+formal/common/ams_fpu_iter_props_bind.sv
 formal/irq/ams_irq_core_env.sv
 formal/irq/ams_irq_core_env_bind.sv
 formal/irq/ams_irq_entry_props.sv
