@@ -9,6 +9,8 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 FORMAL_PROOFS := \
   core:entry_cover \
   core:entry_prove \
+  fpu_latency:prove \
+  fpu_latency:cover \
   fetch_order:calm_btic_bmc \
   fetch_order:miss_bmc \
   fetch_order:btic_bmc \

@@ -1,0 +1,10 @@
+-f rtl/ams.f
+formal/common/ams_formal_reset.sv
+formal/common/ams_divide_props.sv
+formal/common/ams_divide_props_bind.sv
+formal/common/ams_fpu_iter_props.sv
+formal/common/ams_fpu_iter_props_bind.sv
+formal/irq/ams_irq_core_env.sv
+formal/irq/ams_irq_core_env_bind.sv
+formal/fpu/ams_fpu_latency_props.sv
+formal/fpu/ams_fpu_latency_props_bind.sv
