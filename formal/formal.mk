@@ -49,7 +49,9 @@ FORMAL_SVA_RUNS := \
   formal/sim/irq_props_sim.f:tb_irq_small:1 \
   formal/sim/lockstep_props_sim.f:tb_lockstep_sva:1 \
   formal/sim/lockstep_props_sim.f:tb_lockstep_sva:2 \
-  formal/sim/lockstep_props_sim.f:tb_lockstep_sva:3
+  formal/sim/lockstep_props_sim.f:tb_lockstep_sva:3 \
+  formal/sim/fpu_latency_sim.f:tb_fpu_latency_sva:1 \
+  formal/sim/fpu_latency_sim.f:tb_fpu_latency_sva:2
 FORMAL_SVA_CYCLES := 20000
 
 # Faults planted in a copy of the lockstep unit: each must fail its proof
