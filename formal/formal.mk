@@ -58,10 +58,14 @@ FORMAL_SVA_CYCLES := 20000
 # task and the simulator run of the same properties
 LOCKSTEP_FAULTS := late pairing unmasked clear_wins inputs_early reset_early test_pass
 
-.PHONY: formal formal-sva formal-mutant-m005 formal-lockstep-faults \
+# Faults planted in a copy of the hart by formal/fpu/plant_fault.sh: each must
+# fail the float latency proof and its simulator form
+FPU_FAULTS := late_valid flushed_flags
+
+.PHONY: formal formal-sva formal-mutant-m005 formal-lockstep-faults formal-fpu-faults \
   $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
 
-formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults
+formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults formal-fpu-faults
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
 
 formal-sva:
@@ -128,3 +132,32 @@ formal-lockstep-faults:
 	  fi; \
 	done
 	@echo "lockstep: $(words $(LOCKSTEP_FAULTS)) planted faults caught by proof and simulation"
+
+# A float fault counts as caught only when its bounded task ends in FAIL with a
+# failed assertion and the simulator run stops on an assertion of the checker
+formal-fpu-faults:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
+	done
+	@mkdir -p $(FORMAL_DIR)
+	@set -e; for fault in $(FPU_FAULTS); do \
+	  log=$(FORMAL_DIR)/fpu_fault_$$fault.log; \
+	  sby -f formal/fpu/fpu_latency_fault.sby -d $(FORMAL_DIR)/fpu_fault_$$fault $$fault \
+	    > $$log 2>&1 || true; \
+	  if grep -q 'DONE (FAIL' $$log && grep -q 'failed assertion' $$log; then \
+	    echo "CAUGHT proof $$fault: $$(grep -o 'u_fpu_latency_props\.[a-z_0-9.]*' $$log | sort -u | tr '\n' ' ')"; \
+	  else \
+	    grep -E "summary|ERROR" $$log | tail -n 10; echo "MISSED proof $$fault ($$log)"; exit 1; \
+	  fi; \
+	  copy=$(FORMAL_DIR)/fpu_sva_fault_$$fault; rm -rf $$copy; mkdir -p $$copy; cp -r rtl formal $$copy/; \
+	  status=0; \
+	  (cd $$copy && bash formal/fpu/plant_fault.sh $$fault \
+	    && $(CURDIR)/$(SIM) -f formal/sim/fpu_latency_sim.f --top tb_fpu_latency_sva --seed 1 \
+	         +seed=1 +cycles=$(FORMAL_SVA_CYCLES)) > $$copy/sim.log 2>&1 || status=$$?; \
+	  if [ $$status -ne 0 ] && grep -q '^ERROR: formal/sim/ams_fpu_latency_checker\.sv' $$copy/sim.log; then \
+	    echo "CAUGHT sva $$fault"; \
+	  else \
+	    tail -n 20 $$copy/sim.log; echo "MISSED sva $$fault ($$copy/sim.log)"; exit 1; \
+	  fi; \
+	done
+	@echo "fpu: $(words $(FPU_FAULTS)) planted faults caught by proof and simulation"
