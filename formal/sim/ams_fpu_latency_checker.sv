@@ -101,7 +101,7 @@ module ams_fpu_latency_checker
       (moving_i && issue_iter_float[slot] && !issue_exc_i[slot] && !flush_at_issue,
        rd = decoded_i[slot].rd)
       ##1 (moving_i[->1] ##0 !(wb_redirect_i || (ex_redirect_i && SLOT_B)))
-      ##1 (moving_i[->1] ##0 !wb_redirect_i) [* ITER_AGE - 2]
+      ##1 ((!moving_i || !wb_redirect_i) throughout moving_i[->ITER_AGE-2])
       ##1 (moving_i[->1] ##0 !slave_refetch_i)
       |-> iter_done_i && we_i[0] == (rd != '0)
           && (rd == '0 || (waddr_i[0] == rd && wdata_i[0] == iter_result_i));
