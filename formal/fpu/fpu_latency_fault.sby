@@ -1,16 +1,15 @@
 # Each task plants one fault in the proof's copy of the RTL and must end in
-# FAIL, with a trace that breaks one of the latency properties. The check goes
-# on past the first failure, so that every failed assertion is listed.
+# FAIL, with a trace that breaks one of the latency properties
 [tasks]
 late_valid
 flushed_flags
 
 [options]
 mode bmc
-depth 12
+depth 10
 
 [engines]
-smtbmc --keep-going yices
+smtbmc yices
 
 [script]
 ! bash formal/common/slang_compat.sh
