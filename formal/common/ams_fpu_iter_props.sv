@@ -1,6 +1,4 @@
-// Invariants of fdiv.s and fsqrt.s in the hart, the counterparts of the
-// divider invariants of the back end. Both iterative units share the waiting
-// register, so at most one of them is busy.
+// Invariants of fdiv.s and fsqrt.s in the hart, beside those of the divider
 module ams_fpu_iter_props
   import ams_pkg::*;
   import ams_backend_pkg::*;

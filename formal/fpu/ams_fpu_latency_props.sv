@@ -1,6 +1,4 @@
-// Float op latency in the hart, in the form the prover reads. Ages count the
-// cycles in which the hart moves. A pipelined op commits at age 3 and an
-// fdiv.s or fsqrt.s at age 18, unless it was flushed.
+// Float op commit cycle in the hart, counted in moving cycles, for the prover
 module ams_fpu_latency_props
   import ams_pkg::*;
   import ams_backend_pkg::*;

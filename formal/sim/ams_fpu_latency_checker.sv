@@ -1,5 +1,4 @@
-// Float op latency in the hart, the simulator form of ams_fpu_latency_props.
-// Sequences count the cycles in which the hart moves with goto repetition.
+// Float op commit cycle in the hart, the simulator form of ams_fpu_latency_props
 module ams_fpu_latency_checker
   import ams_pkg::*;
   import ams_backend_pkg::*;

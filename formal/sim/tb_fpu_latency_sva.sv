@@ -1,6 +1,4 @@
-// Random float-heavy code on the hart for the float latency checker. ITCM
-// holds a random program, DTCM answers with random data, and slot cycles
-// freeze the hart at random.
+// Random float-heavy code on the hart for the float latency checker
 module tb_fpu_latency_sva;
   import ams_pkg::*;
 
