@@ -9,4 +9,6 @@ dv/tb/ams_tb_lockstep.sv
 dv/tb/ams_tb.sv
 formal/sim/ams_divide_checker.sv
 formal/sim/ams_divide_bind.sv
+formal/sim/ams_fpu_latency_checker.sv
+formal/sim/ams_fpu_latency_bind.sv
 -f dv/cov/cover.f
