@@ -4,8 +4,9 @@ Formal proofs
 We prove a few properties of the design with SymbiYosys at small sizes, where
 simulation finds bugs least easily: exclusive ownership of the TCMs, program
 order through the fetch unit, freshness of the BTIC after a flush, the
-latency of an interrupt request, in the controller and in the whole hart, and
-the compare of the lockstep unit.
+latency of an interrupt request, in the controller and in the whole hart,
+the commit cycle of float ops in the whole hart, and the compare of the
+lockstep unit.
 Every property exists twice. The prover reads
 immediate assertions in a property module bound into the unit, and the
 simulator reads the same rule as a concurrent assertion, either in the unit's
@@ -154,6 +155,24 @@ counted from the reset cycle.
      - same names in ``ams_irq_entry_checker`` and ``ams_divide_checker``
      - unbounded (k-induction, whole hart)
      - pass
+   * - a float op that is not flushed commits in its third moving cycle after
+       issue (``fdiv.s`` and ``fsqrt.s`` in the 18th), writing rd through its
+       pipe's port and its flags into ``fflags``, and a flushed one writes
+       neither
+     - ``commits_in_third_cycle``, ``commit_*``, ``flushed_op_never_commits``,
+       ``iter_*``, ``nothing_issues_behind_iter``, ``write_accounted``,
+       ``fflags_from_commits`` in ``ams_fpu_latency_props``
+     - ``commits_in_third_cycle``, ``dropped_*``,
+       ``iter_commits_in_cycle_18`` and the same records in
+       ``ams_fpu_latency_checker``
+     - unbounded (k-induction, whole hart, FPU datapath cut)
+     - pass
+   * - induction helpers of the float proofs: the records against the stages,
+       and the ``fdiv.s`` and ``fsqrt.s`` invariants
+     - helpers in ``ams_fpu_latency_props`` and ``ams_fpu_iter_props``
+     - none
+     - unbounded (k-induction, whole hart)
+     - pass
    * - lockstep flags and error exactly four cycles after a compared
        difference and never without one, clear against a new difference,
        stickiness, nothing before the compare is armed
@@ -191,7 +210,8 @@ task                           time       task                             time
 ``tcm itcm``                   2 (1)      ``tcm dtcm``                     1 (1)
 ``btic prove``                 12 (11)    ``btic cover``                   11 (10)
 ``irq prove``                  2 (1)      ``irq cover``                    1 (1)
-``core entry_prove``           164 (84)   ``core entry_cover``             467 (293)
+``core entry_prove``           88 (106)   ``core entry_cover``             255 (246)
+``fpu_latency prove``          35 (39)    ``fpu_latency cover``            193 (185)
 ``lockstep detect``            29         ``lockstep selftest``            30
 ``lockstep walk_bmc``          44         ``lockstep narrow_bmc``          19
 =============================  =========  ===============================  =========
@@ -199,8 +219,13 @@ task                           time       task                             time
 The machine was shared with other jobs, under a load average of about 25 on
 8 cores, and the times of a task vary from run to run by up to a factor of
 three. The ``lockstep`` tasks were timed on their own with ``make -j2``,
-without CPU times. Earlier single runs under less load took 127 seconds for
-``core entry_prove`` and 371 for ``core entry_cover``.
+without CPU times. The two ``core`` tasks, with the FPU in the hart, and the
+two ``fpu_latency`` tasks were also timed on their own, the proofs alone and
+the covers side by side, under a load average of about 25. Before the FPU,
+``core entry_prove`` took 164 seconds and ``core entry_cover`` 467 in the
+whole run, and 127 and 371 in single runs under less load, so the FPU has
+not made them slower. The new tasks add about 4 minutes of CPU time to
+``make formal``.
 
 The fetch, BTIC and interrupt proofs each have a cover task next to them,
 and the target fails if a cover is not reached, so a proof cannot pass by
@@ -216,12 +241,15 @@ existing checkers. The others run in ``make formal``: ``tb_fetch`` and
 ``tb_fetch_small`` (the fetch unit testbench, 20000 cycles, seed 1) with
 ``formal/sim/fetch_props_sim.f``, which also binds ``ams_btic_line_checker``
 into the BTIC, ``tb_irq`` and ``tb_irq_small`` with
-``formal/sim/irq_props_sim.f``, and ``tb_lockstep_sva`` at seeds 1 to 3 with
-``formal/sim/lockstep_props_sim.f``. All of them pass. The simulator forms of the
+``formal/sim/irq_props_sim.f``, ``tb_lockstep_sva`` at seeds 1 to 3 with
+``formal/sim/lockstep_props_sim.f``, and ``tb_fpu_latency_sva`` (the hart on
+random float code, 20000 cycles) at seeds 1 and 2 with
+``formal/sim/fpu_latency_sim.f``. All of them pass. The simulator forms of the
 hart's interrupt proof run in every top-level program of ``make test-top``
 instead. ``ams_irq_entry_checker`` is among the RTL checkers, and the
 testbench's file list binds ``formal/sim/ams_divide_checker.sv`` into
-``ams_backend``.
+``ams_backend`` and ``formal/sim/ams_fpu_latency_checker.sv`` into both
+harts' ``ams_core``.
 
 TCM ownership
 -------------
@@ -499,8 +527,9 @@ holds them as concurrent assertions:
   and the handler issues in the seventh (``nothing_issues_during_entry``,
   ``handler_issues_in_seventh_cycle``).
 
-The hart keeps its take decision in WB, the release rule, the freeze and the
-whole multiplier and divider. Nothing inside ``ams_core`` is cut out. What we
+The hart keeps its take decision in WB, the release rule, the freeze, the
+whole multiplier and divider and the whole FPU, its datapath included.
+Nothing inside ``ams_core`` is cut out. What we
 narrow is its surroundings, in ``formal/irq/ams_irq_core_env.sv``, to what
 ``ams_top`` gives once the TCM initializer is done:
 
@@ -534,7 +563,15 @@ Induction needs helpers, which are asserted and so proved as well:
   IF2 two cycles and in IF3 three cycles after the entry;
 * in ``formal/common/ams_divide_props.sv``, bound into ``ams_backend``, the
   pipeline invariants around the divider and ``wfi`` listed under *Mutant
-  M005*.
+  M005*;
+* in ``formal/common/ams_fpu_iter_props.sv``, bound into ``ams_core``, the
+  same invariants for ``fdiv.s`` and ``fsqrt.s``, listed under *Float op
+  latency*. They became necessary with the FPU, because the divider helpers
+  now count integer divides only. Without them the induction fails, first on
+  ``no_redirect_while_iterating`` (a done ``fdiv.s`` unit hides the abort of
+  an iterating integer divide) and then on
+  ``handler_issues_in_seventh_cycle`` (a waiting entry that is neither kind of
+  divide holds issue forever).
 
 Each helper has a simulator form of the same name, the vector read helpers in
 ``ams_irq_entry_checker`` and the divider invariants in
@@ -650,6 +687,172 @@ It reaches ``cover_entry`` in cycle 40 and ``cover_handler_at_vector`` and
 To see that the proof can fail, we ended the slot hold of ``ams_irq_entry`` a
 cycle early on a scratch copy of the RTL, and the task failed on
 ``handler_issues_in_seventh_cycle``.
+
+Float op latency
+----------------
+
+The FPU (``ams_fpu``) sits beside the back end. A float op issues in cycle
+``c``, is in EX in ``c + 1``, MEM in ``c + 2`` and WB in ``c + 3``, where rd
+is written through the port of the op's pipe and its flags are ORed into
+``fflags``. ``fdiv.s`` and ``fsqrt.s`` start the iterative unit from EX and
+commit through pipe 0's port in ``c + 18``, as a divide does. All these
+counts are in cycles in which the hart moves, so a slot cycle or a peripheral
+hold (``hart_freeze`` in ``ams_core``) adds nothing to them.
+``formal/fpu/fpu_latency.sby`` proves the timing on the whole hart at the
+small sizes, with the surroundings of the interrupt entry proof, by
+k-induction at depth 6.
+
+The property module ``formal/fpu/ams_fpu_latency_props.sv`` is bound into
+``ams_core``. It keeps a record of the float op issued in each of the last
+three moving cycles (its pipe, slot, rd, an exception from ID and whether it
+was flushed), and one record of the last ``fdiv.s``, ``fsqrt.s`` or integer
+divide with its age in moving cycles. A record is marked flushed by the
+events that the timing page names, by age:
+
+=====  ====================  =============================================
+age    stage                 flushed by
+=====  ====================  =============================================
+0      issue                 an EX or WB redirect in the same cycle
+1      EX                    a WB redirect, or an EX redirect when the op
+                             is the younger of its pair
+2      MEM                   a WB redirect
+3      WB                    a slave refetch, or a WB redirect when the op
+                             is the younger of its pair
+4-17   waiting (divides)     a WB redirect
+18     commit (divides)      a slave refetch
+=====  ====================  =============================================
+
+In WB the younger op of a pair may still commit under a WB redirect (an
+interrupt taken with it, for example), and an interrupt taken together with a
+slave refetch lets a finishing divide commit. In those two cases the proof
+takes the back end's own retire bit (``pipe_retire``, ``div_commit``) as the
+outcome and checks the write and the flags against it. Every other case is
+decided by the records alone. The assertions are:
+
+* a pipelined op that is not flushed and has no exception retires in its WB
+  cycle (``commits_in_third_cycle``), writes rd through its pipe's port with
+  the FPU's result while the FPU's WB valid is high (``commit_writes_rd``,
+  ``commit_write_address``, ``commit_write_data``, ``commit_with_fpu_result``),
+  and a flushed or excepting one neither retires nor writes
+  (``flushed_op_never_commits``);
+* an ``fdiv.s`` or ``fsqrt.s`` that is not flushed commits in its 18th moving
+  cycle with the unit done and writes rd with its result through port 0
+  (``iter_commits_in_cycle_18``, ``iter_done_in_cycle_18``,
+  ``iter_writes_rd``, ``iter_write_address``, ``iter_write_data``), and nothing
+  issues before that (``nothing_issues_behind_iter``);
+* outside debug mode, where the debugger writes registers through port 0, a
+  write port writes only for a group issued three moving cycles earlier or a
+  finishing divide, and never in a frozen cycle (``write_accounted``);
+* ``fflags`` after every cycle equals ``fflags`` before it ORed with the flags
+  of the ops that commit in it (``fflags_from_commits``), except after a cycle
+  with a CSR write of ``fflags`` or ``fcsr`` in WB or in debug mode.
+
+A write to x0 is checked as no write at all, since the decoder clears its
+``rd_en``. The records stand still while a ``wfi`` waits in WB, because the
+stages hold then, and ``nothing_in_flight_during_wfi`` shows that no live
+float op or divide is in flight in such a cycle, so the count is the same.
+
+The FPU's datapath is cut out. The sby script makes ``result_wb_o``,
+``flags_wb_o``, ``iter_result_o`` and ``iter_flags_o`` of ``u_fpu`` cut points
+(``cutpoint``), which drives each of them from a free value in every cycle,
+and the datapath behind them is then unused and removed. The unit's control
+stays as it is: the valid flops of MEM and WB and the iterative unit's state,
+count, abort and done. So the proof holds for any operands and any results,
+and it shows that the back end writes what the FPU offers in the op's WB
+cycle. That the value offered there belongs to the op is left to the FPU's
+own stage registers, which load on the same valid, and to its unit test.
+
+Induction needs helpers, all asserted:
+
+* in ``ams_fpu_latency_props``, every float op in EX, MEM and WB has a live
+  record of the matching age, pipe, slot and rd, every live record has its op
+  in that stage, a flushed record's stage is empty, a live op in MEM or WB has
+  the FPU's valid bit of that stage, every valid stage entry was issued into
+  its pipe at that age, the younger op of a pair has its older one beside it,
+  no float op is younger than a live divide, and the divide record tracks the
+  divide in EX, MEM, WB or the waiting register with the unit's count equal
+  to its age less 2;
+* in ``formal/common/ams_fpu_iter_props.sv``, bound into ``ams_core`` and also
+  used by the interrupt entry proof, the invariants of ``fdiv.s`` and
+  ``fsqrt.s`` that match those of the integer divider: the unit is busy only
+  for an op in MEM, WB or waiting, counts 0 in MEM and 1 in WB, at most one of
+  the two iterative units is busy, an iterative op never traps past ID and is
+  the younger of its pair, nothing sits behind it in the pipeline, a stage
+  holds at most one float op, the waiting register holds only iterative ops,
+  and nothing waits and nothing iterates while the hart is halted.
+
+The ``cover`` task reaches, from reset, a float op that commits with flags
+set, one committing as the younger of its pair, a flushed one in its WB
+cycle, and an ``fdiv.s`` or ``fsqrt.s`` that commits.
+
+Simulator form
+~~~~~~~~~~~~~~
+
+``formal/sim/ams_fpu_latency_checker.sv`` states the commit rules as
+concurrent assertions, with goto repetition (``moving_i[->1]``) for the
+moving cycles and local variables for rd and the pipe, and keeps the same
+records for the flags, the write ports and the issue hold. It is bound into
+``ams_core`` by ``formal/sim/ams_fpu_latency_bind.sv``.
+
+``tb_fpu_latency_sva`` runs the hart on a random program of 2048 words in
+ITCM, with correct check bits: 49 in 100 instructions are float ops (four
+of them ``fdiv.s`` or ``fsqrt.s``), the rest ALU ops, short forward branches,
+loads and stores into DTCM (half of the loads misaligned, so that they trap
+with a float op beside them), multiplies, divides and writes and reads of
+``fflags``, ``frm`` and ``fcsr``. The trap handler steps over the trapping
+instruction. DTCM answers with random data, and a burst of one to three slot
+cycles, which freeze the hart, starts in about 6 of 100 cycles. The run fails if an
+assertion fires or if fewer than one in 2000 cycles saw each of these: a
+committed float op, one flushed before WB, one flushed in WB, a committed
+``fdiv.s`` or ``fsqrt.s`` and a frozen cycle with a float op in flight.
+Seed 1 sees 3137 committed float ops, 1216 flushed before WB and 51 in WB,
+293 committed ``fdiv.s`` and ``fsqrt.s`` and 984 frozen cycles with a float
+op in flight.
+
+The testbench's file list also binds the checker into both harts of the
+top-level runs. It did not fire in any of the 81 programs of the ``fp``,
+``debug``, ``irq``, ``dma`` and ``periph`` groups, which is where halts,
+interrupts, slave writes and peripheral holds meet float ops. The other
+groups were not run with it.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``make formal-fpu-faults`` plants each fault in a copy of the tree with
+``formal/fpu/plant_fault.sh``, which edits one line of the RTL and fails if
+it does not find the line. Each fault must end its task of
+``formal/fpu/fpu_latency_fault.sby`` (a bounded check to 10 cycles from
+reset) in a failed assertion, and must
+stop ``tb_fpu_latency_sva`` at seed 1 on an assertion of the float latency
+checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 25 25
+
+   * - fault
+     - what is changed
+     - failed in the proof
+     - failed in the simulator
+   * - ``late_valid``
+     - the FPU's WB valid comes from one more flop, a moving cycle late
+     - ``live_ops_in_fpu`` (the helper that a live op in WB sees the FPU's WB
+       valid), in cycle 8
+     - ``commits_in_third_cycle``, and the FPU's and the back end's own
+       checkers
+   * - ``flushed_flags``
+     - ``ams_wb_commit`` ORs in the flags of every float op in WB, retired
+       or not
+     - ``fflags_from_commits``, in cycle 9
+     - the ``fflags`` assertion only
+
+Both are caught by both forms, in 230 seconds for the whole target. The
+bounded check stops at its first failed assertion, so for ``late_valid`` it
+names the helper and not ``commit_with_fpu_result``, which states the same
+rule at the commit.
+To see that the ``fdiv.s`` and ``fsqrt.s`` rule can fail in simulation as
+well, we let the iterative unit finish a cycle early on a scratch copy, and
+``iter_commits_in_cycle_18`` fired in ``tb_fpu_latency_sva``.
 
 Delayed lockstep
 ----------------
@@ -957,6 +1160,13 @@ interrupt, hart            ``ams_core`` whole at the small sizes, its
                            surroundings narrowed as under *Interrupt entry*,
                            TCM read data free. The cover task also fixes the
                            ITCM program and starts flops without reset at zero.
+float op latency           ``ams_core`` at the small sizes with the
+                           surroundings of the interrupt entry proof. The
+                           FPU's ``result_wb_o``, ``flags_wb_o``,
+                           ``iter_result_o`` and ``iter_flags_o`` are cut
+                           points (free in every cycle), which removes the
+                           datapath behind them. Its valid flops and the
+                           divide unit's state, count, abort and done stay.
 M005                       ``ams_backend`` whole with a second divider bound
                            in, every input free
 lockstep, ``detect``       the unit alone at full width, self-test held low
@@ -974,17 +1184,20 @@ file                              contents
 ``formal/formal.mk``              ``make formal`` and one target per proof task
 ``formal/common/``                reset start, free RAM, SECDED and BTIC stand-ins,
                                   reader workaround, divider invariants of the
-                                  back end, rule of a BTIC line
+                                  back end, ``fdiv.s`` and ``fsqrt.s``
+                                  invariants of the hart, rule of a BTIC line
 ``formal/tcm/``                   TCM property modules, binds, file list, tasks
 ``formal/fetch/``                 fetch harness, file lists, tasks
 ``formal/btic/``                  BTIC property module, bind, file list, tasks
 ``formal/irq/``                   interrupt property modules, hart
                                   surroundings, binds, file lists, tasks
+``formal/fpu/``                   float latency property module, bind, file
+                                  list, tasks, planted faults
 ``formal/mutant/``                shadow divider of mutant M005, its bind, row
                                   check, file lists and tasks
 ``formal/lockstep/``              lockstep reference compare, property module,
                                   bind, narrowing wrapper, planted faults,
                                   file lists and tasks
 ``formal/sim/``                   simulator checkers, binds, file lists and
-                                  the lockstep testbench
+                                  the lockstep and float latency testbenches
 ================================  ==============================================
