@@ -224,8 +224,9 @@ two ``fpu_latency`` tasks were also timed on their own, the proofs alone and
 the covers side by side, under a load average of about 25. Before the FPU,
 ``core entry_prove`` took 164 seconds and ``core entry_cover`` 467 in the
 whole run, and 127 and 371 in single runs under less load, so the FPU has
-not made them slower. The new tasks add about 4 minutes of CPU time to
-``make formal``.
+not made them slower. The two new tasks add about 4 minutes of CPU time to
+``make formal``, and ``make formal-fpu-faults`` (one job, 230 seconds) about
+4 minutes more.
 
 The fetch, BTIC and interrupt proofs each have a cover task next to them,
 and the target fails if a cover is not reached, so a proof cannot pass by
