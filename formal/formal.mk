@@ -62,7 +62,7 @@ LOCKSTEP_FAULTS := late pairing unmasked clear_wins inputs_early reset_early tes
 # fail the float latency proof and its simulator form
 FPU_FAULTS := late_valid flushed_flags
 
-.PHONY: formal formal-sva formal-mutant-m005 formal-lockstep-faults formal-fpu-faults \
+.PHONY: formal formal-sva formal-mutant-m005 formal-mutant-m039 formal-lockstep-faults formal-fpu-faults \
   $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
 
 formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults formal-fpu-faults
@@ -85,6 +85,14 @@ formal-sva:
 # so a failed, undecided or unreached result fails the target.
 formal-mutant-m005: formal-m005-invariant formal-m005-shadow
 	@echo "M005: proved equivalent to the unmutated design"
+
+# M039 changes the branch of the leading-zero tree that only a width of one
+# less than a power of two builds. The tree is proved equal with and without
+# it at both widths the FPU builds it with.
+formal-mutant-m039:
+	@mkdir -p $(FORMAL_DIR)
+	formal/mutant/equiv_row.sh M039 ams_fpu_lzc rtl/fpu/fpu.f $(abspath $(FORMAL_DIR))/m039_w76 -G WIDTH=76
+	formal/mutant/equiv_row.sh M039 ams_fpu_lzc rtl/fpu/fpu.f $(abspath $(FORMAL_DIR))/m039_w24 -G WIDTH=24
 
 # Each task checks the tools itself. A shared prerequisite target would hold
 # every task back under make -j until make's next pass over the goals, so the
