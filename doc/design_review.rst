@@ -517,3 +517,51 @@ across the addition.
        from reset on), random initial state that differs between the harts in
        every top-level program, and the masked payloads of
        ``make formal-lockstep-detect``
+
+Floating point on integer registers
+-----------------------------------
+
+The FPU was reviewed before its design started by a reviewer who had only
+the requirements and the plan, and who looked for faults of every kind across
+the addition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - FP-1
+     - The plan's proof said a float op writes its result two cycles after it
+       issues. An ``fadd.s`` issued in cycle 10 is in WB and writes ``a0`` in
+       cycle 13, and a dependent issued in 13 takes it from the write-back
+       register in 14, so the property failed on every op, and a design built
+       to it would have moved the write into MEM. As worded it also failed
+       for a slot cycle in the middle, which moves the write a cycle, and for
+       an op flushed by an interrupt, which never writes.
+     - medium
+     - The write and the flag accrual happen in WB, the third cycle in which
+       the hart moves after issue (the eighteenth for ``fdiv.s`` and
+       ``fsqrt.s``), and a flushed op writes nothing. The proof counts only
+       cycles in which the hart moves.
+     - ``make formal-fpu_latency-prove`` (commit and flags in the third moving
+       cycle, the eighteenth for ``fdiv.s`` and ``fsqrt.s``, nothing from a
+       flushed op, by induction) with its planted faults in
+       ``make formal-fpu-faults``, its simulator form in every top-level
+       program, ``fpu_slot_mode.S`` and ``fpu_irq_pipeline.S``
+   * - FP-2
+     - ``fneg.s`` (``fsgnjn.s a0, a1, a1``) with ``a1`` = 0x7FC01234 must give
+       0xFFC01234 with no flag, but the plan gave the canonical NaN on every
+       NaN result, so the model and the RTL would have agreed and QEMU would
+       have failed every NaN input to sign injection. ``fsgnj.s`` of a
+       signaling NaN must leave NV clear.
+     - low
+     - The canonical NaN applies to arithmetic ops, conversions, ``fmin.s``
+       and ``fmax.s``. The three sign-injection instructions copy the payload
+       and raise no flag.
+     - ``fpu_sign_injection.S`` on the hart and on QEMU (``make qemu-check``),
+       the sign-injection cases of ``make test-softfloat`` and the FPU unit
+       test (``make test-fpu``)
