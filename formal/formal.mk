@@ -68,6 +68,12 @@ FPU_FAULTS := late_valid flushed_flags
 formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults formal-fpu-faults
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
 
+# The two runs over one whole walk of the lockstep self-test take over four
+# minutes each, which would put CI past its half hour, so they run outside
+# make formal and CI, before a release
+.PHONY: formal-lockstep-walk
+formal-lockstep-walk: formal-lockstep-walk_347 formal-lockstep-walk_348
+
 formal-sva:
 	@mkdir -p $(FORMAL_DIR)
 	@set -e; for run in $(FORMAL_SVA_RUNS); do \
