@@ -15,9 +15,9 @@ lappend libs {*}[glob $platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
 # Macros last, because the first library sets the time unit
 lappend libs $platform/lib/NLDM/fakeram7_2048x39.lib
 
-# The whole chip with both harts takes the higher effort (SYNTH_EFFORT=high
-# from tools.mk), because at medium effort the divider's setup path in one of
-# the two identical harts came out 61.6 ps short where the other met.
+# Every run of the flow takes the higher effort (SYNTH_EFFORT=high from
+# tools.mk), because at medium effort the divider's setup path in one of the
+# two identical harts came out 61.6 ps short where the other met.
 set effort medium
 if {[info exists ::env(SYNTH_EFFORT)]} {
   set effort $::env(SYNTH_EFFORT)

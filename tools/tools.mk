@@ -1,7 +1,9 @@
 # Team tool flow: simulator and synthesis front end
 SIM  := tools/sim
 ELAB := tools/elab
-SYNTH := gatesyn tools/synth.tcl
+# Every synthesis runs at high effort: the whole chip, each unit of the
+# layout and the chip with the units kept for the port budgets
+SYNTH := SYNTH_EFFORT=high gatesyn tools/synth.tcl
 SYNTH_CHIP := SYNTH_EFFORT=high gatesyn tools/synth.tcl
 
 # Layout: the flow scripts run the router in place of openroad
