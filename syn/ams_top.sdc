@@ -60,12 +60,16 @@ if {$whole_chip} {
 }
 
 # Chip ports
+array set port_max_delay {}
 foreach {ports kind} [list $chip_inputs input $chip_outputs output] {
   if {[llength $ports] == 0} {
     continue
   }
   set_${kind}_delay -max [expr {$clock_period * $chip_share_max}] -clock core_clk $ports
   set_${kind}_delay -min [expr {$clock_period * $chip_share_min}] -clock core_clk $ports
+  foreach port $ports {
+    set port_max_delay([get_full_name $port]) [expr {$clock_period * $chip_share_max}]
+  }
 }
 
 # Ports between units
@@ -121,18 +125,58 @@ if {!$whole_chip && ([llength $unit_inputs] > 0 || [llength $unit_outputs] > 0)}
     set name [get_full_name $port]
     if {[info exists port_due($name)]} {
       set_input_delay -max $port_due($name) -clock core_clk {*}$unit_edge $port
+      set port_max_delay($name) $port_due($name)
     }
   }
   foreach port $unit_outputs {
     set name [get_full_name $port]
     if {[info exists port_due($name)]} {
-      set_output_delay -max [expr {$clock_period - $setup_uncertainty - $port_due($name)}] -clock core_clk {*}$unit_edge $port
+      set delay [expr {$clock_period - $setup_uncertainty - $port_due($name)}]
+      set_output_delay -max $delay -clock core_clk {*}$unit_edge $port
+      set port_max_delay($name) $delay
     }
   }
   foreach {ports kind} [list $unit_inputs input $unit_outputs output] {
     if {[llength $ports] > 0} {
       set_${kind}_delay -min [expr {$clock_period * $unit_share_min}] -clock core_clk {*}$unit_edge $ports
     }
+  }
+
+  if {![info exists unit_window($unit_name)] || ![info exists unit_chip_due($unit_name)]} {
+    error "ams_top.sdc: no windows or chip pin times for $unit_name in unit_budgets.sdc"
+  }
+  array set port_object {}
+  foreach port [concat [all_inputs] [all_outputs]] {
+    set port_object([get_full_name $port]) $port
+  }
+
+  # Chip pins that pass a gate of the top
+  # An output named as a chip pin that reaches another chip pin through a
+  # gate of the top (dbg_halted_o to dbg_running_o) is due early enough to
+  # leave that gate its delay, as the budget file gives.
+  foreach {name time} $unit_chip_due($unit_name) {
+    set delay [expr {$clock_period - $setup_uncertainty - $time}]
+    set_output_delay -max $delay -clock core_clk $port_object($name)
+    set port_max_delay($name) $delay
+  }
+
+  # Paths straight through the unit
+  # Timing exception: a path from an input to an output with no flop of the
+  # unit between gets the window that unit_budgets.sdc takes from one path
+  # of the whole chip, because the due times of its two ports come from
+  # different paths and can leave less room than that path has, or none.
+  # The budget script checks that every path of the chip still fits the
+  # cycle with these windows. The maximum delay counts from the edge and
+  # includes both port delays, which leaves exactly the window between the
+  # ports. The clock's latency is left out, since both ports count from the
+  # same edge at the unit's own flops.
+  foreach {input output window} $unit_window($unit_name) {
+    if {![info exists port_max_delay($input)] || ![info exists port_max_delay($output)]
+        || ![info exists port_object($input)] || ![info exists port_object($output)]} {
+      error "ams_top.sdc: window from $input to $output of $unit_name without both port delays"
+    }
+    set_max_delay [expr {$window + $port_max_delay($input) + $port_max_delay($output)}] -ignore_clock_latency \
+      -from $port_object($input) -to $port_object($output)
   }
 }
 
