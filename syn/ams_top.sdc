@@ -166,17 +166,32 @@ if {!$whole_chip && ([llength $unit_inputs] > 0 || [llength $unit_outputs] > 0)}
   # of the whole chip, because the due times of its two ports come from
   # different paths and can leave less room than that path has, or none.
   # The budget script checks that every path of the chip still fits the
-  # cycle with these windows. The maximum delay counts from the edge and
-  # includes both port delays, which leaves exactly the window between the
-  # ports. The clock's latency is left out, since both ports count from the
-  # same edge at the unit's own flops.
+  # cycle with these windows. The window is timed on a virtual clock of its
+  # own with the same port delays, since the port delays on core_clk carry
+  # the clock latency of the reference flop into the arrival while a
+  # maximum delay does not add it to the required time. The ports keep
+  # their delays on core_clk for every other path, and the two clocks are
+  # never timed against each other.
+  set window_ports {}
   foreach {input output window} $unit_window($unit_name) {
     if {![info exists port_max_delay($input)] || ![info exists port_max_delay($output)]
         || ![info exists port_object($input)] || ![info exists port_object($output)]} {
       error "ams_top.sdc: window from $input to $output of $unit_name without both port delays"
     }
-    set_max_delay [expr {$window + $port_max_delay($input) + $port_max_delay($output)}] -ignore_clock_latency \
-      -from $port_object($input) -to $port_object($output)
+    lappend window_ports $input input $output output
+  }
+  if {[llength $window_ports] > 0} {
+    create_clock -name window_clk -period $clock_period
+    set_false_path -from [get_clocks window_clk] -to [get_clocks core_clk]
+    set_false_path -from [get_clocks core_clk] -to [get_clocks window_clk]
+    foreach {name kind} [lsort -unique -stride 2 $window_ports] {
+      set_${kind}_delay -max $port_max_delay($name) -clock window_clk -add_delay $port_object($name)
+    }
+    foreach {input output window} $unit_window($unit_name) {
+      set_false_path -from [get_clocks core_clk] -through $port_object($input) -to $port_object($output)
+      set_max_delay [expr {$window + $port_max_delay($input) + $port_max_delay($output)}] -ignore_clock_latency \
+        -from [get_clocks window_clk] -through $port_object($input) -to $port_object($output)
+    }
   }
 }
 

@@ -685,6 +685,8 @@ proc find_sums {} {
 array set window {}
 array set place_through {}
 array set port_sums {}
+array set rule_due {}
+array set moved_by {}
 array set chain {}
 set ends 0
 set passes 0
@@ -704,7 +706,11 @@ while 1 {
     dict for {sequence entry} $port_sums($key) {
       set value [expr {ceil([lindex $entry 0] * 10.0) / 10.0}]
       if {$value > $due($due_key) + 1e-6} {
+        if {![info exists rule_due($due_key)]} {
+          set rule_due($due_key) $due($due_key)
+        }
         set due($due_key) $value
+        set moved_by($due_key) [list [expr {$value - $rule_due($due_key)}] [lindex $entry 1]]
         incr moved
       }
     }
@@ -736,6 +742,14 @@ while 1 {
 }
 foreach module $units {
   puts "unit_budgets: $module has [llength [array names window [list $module * *]]] windows for paths through it"
+}
+set largest [lrange [lsort -real -decreasing -index 1 [lmap key [array names moved_by] {
+  list $key [lindex $moved_by($key) 0] [lindex $moved_by($key) 1]
+}]] 0 9]
+foreach entry $largest {
+  lassign $entry key amount path
+  puts [format "unit_budgets: %s %s due %.1f ps later than the rule gives, after %s" [lindex $key 0] \
+    [lindex $key 2] $amount [join $path " -> "]]
 }
 
 if {[array size chain] == 0} {
