@@ -137,6 +137,178 @@ at the end of the cycle and each input that much earlier.
 The budget file must be made again (``make pnr-budgets``) after a change of
 the RTL that moves timing between units.
 
+Paths through a unit
+~~~~~~~~~~~~~~~~~~~~
+
+A path that enters a unit and leaves it again with no flop of the unit
+between is checked against two due times, one at its input and one at its
+output. Each comes from the worst path through its own port bit, and for a
+port that several paths share these are often different paths. The room
+left between them can then be less than the path through the unit ever
+needs, or less than nothing, and no layout of the unit meets it. The back
+end's ``irq_csr_hit_i`` is due at 750.3 ps and its ``slot_hold_o`` at
+645.1 ps, for example, 105.2 ps before the input.
+
+Such a path therefore gets a window of its own, taken from one path of the
+whole chip, the worst one through both port bits. That path reaches the
+input at a, spends the delay d of the unit alone between the two ports, and
+has the slack s = r - a - d to the required time r at the output. The rule
+of the due times puts the input at the time that it gives for a and the
+output at the time that it gives for a + d, both on this one path, and the
+window is the difference, d (1 + T / (T - s)) / 2. A unit with several
+places takes the narrowest window of any place. ``make pnr-budgets`` writes
+the windows into ``syn/unit_budgets.sdc`` next to the due times, and
+``syn/ams_top.sdc`` turns each into a maximum delay from that input to that
+output. The delay includes both port delays, so exactly the window is left
+between the ports. These maximum delays are timing exceptions, each with the
+reason above, and ``syn/ams_top.sdc`` says so beside them.
+
+The window is timed on a virtual clock of its own (``window_clk``), which
+carries the same port delays on the two ports, while the path on
+``core_clk`` is cut between them and every other path keeps ``core_clk``.
+Our first layouts with windows put the maximum delay on ``core_clk``. There
+the input delay counts from the reference flop's clock, so after the clock
+tree its arrival carries the flop's insertion delay, but the router adds no
+clock latency to the required time of a maximum delay, with or without
+``-ignore_clock_latency``. Each window then lost the whole insertion delay
+(156.8 ps in the back end at the slow corner), and since that delay differs
+between the corners no fixed figure can make up for it. The virtual clock
+has no latency at either corner.
+
+For the back end's ``irq_csr_hit_i`` to ``slot_hold_o``, the worst path of
+the chip starts at the main hart's debug state flop, passes the interrupt
+controller's ``csr_addr_i`` to ``csr_hit_o``, reaches ``irq_csr_hit_i`` at
+524.9 ps, leaves through ``slot_hold_o`` into the slot counter and ends at
+``sleep_o``. The back end alone takes d = 8.8 ps between the two ports (one
+AOI21 gate), and the path has s = 261.4 ps at the output. The window is
+8.8 (1 + 2,450 / 2,188.6) / 2 = 9.3 ps. The back end's layout sees the
+maximum delay 9.3 + 750.3 + 1,804.9 = 2,564.5 ps from ``irq_csr_hit_i`` to
+``slot_hold_o``, where 750.3 ps is the input delay and 1,804.9 ps the
+output delay of the two ports.
+
+A window is written only where it is wider than the two port delays leave,
+since elsewhere the port delays already allow the path more. The windows
+of the budgets of the results below are these:
+
+====================  =======  ====================================================
+unit                  windows  paths
+====================  =======  ====================================================
+``ams_fetch``               1  ``btic_check_word_fault_i[5]`` to ``id_instr_o[73]``
+``ams_backend``             2  ``irq_csr_hit_i`` and ``irq_chain_i`` to ``slot_hold_o``
+``ams_irq``                 4  ``csr_addr_i`` to ``csr_hit_o``
+``ams_itcm``                4  ``data_req_i[86]`` to ``snoop_o``, ``fetch_req_i[26]``
+                               to ``slave_gnt_o``, ``data_ecc_i[86]`` to ``corrected_o``
+``ams_dtcm``               26  ``data_req_i`` to ``snoop_o`` and ``slave_gnt_o``
+``ams_axi_slave``           1  ``itcm_gnt_i`` to ``itcm_write_done_o``
+``ams_slot_counter``        1  ``itcm_write_pending_i`` to ``slot_o``
+====================  =======  ====================================================
+
+The PMP check, the master port, the reset control and the lockstep unit have
+none. The 39 windows, with the cuts that move them to ``window_clk``, are
+every timing exception of the layouts apart from the false path on the
+chip's resets.
+
+Due times that follow the pieces in front
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window can let a path leave a unit later than that output's due time, and
+a unit output that is a chip pin has 950 ps inside the chip whatever its
+due time. A unit that reads such an output must then
+take it later than its own due time says. The budget script therefore finds
+the latest time by which the pieces in front of each unit input may bring a
+path there, and moves the input's due time to it where that is later. With
+the budgets below, 2,191 input due times moved. An output of a unit that is
+a chip pin and reaches another chip pin through a gate of the top (the back
+end's ``dbg_halted_o``, inverted to ``dbg_running_o``) is made due early
+enough to leave that gate its delay, 905.3 ps instead of 950 ps. The script
+repeats this with the new times until nothing moves.
+
+Path sums
+~~~~~~~~~
+
+The budget script checks the budgets against every timed path of the whole
+chip's netlist. A path is cut at the unit ports into pieces, and each piece
+has the time that its layout gets: from the edge to an output (the output's
+due time), from an input to the edge of the next cycle (T less the input's
+due time), and from an input to an output (the window, or else the
+difference of the two due times). A gate of the top between two units
+counts with its delay in the whole chip's netlist, a chip input with its
+1,500 ps outside, and a path that ends at a chip pin or a flop of the top
+with the time that its check takes. The sum of every path must be at most
+T = 2,450 ps. The script walks back from every end of a path (6,624 of them)
+and keeps, at each unit port, the largest sum of the paths that reach it for
+each sequence of unit places that they cross, so every path is covered
+without listing them one by one. It fails and names the path when a sum is
+larger, and it prints the worst sum. For the budgets below the worst sum is
+2,450.0 ps, on the checker hart's ``sleep_o`` into the lockstep unit's
+``checker_out_i[664]``, whose due time was moved as above.
+
+Paths through three or more units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budget script also lists every sequence of three or more units that a
+path of the whole chip crosses in one cycle, in ``syn/unit_chains.txt``,
+with the worst sum of budgets of each and the unit ports of that path. On
+the netlist of the budgets below there are 730 such sequences, which cross
+three to eight units. The back end to the interrupt controller, back into
+the back end and on to the slot counter is one of them. They are made of a
+small number of crossings, the input to output paths of a unit with no flop
+between, and a flop on such a crossing is what would split them. The table
+gives every crossing that the list holds and the figure of the timing page
+(``doc/timing.rst``) that a flop at one of its two ports would move. The
+checker hart's units have the same crossings.
+
+====================  ===============================================  ==============================================
+unit                  crossing                                         figure that a flop there would move
+====================  ===============================================  ==============================================
+``ams_slot_counter``  ``hold_i``, ``itcm_write_pending_i`` and         the slot cycles (the count of 15 in slot mode,
+                      ``slot_mode_i`` to ``slot_o``                    a waiting ITCM write in strict mode) and the
+                                                                       interrupt entry with a slot in cycle 0 or 1
+``ams_backend``       ``freeze_i`` to the TCM requests, ECC outputs,   the frozen cycles: nothing issues, moves or
+                      ``periph_ack_o``, ``sleep_o``, the take,         commits in a frozen or slot cycle
+                      chain and exception outputs to the interrupt
+                      controller and ``btic_csr_we_o``
+``ams_backend``       ``periph_rsp_i`` to ``periph_stall_o``,          the peripheral access, which is frozen from
+                      ``slot_hold_o``, the TCM requests and the        ``w`` to ``r`` and commits in ``r+1``
+                      interrupt outputs
+``ams_backend``       ``irq_req_i``, ``irq_csr_hit_i`` and             the interrupt entry of 10 cycles, with one
+                      ``irq_chain_i`` to ``slot_hold_o``;              more only for a slot in cycle 0 or 1, and the
+                      ``irq_wake_i`` to the TCM requests               wake from ``wfi``
+``ams_backend``       CSR read data (``irq_csr_rdata_i``,              the use latency of 2 of a CSR read, and the
+                      ``btic_csr_rdata_i``, ``slot_count_i``, the      WB redirect of a CSR write
+                      TCM capture counts) to ``regfile_wdata_o`` and
+                      the CSR write data
+``ams_backend``       TCM read data to the TCM requests and ECC        the load use latency of 1 and the freezes of
+                      outputs; ``fetch_instr_i`` to                    ITCM accesses; issue in ID in the cycle that
+                      ``fetch_issue_cnt_o``                            the instruction is offered
+``ams_fetch``         ``freeze_i`` to ``itcm_req_o`` and the ECC       the frozen cycles
+                      outputs
+``ams_fetch``         ``btic_check_word_fault_i`` to ``id_instr_o``    a BTIC hit costs K = 0, with the words it
+                                                                       supplies offered together with their PMP
+                                                                       check in the next cycle
+``ams_fetch``         ``btic_csr_index_i`` to ``btic_csr_rdata_o``     the use latency of 2 of a CSR read
+``ams_pmp``           ``addr_i`` and ``check_addr_i`` to ``allow_o``   the same BTIC hit, through the fetch unit
+``ams_irq``           ``csr_addr_i`` and ``irq_i`` to ``csr_hit_o``    the use latency of 2 of a CSR read, the WB
+                      and ``csr_rdata_o``                              redirect of a controller CSR write
+``ams_itcm``,         requests, ``slot_i`` and ``hart_block_i`` to     the load use latency of 1, the freezes of ITCM
+``ams_dtcm``          the grants and ``snoop_o``                       accesses and the slave write in slot ``s``
+``ams_itcm``,         ``data_ecc_i`` and ``slave_ecc_i`` to            not settled (see below)
+``ams_dtcm``          ``corrected_o``
+``ams_axi_slave``     ``itcm_gnt_i``, ``dtcm_gnt_i`` and ``slot_i``    the BTIC flush in ``s`` and the refetch with
+                      to ``itcm_write_done_o`` and the TCM requests    K = 3 anchored at ``s``
+``ams_axi_master``    ``hart_block_i`` to ``rsp_o``                    not settled (see below)
+====================  ===============================================  ==============================================
+
+No flop has been added, and every one of these paths stays as it is. For
+all but two crossings a flop would move a figure of the timing page. The
+corrected-error outputs of the TCMs reach the back end only through the sum
+in ``ams_top``, where they count corrected errors, and the master port's
+``hart_block_i`` holds a response back while the hart is held in reset.
+Neither is a figure of the timing page, but a flop on either changes the
+cycle in which a count or a blocked response is seen, and we have not yet
+checked that against the testbench and the reference model. Both stay for
+now.
+
 Clock edge of the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -157,11 +329,11 @@ not a fixed number. Both sides of a path between units count from the edge at
 their own flops, which in the chip is one edge, so the two checks still add up
 to one cycle less the setup uncertainty. A path that passes straight through
 a unit has both of its delays moved by the same amount. The clock itself is
-not changed, and no path gets an exception. Chip ports still count from
-``clk_i``, since their other side is off the chip.
+not changed. Chip ports still count from ``clk_i``, since their other side is
+off the chip.
 
-The reference flops and the clock arrival at them in the layouts of the
-results below are these. The two figures of a corner are the early and the
+The reference flops and the clock arrival at them in the layouts of commit
+cbf41fe are these. The two figures of a corner are the early and the
 late arrival, because the router takes the wires of the tree at their lower
 and upper coupling. The PMP check has no clock and no reference flop, and the
 reset control's only timed ports are outputs.
@@ -203,7 +375,8 @@ The chip's ``rst_ni`` and ``core_rst_ni`` are asynchronous. They reach only
 the reset control, where ``rst_ni`` clears both flops of a reset synchronizer
 and ``core_rst_ni`` enters a two-flop synchronizer, so no path from either is
 timed. The reset control's own layout sees the same two pins and carries the
-same false path. This is the only timing exception. A unit's ``rst_ni`` comes
+same false path. Apart from the windows of paths through a unit (see above),
+this is the only timing exception. A unit's ``rst_ni`` comes
 from a synchronizer flop and is timed like data, recovery and removal
 included, from placement on. Before placement the reset nets are not buffered
 yet, so the floorplan step times data pins only (``pnr/before_place.tcl``).
@@ -248,56 +421,73 @@ harts and the lockstep unit.
 Results
 -------
 
-The figures below were measured by ``make pnr`` on commit cbf41fe, with the
-port delays counted from a flop of each unit. Slack is in picoseconds, at
-2.5 ns, and includes the recovery and removal checks of the reset pins. Cells
-are standard cells after layout (tie cells and the buffers of timing repair
-included, fillers and taps left out), with their area. The first layouts
-with port budgets, which counted the port delays from the edge at ``clk_i``,
-were made on commits 5304c4d (fetch unit and back end), 04c9519 (PMP check)
-and d492c74 (the other units), and their cells and hold buffers are given for
-comparison. Hold buffers are counted in the finished layout by their names
-(``hold1``, ``hold2`` and so on).
+The figures below were measured by ``make pnr`` on commit 683194b, with the
+units synthesized at high effort, the port budgets of the high-effort chip
+and the windows of paths through a unit on their own virtual clock. Slack is
+in picoseconds, at 2.5 ns, and includes the recovery and removal checks of
+the reset pins. Cells are standard cells after layout (tie cells and the
+buffers of timing repair included, fillers and taps left out), with their
+area. Hold buffers are counted in the finished layout by their names
+(``hold1``, ``hold2`` and so on). The cells and hold buffers of the layouts
+of commit cbf41fe (medium effort, budgets of the medium-effort chip, no
+windows) are given for comparison.
 
-====================  ===========  ======  ==================  ============  ========  ======  ======  ========  ===  ===========
-unit                  cells first   cells  hold buffers first  hold buffers  area um2  macros    nets  unrouted  DRC  equivalence
-====================  ===========  ======  ==================  ============  ========  ======  ======  ========  ===  ===========
-``ams_fetch``              36,463  35,962               2,235         1,370     5,077       0  36,465         0    0       proved
-``ams_backend``            38,617  37,797               1,263           744     5,157       0  39,561         0    0       proved
-``ams_irq``                 4,190   4,092                  87             2       578       0   4,211         0    0       proved
-``ams_pmp``                 3,025   3,025                   0             0       325       0   3,668         0    0       proved
-``ams_itcm``                6,847   2,745               3,834             0       305       8   3,587         0    0       proved
-``ams_dtcm``                2,220   1,841                 493             0       204       4   2,338         0    0       proved
-``ams_axi_slave``           5,758   5,763                  55            62       753       0   6,324         0    0       proved
-``ams_axi_master``            798     800                   1             5        97       0     916         0    0       proved
-``ams_reset_ctrl``             23      23                   4             4       3.0       0      26         0    0       proved
-``ams_slot_counter``           34      34                   1             1       4.2       0      39         0    0       proved
-``ams_lockstep``           21,373  16,796               6,757         2,185     2,245       0  18,949         0    0       proved
-====================  ===========  ======  ==================  ============  ========  ======  ======  ========  ===  ===========
+====================  ===========  ======  ===================  ============  ========  ======  ======  ========  ===  ===========
+unit                  cells 1.1     cells  hold buffers 1.1     hold buffers  area um2  macros    nets  unrouted  DRC  equivalence
+====================  ===========  ======  ===================  ============  ========  ======  ======  ========  ===  ===========
+``ams_fetch``              35,962  34,719                1,370           148     4,949       0  35,233         0    0       proved
+``ams_backend``            37,797  37,050                  744           628     5,073       0  38,817         0    0       proved
+``ams_irq``                 4,092   4,106                    2             1       571       0   4,225         0    0       proved
+``ams_pmp``                 3,025   3,091                    0             0       332       0   3,734         0    0       proved
+``ams_itcm``                2,745   2,383                    0             0       291       8   3,225         0    0       proved
+``ams_dtcm``                1,841   2,102                    0             0       231       4   2,599         0    0       proved
+``ams_axi_slave``           5,763   5,445                   62            50       730       0   6,004         0    0       proved
+``ams_axi_master``            800     804                    5             1        97       0     920         0    0       proved
+``ams_reset_ctrl``             23      23                    4             4       3.0       0      26         0    0       proved
+``ams_slot_counter``           34      33                    1             0       4.0       0      38         0    0       proved
+``ams_lockstep``           16,796  16,764                2,185         2,148     2,241       0  18,917         0    0       proved
+====================  ===========  ======  ===================  ============  ========  ======  ======  ========  ===  ===========
 
 ====================  ========  =======  ========  =======
 unit                  WC setup  WC hold  BC setup  BC hold
 ====================  ========  =======  ========  =======
-``ams_fetch``            -62.1    +65.3     +70.4    +20.0
-``ams_backend``         -206.2    +52.7    -154.0    +19.6
-``ams_irq``              +79.8    +69.9    +148.1    +21.2
-``ams_pmp``              -31.3   +271.4     +54.9   +188.3
-``ams_itcm``             -21.0    +77.4     +22.5    +24.8
-``ams_dtcm``              -3.0    +74.2     +75.7    +23.4
-``ams_axi_slave``        -37.0    +47.5      +3.0    +20.6
-``ams_axi_master``       +28.0    +55.5     +59.8    +25.3
-``ams_reset_ctrl``      +122.1    +74.8    +210.2    +24.0
-``ams_slot_counter``      -9.5    +76.5     +23.1    +24.9
-``ams_lockstep``         +74.3    +57.9    +111.7    +17.6
+``ams_fetch``           -147.2    +66.2    +110.3    +20.2
+``ams_backend``         -133.1    +60.7     -30.6    +19.8
+``ams_irq``              +91.2    +67.5    +158.1    +20.2
+``ams_pmp``              +46.7   +259.5    +141.5   +181.5
+``ams_itcm``             -36.7    +74.3     +17.3    +24.1
+``ams_dtcm``            -131.5    +72.2     +12.0    +23.0
+``ams_axi_slave``        +20.9    +46.0     +57.2    +20.9
+``ams_axi_master``       +44.8    +56.5     +79.9    +23.6
+``ams_reset_ctrl``      +113.1    +74.7    +201.2    +24.0
+``ams_slot_counter``      -4.8    +78.7     +31.3    +26.7
+``ams_lockstep``         +59.7    +60.8     +81.0    +16.9
 ====================  ========  =======  ========  =======
 
 Every net of every unit is routed, the router leaves no DRC violation, and
-every routed netlist is proved equal to its RTL. Four units meet setup and
-hold at both corners: the interrupt controller, the master port, the reset
-control and the lockstep unit. Hold is met in every unit at both corners,
-and the hold buffers fell from 14,730 to 4,373 over the eleven units. The
-other units miss setup at the slow corner only, except the back end, which
-misses it at both.
+every routed netlist is proved equal to its RTL. Six units meet setup and
+hold at both corners: the interrupt controller, the PMP check, the slave
+port, the master port, the reset control and the lockstep unit. Hold is met
+in every unit at both corners. The fetch unit, the ITCM, the DTCM and the
+slot counter miss setup at the slow corner only, and the back end at both.
+
+The first layouts with windows (commit 4048b45) timed each window as a
+maximum delay on ``core_clk``, which paid the reference flop's insertion
+delay (see *Paths through a unit*). With the same budgets they gave these
+figures where they differ from the table above. The units without windows
+came out the same.
+
+====================  ========  =======  ========  =======
+unit                  WC setup  WC hold  BC setup  BC hold
+====================  ========  =======  ========  =======
+``ams_fetch``           -151.3    +65.0     +48.4    +19.0
+``ams_backend``         -254.8    +57.7    -139.1    +19.8
+``ams_irq``              +33.6    +66.3    +119.3    +20.2
+``ams_itcm``            -156.8    +68.4     -54.0    +20.8
+``ams_dtcm``            -110.9    +70.2     -13.8    +19.7
+``ams_axi_slave``        -68.8    +36.7      +2.8    +20.6
+``ams_slot_counter``      +5.3    +79.8     +35.5    +24.4
+====================  ========  =======  ========  =======
 
 Hold repair
 ~~~~~~~~~~~
@@ -311,71 +501,66 @@ the tree, so each such path had to be padded by hundreds of picoseconds. The
 cap was reached at 1,750 buffers in the ITCM and 3,070 in the lockstep unit.
 Now that the inputs count from a flop of the unit, those paths need no
 padding, and hold repair finishes under the cap in every unit. The ITCM
-needs no hold buffer at all, and the lockstep unit needs 2,185.
+needs no hold buffer at all, and the lockstep unit needs 2,148.
 ``HOLD_SLACK_MARGIN`` and the hold uncertainty are unchanged, and no variable
 of the flow scripts had to be changed.
 
 Open misses
 ~~~~~~~~~~~
 
-The misses below are open. Each is listed with the worst path of the check
-that fails, and with the slack of the same check in the first layouts with
-port budgets.
+The misses below are open after two attempts with windows, the first on
+``core_clk`` and the second on ``window_clk``. Each is listed with the worst
+path of the check that fails, its slack in both attempts, and its slack on
+commit cbf41fe without windows.
 
-====================  ========  =======  ======  ====================================================
-unit                  check       slack   first  worst path
-====================  ========  =======  ======  ====================================================
-``ams_fetch``         WC setup    -62.1  -161.4  ``id_issue_cnt_i[1]`` to the fetch queue's ``entry_q``
-``ams_backend``       WC setup   -206.2  -159.2  ``irq_csr_hit_i`` to ``slot_hold_o``
-``ams_backend``       BC setup   -154.0  -127.5  the same
-``ams_pmp``           WC setup    -31.3   -31.3  ``cfg_i[121]`` to ``allow_o``
-``ams_itcm``          WC setup    -21.0  -619.2  ``fetch_req_i[26]`` to ``slave_gnt_o``
-``ams_dtcm``          WC setup     -3.0   -22.6  ``data_req_i[78]`` to ``snoop_o[78]``
-``ams_axi_slave``     WC setup    -37.0   -20.7  ``itcm_gnt_i`` to ``itcm_write_done_o``
-``ams_slot_counter``  WC setup     -9.5    -7.1  ``hold_i`` to ``slot_o``
-====================  ========  =======  ======  ====================================================
+====================  ========  ======  =======  ======  ==============================================================
+unit                  check     second    first     1.1  worst path of the second attempt
+====================  ========  ======  =======  ======  ==============================================================
+``ams_fetch``         WC setup  -147.2   -151.3   -62.1  ``id_issue_cnt_i[0]`` to the fetch queue's ``entry_q``
+``ams_backend``       WC setup  -133.1   -254.8  -206.2  ``itcm_snoop_i[86]`` to the load-store unit's
+                                                         ``mem_held_word_q``
+``ams_backend``       BC setup   -30.6   -139.1  -154.0  ``irq_csr_hit_i`` to ``slot_hold_o``
+``ams_itcm``          WC setup   -36.7   -156.8   -21.0  ``data_req_i[72]`` to ``snoop_o[72]``
+``ams_dtcm``          WC setup  -131.5   -110.9    -3.0  ``data_req_i[72]`` to the scrubber's ``data_q``
+``ams_slot_counter``  WC setup    -4.8     +5.3    -9.5  ``hold_i`` to ``slot_o``
+====================  ========  ======  =======  ======  ==============================================================
 
-The first layouts with port budgets gave these figures for the same units:
+The windows did what they were meant to for the paths that only pass through
+a unit. The slave port now meets setup with its window on ``itcm_gnt_i`` to
+``itcm_write_done_o`` (the PMP check meets it under the new budgets with no
+window), and in the back end ``irq_csr_hit_i`` to ``slot_hold_o`` has a
+window of 9.3 ps instead of -105.2 ps. It still misses (-72.2 ps at the slow corner), because its layout
+puts an input buffer, the AOI21 gate and an output buffer between the ports,
+81.5 ps in all, where the netlist of the budgets has the gate alone. The
+rule shares the slack of a path in proportion to its delay in that netlist,
+so a short piece gets almost none of it, whatever the wire and buffers of its
+layout. We tried a window of the delay plus up to 100 ps (at most half the
+path's slack) in the budget script. The path sums then passed only after 6,648
+due times had moved, and the fetch unit's ``id_issue_cnt_i`` moved from
+1,980.5 ps to 2,118.2 ps, so that attempt was not laid out.
 
-====================  ========  =======  ========  =======
-unit                  WC setup  WC hold  BC setup  BC hold
-====================  ========  =======  ========  =======
-``ams_fetch``           -161.4    +53.6     -25.1    +19.3
-``ams_backend``         -159.2    +44.1    -127.5    +19.6
-``ams_pmp``              -31.3   +271.4     +54.9   +188.3
-``ams_itcm``            -619.2   -135.6    -192.4    -70.5
-``ams_dtcm``             -22.6    +62.1     +62.4    +25.6
-``ams_axi_slave``        -20.7    +44.8     +11.5    +20.8
-``ams_slot_counter``      -7.1    +68.2     +24.1    +24.9
-====================  ========  =======  ========  =======
-
-Most open misses are paths that pass straight through the unit, from an
-input to an output with a few gates between. Such a path gets the window
-between two due times that the budget file takes from two different worst
-paths of the whole chip, so the window can be narrower than the gates and
-the two port buffers of the layout, or even negative. In the back end, for
-example, ``irq_csr_hit_i`` is due at 763.7 ps and ``slot_hold_o`` at
-665.7 ps, so no layout can meet that path. The pass-through paths also pay
-the early and late spread of the reference flop's clock (see above), which is
-part of why the slot counter, the slave port and the back end came out worse
-than in the first layouts. The other misses enter a unit late and end at a
-flop: the fetch unit's ``id_issue_cnt_i``, which is due at 1,893.7 ps and
-has about 600 ps of logic behind it in the fetch queue, and in the back end
-``itcm_snoop_i[78]`` into the load-store unit's ``mem_held_word_q``
-(-38.9 ps at the slow corner). The PMP check has no clock, so the new rule
-does not touch it, and its layout is the same as before.
-
-We found no small change of the RTL that shortens these paths without adding
-a cycle, so the RTL is unchanged. The next step for the budgets is a window
-rule for the paths through a unit, such as the PMP check already has, which
-the budget script does not yet apply to units with a clock.
+The other misses enter a unit late and end at a flop or a port. The fetch
+unit's ``id_issue_cnt_i`` is due at 1,980.5 ps with about 600 ps of logic
+behind it in the fetch queue, and the back end's ``itcm_snoop_i[86]`` at
+2,197.5 ps in front of ``mem_held_word_q``. Both are the late-select paths
+that a change of the RTL is to shorten. The DTCM's ``data_req_i`` is due later
+than on cbf41fe (1,968.3 ps against 1,854.0 ps for ``data_req_i[72]``),
+because the back end's ``dtcm_req_o`` arrives later in the high-effort chip,
+and the DTCM's scrubber has more logic behind that input than the rest of the
+cycle holds in its layout. Two misses pass straight through a unit with no
+window, because the port delays leave them more than the rule's window: the
+ITCM's ``data_req_i[72]`` to ``snoop_o[72]`` (128.4 ps, missed by 36.7 ps)
+and the slot counter's ``hold_i`` to ``slot_o`` (63.7 ps, missed by 4.8 ps).
+Both also pay the early and late spread of the reference flop's clock.
 
 Whole chip
 ~~~~~~~~~~
 
-The whole chip's synthesis (``make synth``) runs at the synthesis tool's
-high effort, while the units and the netlist of the gate-level run in
-``make pnr`` are synthesized at medium effort. With one hart (commit 3865156,
+Every synthesis of the layout flow now runs at the synthesis tool's high
+effort: the whole chip of ``make synth``, each unit and the netlist of the
+gate-level run in ``make pnr``, and the chip with the units kept in
+``make pnr-budgets``. The units and the gate-level netlist were synthesized
+at medium effort up to commit cbf41fe. With one hart (commit 3865156,
 medium effort, before the lockstep unit was wired in) it has 90,284 cells, an
 area of 53,181 um2 and 198.7 ps to spare, with its worst path from the BTIC's
 fill count to the data register of the ITCM's scrubber. With both harts and
@@ -387,7 +572,9 @@ identical harts came out of synthesis differently. At high effort
 (``make synth`` on commit 731960d) the whole chip has 173,500 cells, an area
 of 65,772 um2 and 117.6 ps to spare, and its worst path ends in the checker
 hart's ``ex_q``. The gate-level run of the medium-effort netlist of cbf41fe
-passes, with ``tohost`` written in cycle 7959.
+passes, with ``tohost`` written in cycle 7959, and so does the run of the
+high-effort netlist of ``make pnr`` on commit 683194b, which has 117.6 ps to
+spare.
 
 The gate-level run of the netlist of 451ac43 passes: ``muldiv.S`` writes 1 to
 ``tohost`` in cycle 7959, no control output is ever unknown, and

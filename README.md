@@ -109,7 +109,10 @@ passes, and the run fails when any part failed or did not run. The programs need
 `gcc-riscv64-unknown-elf`. QEMU (Debian's `qemu-system-riscv`) stands in for
 Spike as the ISA reference, because Spike is not served by the package
 registries this project reaches. `make synth` and `make pnr` run outside CI,
-before a release.
+before a release. Both synthesize at high effort: `make synth` the whole chip,
+and `make pnr` each unit and the chip of its gate-level run. `make
+pnr-budgets`, which writes the port budgets of the units, synthesizes the
+chip with the units kept at high effort too.
 
 The team's tool flow (simulator, synthesis, place and route, equivalence) is
 described in `tools/README.rst`, and the documents start at `doc/index.rst`.
@@ -123,10 +126,11 @@ developer machine). Every part passed there except the mutants, where two
 rows (M006 and M024) still pointed at lines that an edit above them had
 moved by one. They were pointed at their lines again and then killed by
 their tests, and `make mutants` was run again over the whole table. Later
-commits change documents and that table only. `make ipc` and `make synth` were run on the
-same RTL of the hart, and `make pnr` on commit cbf41fe, whose RTL differs
-only in the bound checker of the lockstep unit (*Layout*, section
-*Results*). The register header is `sw/include/ams_regs.h`.
+commits change documents and that table, the port budgets and the
+synthesis effort of the layout, the lint waivers and an FPU package that no
+module uses yet. `make ipc` and `make synth` were run on the same RTL of the
+hart, and `make pnr-budgets` and `make pnr` on commit 683194b (*Layout*,
+section *Results*). The register header is `sw/include/ams_regs.h`.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -137,7 +141,8 @@ only in the bound checker of the lockstep unit (*Layout*, section
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset), `irq_dma_strict.S` and `dma_itcm_irq*.S`, one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` holds in every run, and `formal-core-entry_prove` proves it on the whole hart | `make test-top`, `make formal` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
 | worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +117.6 ps with both harts and the lockstep unit (173,500 cells, area 65,772 µm²), at high synthesis effort | `make synth` |
-| layout of the eleven units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 11 of 11 proved equal, hold met everywhere. Setup is missed in 7 units (see the table below and *Known issues*) | `make pnr` |
+| layout of the eleven units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 11 of 11 proved equal, hold met everywhere. Setup is missed in 5 units (see the table below and *Known issues*) | `make pnr` |
+| port budgets: the budgets of the pieces of every timed path between units add up to at most the cycle less the setup uncertainty | at most 2,450 ps | 2,450.0 ps at worst, over 6,624 path ends, with 39 windows for paths through a unit | `make pnr-budgets` |
 | synthesized chip in the simulator from unknown state | one program passes, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` passes (`tohost` in cycle 7959), no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 22 of 22 tasks, the 7 simulations of their checkers, and the 7 faults planted in a copy of the lockstep unit (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart closes by induction at depth 9, and the lockstep detection rules close by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit) | every one killed, at most two waived | 33 killed and M005 proved equivalent (`make formal-mutant-m005`) over 34 rows, none waived | `make mutants` |
@@ -151,48 +156,55 @@ units and reuses their layouts.
 
 | unit | cells | hold buffers | area µm² | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
-| `ams_fetch` | 35,962 | 1,370 | 5,077 | −62.1 | +65.3 | +70.4 | +20.0 |
-| `ams_backend` | 37,797 | 744 | 5,157 | −206.2 | +52.7 | −154.0 | +19.6 |
-| `ams_irq` | 4,092 | 2 | 578 | +79.8 | +69.9 | +148.1 | +21.2 |
-| `ams_pmp` | 3,025 | 0 | 325 | −31.3 | +271.4 | +54.9 | +188.3 |
-| `ams_itcm` (8 macros) | 2,745 | 0 | 305 | −21.0 | +77.4 | +22.5 | +24.8 |
-| `ams_dtcm` (4 macros) | 1,841 | 0 | 204 | −3.0 | +74.2 | +75.7 | +23.4 |
-| `ams_axi_slave` | 5,763 | 62 | 753 | −37.0 | +47.5 | +3.0 | +20.6 |
-| `ams_axi_master` | 800 | 5 | 97 | +28.0 | +55.5 | +59.8 | +25.3 |
-| `ams_reset_ctrl` | 23 | 4 | 3.0 | +122.1 | +74.8 | +210.2 | +24.0 |
-| `ams_slot_counter` | 34 | 1 | 4.2 | −9.5 | +76.5 | +23.1 | +24.9 |
-| `ams_lockstep` | 16,796 | 2,185 | 2,245 | +74.3 | +57.9 | +111.7 | +17.6 |
+| `ams_fetch` | 34,719 | 148 | 4,949 | −147.2 | +66.2 | +110.3 | +20.2 |
+| `ams_backend` | 37,050 | 628 | 5,073 | −133.1 | +60.7 | −30.6 | +19.8 |
+| `ams_irq` | 4,106 | 1 | 571 | +91.2 | +67.5 | +158.1 | +20.2 |
+| `ams_pmp` | 3,091 | 0 | 332 | +46.7 | +259.5 | +141.5 | +181.5 |
+| `ams_itcm` (8 macros) | 2,383 | 0 | 291 | −36.7 | +74.3 | +17.3 | +24.1 |
+| `ams_dtcm` (4 macros) | 2,102 | 0 | 231 | −131.5 | +72.2 | +12.0 | +23.0 |
+| `ams_axi_slave` | 5,445 | 50 | 730 | +20.9 | +46.0 | +57.2 | +20.9 |
+| `ams_axi_master` | 804 | 1 | 97 | +44.8 | +56.5 | +79.9 | +23.6 |
+| `ams_reset_ctrl` | 23 | 4 | 3.0 | +113.1 | +74.7 | +201.2 | +24.0 |
+| `ams_slot_counter` | 33 | 0 | 4.0 | −4.8 | +78.7 | +31.3 | +26.7 |
+| `ams_lockstep` | 16,764 | 2,148 | 2,241 | +59.7 | +60.8 | +81.0 | +16.9 |
 
 The chip is laid out unit by unit, because at about 174,000 cells it is far
 past the 40,000 that the specification allows for one layout. Every port
 between units is due at a time taken from the whole chip's timing, with the
 driving unit's output delay and the receiving unit's input delay adding up to
 one cycle, and both counted from the clock at one of the unit's own flops so
-that both sides see the same edge after the clock tree. Setup carries 50 ps
+that both sides see the same edge after the clock tree. A path that passes
+straight through a unit gets a window of its own from one path of the whole
+chip, and `make pnr-budgets` checks that the budgets of every path between
+units add up to at most one cycle less the uncertainty. Setup carries 50 ps
 of clock uncertainty and hold 20 ps. Hold buffers fell from 23,472 under the
 old constraints (ten units, 30 % of the cycle outside each unit on every
-port, 50 ps on hold) to 4,373 over the eleven units. Only the wiring of
+port, 50 ps on hold) to 2,980 over the eleven units. Only the wiring of
 `ams_core` and `ams_top`, with a few gates there, is in no unit (*Layout*).
 
 ## Known issues
 
-- Setup is missed after layout in seven units under the port budgets that
-  add up to one cycle, after two attempts (budgets from the clock edge at
-  `clk_i`, then from a flop of each unit). Best slack of either attempt at the
-  slow corner: back end −159.2 ps (and −127.5 ps at the fast corner), fetch
-  −62.1 ps, PMP check −31.3 ps, ITCM −21.0 ps, slave port −20.7 ps, slot
-  counter −7.1 ps and DTCM −3.0 ps. Most are paths that pass straight
-  through a unit, whose input and output due times come from different worst
-  paths of the whole chip, so the window left inside the unit can be too
-  small or negative (the back end's `irq_csr_hit_i` to `slot_hold_o`).
-  Two are paths inside a unit's own cycle (fetch's `id_issue_cnt_i` into the
-  queue entries, the back end's `itcm_snoop_i` into its held store word). The
-  whole chip's synthesis, which times every path between units in full, meets
-  2.5 ns, and at release 1.0 every unit met the earlier budget of 30 % of the
-  cycle outside the unit on each side, which let a path between two units
-  take more than a cycle.
-  A window rule for paths through clocked units is the next step
-  (*Layout*).
+- Setup is missed after layout in five units under the port budgets that
+  add up to one cycle, after two attempts with windows for paths through a
+  unit (on `core_clk`, then on a virtual clock of their own). Best slack at
+  the slow corner: fetch −147.2 ps (`id_issue_cnt_i` into the queue
+  entries), back end −133.1 ps (`itcm_snoop_i` into its held store word, and
+  −30.6 ps at the fast corner on `irq_csr_hit_i` to `slot_hold_o`), DTCM
+  −131.5 ps (`data_req_i` into the scrubber), ITCM −36.7 ps (`data_req_i` to
+  `snoop_o`) and slot counter −4.8 ps (`hold_i` to `slot_o`). The first two
+  are the late-select paths that a change of the RTL is to shorten. A window
+  is a share of its path's slack in proportion to the path's delay in the
+  chip's netlist, so a short path through a unit gets almost none of it for
+  its port buffers and wire (the back end's `irq_csr_hit_i` to
+  `slot_hold_o` has 9.3 ps and takes 81.5 ps in the layout). The whole chip's
+  synthesis, which times every path between units in full, meets 2.5 ns.
+  The budget script's worst path sum is 2,450.0 ps, the cycle less the
+  uncertainty (*Layout*).
+- Of the crossings that join three or more units in one cycle, the TCMs'
+  `corrected_o` and the master port's `hart_block_i` to `rsp_o` are not yet
+  settled: a flop there moves no figure of the timing page, but we have not
+  checked its effect on the testbench and the reference model, so no flop
+  was added (*Layout*, *Paths through three or more units*).
 - Fetch ordering is proved only to bounded depths. From reset it holds for 7
   to 9 cycles, short of the 13 that a BTIC miss, the commit of its fill, a
   hit on it and a redirect after it need. From a warm BTIC start, in which
