@@ -69,6 +69,7 @@ the reference model. The programs named are examples, and the test plan
 | AXI4 slave with strict and slot arbitration, ITCM writes while the hart runs | `dma_boot`, `dma_slot_mode`, `dma_itcm_patch`, `dma_itcm_irq`, `dma_itcm_mret_chain` |
 | AXI4 master (one single-beat access at a time, precise bus errors) | `periph_lat9`, `periph_errors`, `periph_irq_error`, `periph_wrong_path` |
 | delayed lockstep (`LOCKSTEP`, on by default): checker hart two cycles behind the main hart, eight compared groups, sticky error and group flags with a clear, comparator self-test (`lockstep_error_o`, `lockstep_groups_o`, `lockstep_clear_i`, `lockstep_test_i`, `lockstep_test_fail_o`) | every program with the error checked low, `lockstep_self_test`, `lockstep_core_reset_clear`, `lockstep_regfile_main`, `lockstep_regfile_checker`, `lockstep_regfile_overwritten`, `lockstep_input_delay`, `lockstep_system_reset`, `lockstep_test_short`, and the `test-lockstep0` runs without the checker hart |
+| single-precision FPU on integer registers (Zfinx): every F instruction but the loads, stores and moves, IEEE 754 binary32 with subnormals, all five rounding modes and the five flags in hardware, `fflags`, `frm` and `fcsr`; one fused multiply-add datapath in EX, MEM and WB (use latency 2) and an iterative `fdiv.s` and `fsqrt.s` (18 cycles, abandoned on interrupt like a divide) | `fpu_arith`, `fpu_special`, `fpu_sign_injection`, `fpu_illegal`, `fpu_csr`, `fpu_timing`, `fpu_irq_divide`, `fpu_irq_pipeline`, `fpu_slot_mode`, `fpu_debug`, `fpu_lockstep_pipeline`, `foc_float`, the `random_float_*` and `float_traffic_*` programs, the FPU unit test and the SoftFloat check |
 
 The comparison covers the hart: fetch, BTIC, back end, CSRs, PMP, interrupt
 controller and debug. Everything the two harts share is outside it: the TCM
