@@ -72,7 +72,8 @@ formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults formal-fpu-faults
 # minutes each, which would put CI past its half hour, so they run outside
 # make formal and CI, before a release
 .PHONY: formal-lockstep-walk
-formal-lockstep-walk: formal-lockstep-walk_347 formal-lockstep-walk_348
+FORMAL_WALK_TARGETS := formal-lockstep-walk_347 formal-lockstep-walk_348
+formal-lockstep-walk: $(FORMAL_WALK_TARGETS)
 
 formal-sva:
 	@mkdir -p $(FORMAL_DIR)
@@ -103,7 +104,7 @@ formal-mutant-m039:
 # Each task checks the tools itself. A shared prerequisite target would hold
 # every task back under make -j until make's next pass over the goals, so the
 # long tasks would start after the rest of a large goal such as make ci.
-$(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS) $(FORMAL_WALK_TARGETS): formal-%:
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
 	done
