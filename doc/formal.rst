@@ -965,10 +965,12 @@ A complete walk is far beyond those bounds. ``walk_347`` and ``walk_348`` fix
 one test that starts in the first cycle out of reset and lasts one cycle less
 than a complete walk or exactly a complete walk, with no clear and no second
 reset, and check every assertion to two cycles past its end. The first test
-must fail and the second must pass, with every flag set. Both pass, but they
-took 320 and 317 seconds on a shared machine, over the limit for a task
-of ``make formal``, so they are run by hand. The simulator form checks these
-lengths too, among tests of every length.
+must fail and the second must pass, with every flag set. Both take over four
+minutes, and with them CI would pass its half hour, so they stay out of
+``make formal`` and CI in a target of their own, ``make formal-lockstep-walk``,
+which is run before a release. Its last run, on commit 9cfb4cf (the lockstep
+unit as in release 1.1), passed both in 254 and 250 seconds. The simulator
+form checks these lengths too, among tests of every length.
 
 Simulator form
 ~~~~~~~~~~~~~~

@@ -218,8 +218,9 @@ port, 50 ps on hold) to 2,980 over the eleven units. Only the wiring of
 - Three self-test rules of the lockstep unit (a test fails on a group without
   a difference, only with a cause, and in the exact cycle) are proved only to
   24 cycles in `make formal`. Two runs over one whole walk (352 and 353
-  cycles) pass but take over 4 minutes each and are run by hand
-  (*Formal proofs*).
+  cycles) take over 4 minutes each, which would put CI past its half hour,
+  so they run outside CI in `make formal-lockstep-walk`. Both passed there
+  on commit 9cfb4cf, in 254 and 250 seconds (*Formal proofs*).
 - A fault run that flips a bit in the main hart leaves the reference model
   behind, so from the flip on it checks the lockstep outputs and the
   program's own result, not every commit. The fault runs on the pipeline
