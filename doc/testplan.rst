@@ -131,6 +131,28 @@ divide followed by a new divide, and ``done_o`` exactly 17 cycles after
 ``start_i``. They are in ``dv/cov/ams_muldiv_cover.sv``, with one bin per
 iteration for the frozen and the aborted cycles of a divide.
 
+FPU (``test-fpu``)
+~~~~~~~~~~~~~~~~~~
+
+``dv/unit/fpu/tb_fpu.sv`` drives ``ams_fpu`` alone and compares every result
+and its flags with the float function of the reference model
+(``dv/model/ams_model_fpu.c``, itself checked against SoftFloat by ``make
+test-softfloat``). Operands lean on special values. The pipelined ops run back
+to back under random gaps in ``en_i``, and ``fdiv.s`` and ``fsqrt.s`` runs are
+interleaved with them and aborted in each of their cycles.
+
+Cover points: every op in every rounding mode, each operand kind (zero,
+subnormal, normal, infinity, signaling and quiet NaN) of either sign on every
+float operand, pairs of kinds in add, multiply and divide, overflow in each
+mode with either sign, every flag each class of op can raise, subnormal
+results and tininess after rounding at the smallest normal number, FMA
+cancellation, far addends and 0 * inf + qNaN, signed zeros of exact sums, NaN
+operands of sign injection, fmin and fmax, the conversion limits, ``en_i``
+low in each stage, and an abort in every cycle of an iterative op followed by
+a new start. They are in ``dv/cov/ams_fpu_cover.sv``. The testbench samples
+the case points once a result has been compared, so they count checked cases
+only.
+
 Decoder (``test-decoder``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -419,6 +441,25 @@ runs every program below on fixed seeds, starting from a random state.
      - ``periph_slot_mode.S`` in ``dv/tests/cases/periph/`` and
        ``dma_itcm_periph.S`` in ``dv/tests/cases/dma/``
      - covered
+   * - Zfinx instructions on the integer registers: every instruction in
+       every static rounding mode and in dynamic mode with each legal
+       ``frm``, special operands and results, sign injection on NaNs, every
+       illegal float encoding, and ``fflags``, ``frm`` and ``fcsr`` in M-mode
+       and U-mode
+     - ``fpu_arith.S``, ``fpu_special.S``, ``fpu_sign_injection.S``,
+       ``fpu_illegal.S``, ``fpu_csr.S``, ``fp_arith.S``, ``fp_illegal.S`` in
+       ``dv/tests/cases/fpu/``, the ``float_traffic_N`` programs, and ``make
+       qemu-check``
+     - covered
+   * - float timing: use latencies, pairing, the dynamic-rm wait, ``fdiv.s``
+       and ``fsqrt.s`` of 18 cycles, interrupts around pipelined and iterative
+       float ops, slot cycles and slave writes into ITCM during float work,
+       debug halts and steps over float ops, and a lockstep fault in the
+       FPU pipeline
+     - ``fpu_timing.S``, ``fp_timing.S``, ``fpu_irq_pipeline.S``,
+       ``fpu_irq_divide.S``, ``fp_irq_divide.S``, ``fpu_slot_mode.S``,
+       ``fpu_debug.S``, ``fpu_lockstep_pipeline.S`` in ``dv/tests/cases/fpu/``
+     - covered
    * - random code with interrupts (levels, edges, priorities, threshold
        writes, nesting, tail chains, ``wfi``), DMA traffic in both TCMs in
        both arbiter modes, slave writes into ITCM while the hart runs,
@@ -439,13 +480,41 @@ Top-level cover points:
 * a store in MEM when an older instruction traps;
 * a corrected error counted in ``mhpmcounter5`` and captured, then cleared;
 * slot mode switched on and off while a program runs;
-* ``mcycle`` and ``minstret`` written, inhibited and read back.
+* ``mcycle`` and ``minstret`` written, inhibited and read back;
+* every float instruction committed, each static rounding mode, and each
+  ``frm`` value used by a dynamic-rm op;
+* each of NV, DZ, OF, UF and NX accrued in ``fflags`` by a committed float op;
+* an interrupt taken with a float op in EX, in MEM and in WB, and during an
+  ``fdiv.s`` and an ``fsqrt.s``;
+* a slot cycle with a float op in EX, in MEM and in WB, and during an
+  iterative op;
+* a dynamic-rm op right behind a write of ``frm`` committing four cycles
+  after it, and a static-rm op behind the write and a dynamic-rm op behind a
+  read committing one cycle after;
+* ``fflags`` and ``fcsr`` read right behind a float op, and a float op right
+  behind a write of ``fflags``;
+* the ``rs3`` of an FMA written one, two and three cycles before it commits
+  (taken from MEM, WB and the last write) and from the register file;
+* a float op issued beside an ALU op, a branch, a load, a store and a
+  multiply in either order, and beside a ``jal``, a ``jalr`` and a divide as
+  slot B, and an ``fdiv.s`` or ``fsqrt.s`` as slot B behind an ALU op and a
+  multiply.
 
 The two lane points are in ``dv/cov/ams_top_cover.sv``. The redirect releases
 are counted in ``dv/cov/ams_issue_cover.sv``, the store in MEM beside an
 older trap is ``store_killed_in_mem`` of the load-store unit, and the CSR
 accesses, the corrected error, slot mode and the counters are in
 ``dv/cov/ams_csr_cover.sv``.
+
+The float points are ``ams_float_cover`` in ``dv/cov/ams_top_cover.sv``,
+bound into the back end. They are taken from the commit trace, ``fflags`` and
+``frm``, and the back end's ports (the instructions offered and issued, the
+FPU's issue and busy lines, the interrupt take and the freeze), so they do not
+lean on the pipeline's inner state. An op flushed at the take counts as in EX
+when it issued in the last moving cycle and in MEM when it was in EX then. A
+slot cycle before the cycle in which a float op commits puts the slot in its
+WB, and the commit distances of ``rs3`` and of the CSR points count moving
+cycles only.
 
 Corner cases of the requirements
 --------------------------------
@@ -719,12 +788,58 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        with ``+dma_early``), a debug read held through a core reset
        (``debug_havereset.S``), and the first peripheral access of each rerun
        (``periph_core_reset_*.S``, ``periph_system_reset_*.S``)
+   * - Zfinx float instructions on the integer registers, every rounding
+       mode, static and dynamic
+     - ``fpu_arith.S``, ``fp_arith.S``, ``float_traffic_*``, ``make
+       qemu-check`` (the float programs without interrupts, slots, debug or
+       faults, and ``foc_float``), and ``test-fpu`` for every op in every mode
+   * - IEEE 754 binary32 in full: subnormals, tininess after rounding,
+       overflow by mode, canonical NaNs, signed zeros, fmin and fmax on NaNs
+       and zeros, the conversion saturation table, the ten classes
+     - ``fpu_special.S``, ``test-fpu`` against the model, and ``make
+       test-softfloat`` for the model itself
+   * - sign injection keeps a NaN's payload and quiet bit and raises no flag
+     - ``fpu_sign_injection.S``
+   * - illegal float encodings (LOAD-FP and STORE-FP, the ``fmv`` forms,
+       compressed float loads and stores, formats other than single, rm 101
+       and 110, dynamic rm with ``frm`` 5 to 7, unused funct fields), with
+       the bits in ``mtval`` and no flag
+     - ``fpu_illegal.S``, ``fp_illegal.S``
+   * - ``fflags``, ``frm`` and ``fcsr``: reset, widths, set and clear forms,
+       flags ORed onto a written value, read right after a float op, U-mode
+       access, ``mstatus.FS`` and ``SD`` read as zero, access through the
+       debug port
+     - ``fpu_csr.S``, ``fp_arith.S``, ``fpu_debug.S``
+   * - float use latencies of 2 and 18, pairing with every other class, at
+       most one float op a group, ``fdiv.s`` and ``fsqrt.s`` ending their
+       group, the dynamic-rm wait behind a write of ``frm`` or ``fcsr``
+     - ``fpu_timing.S``, ``fp_timing.S``, ``float_traffic_*``
+   * - an interrupt takes a float op like a multiply (committed in WB,
+       flushed in EX and MEM) and abandons a running ``fdiv.s`` or
+       ``fsqrt.s``, with the entry kept at 10 cycles
+     - ``fpu_irq_pipeline.S``, ``fpu_irq_divide.S``, ``fp_irq_divide.S``,
+       and ``ams_irq_entry_checker`` in every run
+   * - slot cycles freeze a float op in place, and a slave write into ITCM
+       drops the float ops in flight and abandons an iterative one
+     - ``fpu_slot_mode.S``
+   * - debug halts inside an ``fdiv.s``, steps over float ops, float CSRs
+       through the register access port
+     - ``fpu_debug.S``
+   * - the checker hart's FPU compared at the register-file write ports
+     - ``fpu_lockstep_pipeline.S`` (group 7) and every float program with
+       the checker hart
+   * - the float FOC step, bit for bit against the host build
+     - ``foc_float`` and ``foc_float_dma_boot``, and ``make ipc``
    * - testbench models of the peripheral bus, the DMA master, the
        interrupt lines and the debug module, and the C model over DPI
      - ``dv/tb/`` and ``dv/model/``, with the checks that must fail
        (``tb_catches_*``) in ``make test-top``. QEMU stands in for Spike in
        ``make qemu-check``, which covers the ISA, BTIC and PMP programs and
        the random programs without faults
+
+The float rows were traced from the description at the head of each program
+and from the float cover points of a coverage run, every one of which was
+hit, rather than by reading each program through.
 
 Two parts cannot be checked at the top level as the testbench stands.
 Errors that fetch reads, and the timing of an ITCM scrub, leave the capture

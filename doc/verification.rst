@@ -1270,53 +1270,66 @@ edge, so bound checkers fail on random state there. The simulator runs of
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` inside ``.ci/run`` at commit 9ee0b4e, from a
-clean clone: 241 runs (top-level and unit), all passing. The whole CI run
-took 22 minutes on 8 cores.
+Measured with ``make -j3 coverage`` on the design with the FPU wired into the
+hart (1109f26) and the float cover points of ``ams_float_cover`` added: 353
+runs (269 top-level and 84 unit runs), all passing. The run took 23 minutes
+of wall time, 11 of them in the Verilator builds, on a machine shared with
+other jobs (a load average between 10 and 18 on 8 cores). The exclusion of
+``round_up`` was added after it, and the report was run again on the same
+merged data, so the figures below are after both exclusions.
 
 ==========  =====  ===================  ===================
 folder      files  lines                branches
 ==========  =====  ===================  ===================
-core        20     1270 / 1270, 100%    566 / 567, 99.8%
-debug       2      130 / 132, 98.5%     61 / 62, 98.4%
-fetch       6      702 / 702, 100%      240 / 240, 100%
+core        21     1403 / 1403, 100%    630 / 631, 99.8%
+debug       2      132 / 132, 100%      62 / 62, 100%
+fetch       6      778 / 778, 100%      257 / 257, 100%
+fpu         10     416 / 416, 100%      197 / 197, 100%
 irq         2      117 / 117, 100%      66 / 66, 100%
 lib         2      14 / 14, 100%        4 / 4, 100%
+lockstep    4      55 / 55, 100%        22 / 22, 100%
 master      1      49 / 49, 100%        35 / 35, 100%
 pmp         1      8 / 8, 100%          6 / 6, 100%
 slave       4      263 / 263, 100%      117 / 117, 100%
 tcm         10     173 / 173, 100%      51 / 51, 100%
-top         3      12 / 12, 100%        4 / 4, 100%
-total       51     2738 / 2740, 99.9%   1150 / 1152, 99.8%
+top         2      10 / 10, 100%        4 / 4, 100%
+total       65     3418 / 3418, 100%    1451 / 1452, 99.9%
 ==========  =====  ===================  ===================
 
-``ams_secded_dec.sv`` and ``ams_tcm_arb.sv`` have no points. The one
-exclusion is the three arms of ``use_latency`` in ``ams_issue.sv``: Verilator
-never counts a ``case`` arm that ends in ``return`` inside a function (we
-checked this on a small module), although the function runs in every issue
-cycle.
+``ams_fpu_align.sv``, ``ams_fpu_normalize.sv``, ``ams_lockstep.sv``,
+``ams_secded_dec.sv``, ``ams_tcm_arb.sv`` and ``ams_core.sv`` have no points.
 
-The slave write refetch and its pending flag, the ``refetch_after_i``
-redirect and the back end's other slave-write arms are now reached by the
-programs that write ITCM while the hart runs. What is still missed is two
-lines and one arm of ``ams_debug.sv`` and one arm of ``ams_wb_commit.sv``
-(``build/cov/report.txt`` of a run names them).
+Both exclusions are ``case`` arms that end in ``return`` inside a function,
+which Verilator never counts (we checked this on a small module, where every
+arm of such a function read 0 although every value of its selector came
+along). They are the three arms of ``use_latency`` in ``ams_issue.sv``, which
+runs in every issue cycle, and the five arms of ``round_up`` in
+``ams_fpu_divsqrt.sv`` (lines 108 to 112, one per rounding mode). The FPU
+unit test reaches ``round_up`` in every mode for ``fdiv.s`` and for
+``fsqrt.s``, since the op and rounding-mode cross of ``cg_fpu_op_rm`` has all
+ten of those bins hit, and the divider's inexact results are checked against
+the model. Without the exclusions the figures are 3418 of 3423 lines (99.9%)
+and 1451 of 1457 branches (99.6%).
+
+The one arm still missed is in ``ams_wb_commit.sv`` (line 299), debug logic
+that the float work did not change. It takes the debug cause from pipe 1, so
+it needs a debug stop (an ``ebreak`` or a breakpoint that enters debug mode)
+by the instruction in pipe 1.
 
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-Measured with ``make -j3 coverage`` on the design after the back end split
-(d99cc76) with the cover files as committed with this section: 733 points,
-731 hit and 2 excluded, none missed. The run took 40 minutes of wall time,
-22 of them in the Verilator builds, on a machine shared with other jobs (a
-load average near 45 on 8 cores), so it says little about the time on an
-idle machine. Of its 239 runs, 5 top-level runs failed, for reasons outside
-the cover points: ``random_traffic_24``, ``_38`` and ``_40`` (listed in
-``dv/tb/known_failures.txt``) and ``dma_itcm_work`` and
-``dma_itcm_work_slot``, whose DMA master found its write channel busy for a
-scheduled ITCM write. The target therefore failed on its runs, not on its
-points. The same run measured 99.8% of lines (2726 of 2731) and 99.7% of
-branches (1148 of 1151).
+The same run counted 1129 points, 1127 hit and 2 excluded, none missed. Of
+them, 71 are the float points of ``ams_float_cover`` (35 cover statements and
+36 covergroup bins), all hit. The other 1058 are those of the design as it
+came with the FPU, 1056 hit and the same 2 excluded. The float points with
+the fewest hits were ``cg_float_rs3.rs3_producer.from_wb`` (4, an FMA whose
+``rs3`` comes from WB) and ``dynamic_rm_behind_frm_read`` (6). The
+interrupt points ``irq_float_in_ex``, ``irq_float_in_mem`` and
+``irq_float_in_wb`` were hit 14, 16 and 22 times, 8 of each in
+``fpu_irq_pipeline`` and the rest in the ``float_traffic`` programs (and
+``fpu_irq_divide`` for WB). Counts are summed over both harts, so every event
+of a program counts twice.
 
 =======================================================  ====================================
 excluded point                                           reason
