@@ -1274,9 +1274,10 @@ Measured with ``make -j3 coverage`` on the design with the FPU wired into the
 hart (1109f26) and the float cover points of ``ams_float_cover`` added: 353
 runs (269 top-level and 84 unit runs), all passing. The run took 23 minutes
 of wall time, 11 of them in the Verilator builds, on a machine shared with
-other jobs (a load average between 10 and 18 on 8 cores). The exclusion of
-``round_up`` was added after it, and the report was run again on the same
-merged data, so the figures below are after both exclusions.
+other jobs (a load average between 10 and 18 on 8 cores). The divide and
+square-root unit then dropped its own copy of ``round_up`` for the package's,
+whose five ``case`` arms ending in ``return`` Verilator had never counted,
+and the figures below leave those five lines and branches out.
 
 ==========  =====  ===================  ===================
 folder      files  lines                branches
@@ -1299,17 +1300,11 @@ total       65     3418 / 3418, 100%    1451 / 1452, 99.9%
 ``ams_fpu_align.sv``, ``ams_fpu_normalize.sv``, ``ams_lockstep.sv``,
 ``ams_secded_dec.sv``, ``ams_tcm_arb.sv`` and ``ams_core.sv`` have no points.
 
-Both exclusions are ``case`` arms that end in ``return`` inside a function,
-which Verilator never counts (we checked this on a small module, where every
-arm of such a function read 0 although every value of its selector came
-along). They are the three arms of ``use_latency`` in ``ams_issue.sv``, which
-runs in every issue cycle, and the five arms of ``round_up`` in
-``ams_fpu_divsqrt.sv`` (lines 108 to 112, one per rounding mode). The FPU
-unit test reaches ``round_up`` in every mode for ``fdiv.s`` and for
-``fsqrt.s``, since the op and rounding-mode cross of ``cg_fpu_op_rm`` has all
-ten of those bins hit, and the divider's inexact results are checked against
-the model. Without the exclusions the figures are 3418 of 3423 lines (99.9%)
-and 1451 of 1457 branches (99.6%).
+The one exclusion is the three ``case`` arms of ``use_latency`` in
+``ams_issue.sv``, which end in ``return`` inside a function. Verilator never
+counts such an arm (we checked this on a small module, where every arm of
+such a function read 0 although every value of its selector came along),
+though the function runs in every issue cycle.
 
 The one arm still missed is in ``ams_wb_commit.sv`` (line 299), debug logic
 that the float work did not change. It takes the debug cause from pipe 1, so

@@ -103,16 +103,6 @@ module ams_fpu_divsqrt
     return result;
   endfunction
 
-  function automatic logic round_up(fpu_rm_e rm, logic sign, logic lsb, logic guard, logic sticky);
-    unique case (rm)
-      RM_RNE:  return guard && (sticky || lsb);
-      RM_RDN:  return sign && (guard || sticky);
-      RM_RUP:  return !sign && (guard || sticky);
-      RM_RMM:  return guard;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   state_e                        state_q;
   state_e                        state_d;
   logic        [    COUNT_W-1:0] count_q;
