@@ -941,6 +941,73 @@ the others once), the completed self-test walk 4 times, a clear with the
 error set 6 times, and a clear at a new difference, a core reset and
 ``rst_ni`` with the error set once each.
 
+Float programs (``dv/tests/cases/fpu/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The float programs are built with ``-march=rv32imc_zfinx`` and run like every
+other program, each commit and its cycle against the model, and the ISA ones
+also against QEMU with Zfinx in place of F (``make qemu-check``).
+
+=============================  ===============================================
+program                        what it drives
+=============================  ===============================================
+``fpu_arith``                  every instruction in the five static modes and
+                               in dynamic mode with each legal ``frm``, on
+                               operands that round differently in each mode
+``fpu_special``                signed zeros, infinities, quiet and signaling
+                               NaNs, subnormals, overflow and underflow by
+                               mode, the saturation table, ``fmin``, ``fmax``,
+                               compares and the ten classes
+``fpu_sign_injection``         FP-2: payloads kept, no flag
+``fpu_illegal``                100 illegal encodings, each trapping with its
+                               bits in ``mtval``
+``fpu_csr``                    ``fflags``, ``frm`` and ``fcsr`` fields,
+                               accrual, ``mstatus.FS`` and ``SD``, U-mode
+``fpu_timing``                 44 issue distances: use latencies, pairing with
+                               each other kind, the FMA beside an instruction
+                               using both its ports, the ``frm`` wait
+``fpu_irq_divide``             an interrupt in every cycle around ``fdiv.s``
+                               and ``fsqrt.s``
+``fpu_irq_pipeline``           an interrupt in every cycle around four
+                               pipelined ops
+``fpu_slot_mode``              slots at every phase of a float op under DMA,
+                               with ITCM writes
+``fpu_debug``                  halts inside ``fdiv.s``, the float CSRs through
+                               the register access port, 30 single steps
+``fpu_lockstep_pipeline``      a flip in the checker hart's FPU stage
+                               register, caught at the register-file write
+                               port at t + 4
+``fp_arith``, ``fp_illegal``   the model's own float programs: results,
+                               encodings and flags
+``fp_irq_divide``              an ``fdiv.s`` abandoned and issued again
+``fp_timing``                  latencies, pairing and the ``frm`` wait
+=============================  ===============================================
+
+The random generator mixes float instructions with special operands and
+random rounding modes into the ``random_float_*`` programs and the
+``float_traffic_*`` programs with interrupt, DMA and peripheral traffic. The
+float FOC step (``foc_float``) is the fixed-point step written again in single
+precision and is checked bit for bit against a host build of the same C,
+which both compile with ``-ffp-contract=off``.
+
+FPU unit test and the SoftFloat check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-fpu`` drives ``ams_fpu`` alone (``dv/unit/fpu/tb_fpu.sv``) and
+takes every expected result and flag from the model's float function over
+DPI. Each of its five runs checks 565,556 pipelined ops and about 6,700
+``fdiv.s`` and ``fsqrt.s`` with about 840 aborts, under random stalls, and
+fails if an op and mode pair or an abort cycle got no case.
+
+``make test-softfloat`` checks the model's float arithmetic itself against
+Berkeley SoftFloat in its RISC-V configuration, through the ``softfloatpy``
+binding: 374,069 directed cases (every special-value pair of each instruction,
+every triple of the fused multiply-adds, halfway, underflow and cancellation
+cases) and 1,830,000 random ones on fixed seeds, over every instruction and
+rounding mode. SoftFloat has no sign injection, ``fmin``, ``fmax`` or
+``fclass``, so the script checks those against its own rules from the
+interface specification.
+
 Random programs
 ~~~~~~~~~~~~~~~
 
