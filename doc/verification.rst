@@ -218,89 +218,6 @@ one cycle late.
 Run options
 ~~~~~~~~~~~
 
-plusarg                         effect
-==============================  ===================================================
-``+hex=PATH``                   program image (required)
-``+hart_id=N``                  ``hart_id_i``, hexadecimal, 0 by default
-``+max_cycles=N``               watchdog, 300,000 cycles by default
-``+max_errors=N``               errors before the run stops, 10 by default
-``+init_wait=N``                cycles from the ``rst_ni`` release to the program
-                                load, 4096 + 64 by default
-``+flip=A:B[,A:B...]``          invert bit ``B`` (0 to 71) of the TCM word holding
-                                byte address ``A``
-``+double=A[,A...]``            invert two data bits of the byte at ``A`` and mark
-                                the word uncorrectable in the model
-``+core_reset_at=N``            assert ``core_rst_ni`` alone ``N`` cycles after the
-                                hart's reset release, for ``+core_reset_len``
-                                cycles (4); the program reruns from the TCM
-                                contents and a fresh model follows it
-``+sys_reset_at=N``             assert ``rst_ni`` alone at that point, for
-                                ``+sys_reset_len`` cycles (4); the core reset is
-                                then asserted too, the initializer runs, the
-                                program is loaded again and the hart restarts
-``+preload``                    release the hart together with ``rst_ni`` and write
-                                the image again at every falling edge until the
-                                first commit, so the first fetch comes right
-                                behind the initializer (no ``+flip``, ``+double``,
-                                ``+dma_boot``, ``+dma_hold`` or ``+slot_phase``
-                                with it)
-``+start_offset=N``             require cycle 0 to lie ``N`` cycles after the first
-                                edge that sees the core reset release
-``+slot_phase=N``               start the hart when the slot counter will read
-                                ``N`` in cycle 0; ``random`` picks it from the seed
-``+irq=C:S:L[,...]``            interrupt line changes (see *Interrupt lines*)
-``+irq_on``                     the controller in the model without a schedule,
-                                which is the default anyway
-``+irq_off``                    the model without the controller
-``+irq_hold=S[,...]``           lines high through every core reset (see
-                                *Interrupt lines*)
-``+dma_boot``                   load the image through the slave port
-``+dma_early``                  offer DMA bursts from the ``rst_ni`` release on, so
-                                they must wait for the initializer
-``+dma_hold=N``                 run DMA traffic, ITCM writes included, for ``N``
-                                cycles while the hart is held in reset
-``+dma_traffic``                random DMA traffic while the program runs
-``+dma_delay=N``                up to ``N`` random cycles before each address and
-                                data handshake (0 by default)
-``+dma_ready=P``                ``bready`` and ``rready`` high in ``P`` percent of
-                                the cycles (70 by default)
-``+dma_decerr``                 some bursts go outside the TCMs and must get DECERR
-``+dma_double=N``               double errors in ``N`` words of the DMA regions,
-                                which answer SLVERR until a full write
-``+dma_single=N``               single errors in ``N`` words of the DMA regions,
-                                which are corrected
-``+dma_readback=A:N[,...]``     read ``N`` words from ``A`` through the slave port
-                                at the end and check them
-``+dma_merge=A``                partial single-beat writes into the word at ``A``,
-                                each with a bound on its response time
-``+dma_merge_lanes=M``          the byte lanes they may write, hexadecimal (F0)
-``+dma_overlap``                read bursts over the words of the open write burst,
-                                where either order is accepted
-``+dma_dtcm_base=A``            start of the DMA region in DTCM, hexadecimal
-                                (8010_4000 by default)
-``+dma_dtcm_bytes=N``           its size, hexadecimal (2000)
-``+dma_itcm_base=A``            start of the DMA region in ITCM (8000_8000)
-``+dma_itcm_bytes=N``           its size (8000)
-``+dma_itcm_write=C:D:S:N``     a burst offered in cycle ``C`` that writes ``N`` words of
-                                the image at ``S`` to ITCM at ``D``, with a fifth field
-                                ``:STRB`` for the strobes of every beat, several items
-                                separated by commas; the model is told of them
-``+dma_itcm_write_running``     ITCM writes while the hart runs. The model does not
-                                know of them, so commits must move; only the check
-                                ``tb_catches_dma_interference`` uses it
-``+no_check_memory``            no compare of both TCMs at the end
-``+periph_latency=N``           cycles from a bus address to its response (2)
-``+periph_mem=B:L``             peripheral memory from ``B`` to ``L`` (hexadecimal)
-``+periph_slverr=B:L``          addresses that answer SLVERR
-``+periph_decerr=B:L``          addresses that answer DECERR inside the memory
-``+periph_off``                 the model leaves the master port out
-``+force_valid_in_reset``       force ``awvalid``, ``wvalid`` and ``arvalid`` high for
-                                a cycle each early in every ``rst_ni`` period; only
-                                the check ``tb_catches_valid_in_reset`` uses it
-``+dump=A:N[,...]``             print ``N`` words from address ``A`` at the end
-``+trace``                      print every commit
-==============================  ===================================================
-=======
 =================================  ===================================================
 plusarg                            effect
 =================================  ===================================================
