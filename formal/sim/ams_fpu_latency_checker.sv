@@ -59,6 +59,10 @@ module ams_fpu_latency_checker
   for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
     localparam logic SLOT_B = slot == 1;
 
+`ifndef VERILATOR
+    // Verilator does not evaluate goto repetition ([->1]) and reports these
+    // five properties as failing on correct runs, so its coverage runs leave
+    // them out. The simulator runs of every program and the proof check them.
     sequence live_issue;
       moving_i && issue_float[slot] && !issue_exc_i[slot] && !flush_at_issue;
     endsequence
@@ -125,6 +129,7 @@ module ams_fpu_latency_checker
     iter_commits_in_cycle_18_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) iter_commits_in_cycle_18)
     else $error("fdiv.s or fsqrt.s of slot %0d not committed in moving cycle 18", slot);
+`endif
   end
 
   // Records of the ops in flight, for the flags and the write ports
