@@ -33,6 +33,9 @@ unit                   contents                                            macro
 ``ams_slot_counter``   slot counter and slot hold                          none
 ``ams_lockstep``       checker hart's delay lines, compare, sticky error   none
                        and groups, self-test
+``ams_fpu``            FPU: the three-stage fused multiply-add path, the   none
+                       conversions and compares, the divide and square
+                       root unit
 =====================  ==================================================  =========
 
 The hart holds eleven PMP checks. The one for data accesses is part of the
@@ -45,10 +48,13 @@ and the interrupt synchronizers (two flops a line). In ``ams_core`` they are
 the OR that freezes the hart and the inverter after each PMP check. The whole
 chip's synthesis times them.
 
+The FPU sits in ``ams_core`` beside the back end (``u_fpu``) and is laid out
+as a unit of its own. Its enable is the inverted freeze of ``ams_core``.
+
 The checker hart (``u_checker_core``) is a second ``ams_core`` and has no
 layouts of its own. It reuses the layouts of the fetch unit, the back end,
-the interrupt controller and the PMP check, whose port budgets are set for
-the places of both harts (see below). The lockstep unit is laid out as a unit
+the FPU, the interrupt controller and the PMP check, whose port budgets are
+set for the places of both harts (see below). The lockstep unit is laid out as a unit
 of its own.
 
 Constraints

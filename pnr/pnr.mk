@@ -1,30 +1,41 @@
 # Layout of every unit: synthesis, place and route, equivalence, figures
 
 PNR_ALL_UNITS = ams_fetch ams_backend ams_irq ams_pmp ams_itcm ams_dtcm ams_axi_slave ams_axi_master \
-  ams_reset_ctrl ams_slot_counter ams_lockstep
+  ams_reset_ctrl ams_slot_counter ams_lockstep ams_fpu
 PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_CORES ?= 3
 PNR_BUILD = $(BUILD_DIR)/pnr
 PNR_DEPS = $(RTL_FILES) $(shell cat $(RTL_FILES)) syn/ams_top.sdc syn/unit_budgets.sdc
 PNR_FLOW_DEPS = pnr/config.mk pnr/before_place.tcl pnr/after_floorplan.tcl pnr/corner_report.tcl
 
+# Gate-level runs of the whole chip as synthesized, one a program. The float
+# program checks its own results and flags, so its pass means more than known
+# outputs and two harts that agree.
+PNR_GATE_PROGRAMS ?= muldiv fpu_csr
+PNR_GATE_DONE = $(foreach program,$(PNR_GATE_PROGRAMS),$(PNR_BUILD)/chip/gates_$(program).done)
+
 .PHONY: pnr pnr-units pnr-gates pnr-budgets
 .PRECIOUS: $(PNR_BUILD)/%/synth.done $(PNR_BUILD)/%/layout.done
-pnr: pnr-units $(PNR_BUILD)/chip/gates.done
+pnr: pnr-units $(PNR_GATE_DONE)
 	status=0; pnr/layout_summary.py $(PNR_BUILD) $(PNR_UNITS) > $(PNR_BUILD)/summary.txt || status=$$?; \
-	  cat $(PNR_BUILD)/summary.txt; grep -h "^ams_gates_tb:" $(PNR_BUILD)/chip/gates.log; \
+	  cat $(PNR_BUILD)/summary.txt; \
+	  for program in $(PNR_GATE_PROGRAMS); do \
+	    grep -h "^ams_gates_tb:" $(PNR_BUILD)/chip/gates_$$program.log | sed "s/^/$$program: /"; \
+	    grep -q "^ams_gates_tb: PASS" $(PNR_BUILD)/chip/gates_$$program.log || status=1; \
+	  done; \
 	  grep -h "^worst slack" $(PNR_BUILD)/chip/synth.log | sed 's/^/whole chip before layout: /'; \
-	  grep -q "^ams_gates_tb: PASS" $(PNR_BUILD)/chip/gates.log && [ $$status -eq 0 ]
+	  [ $$status -eq 0 ]
 
 pnr-units: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/equiv.done)
 
-pnr-gates: $(PNR_BUILD)/chip/gates.done
-	grep -h "^ams_gates_tb:" $(PNR_BUILD)/chip/gates.log
-	grep -q "^ams_gates_tb: PASS" $(PNR_BUILD)/chip/gates.log
+pnr-gates: $(PNR_GATE_DONE)
+	status=0; for program in $(PNR_GATE_PROGRAMS); do \
+	  grep -h "^ams_gates_tb:" $(PNR_BUILD)/chip/gates_$$program.log | sed "s/^/$$program: /"; \
+	  grep -q "^ams_gates_tb: PASS" $(PNR_BUILD)/chip/gates_$$program.log || status=1; \
+	done; [ $$status -eq 0 ]
 
-# Gate-level run of the whole chip as synthesized, from unknown state, on the
-# kit's cell models and a model of the macro
-PNR_GATE_PROGRAM ?= muldiv
+# Each run starts from unknown state, on the kit's cell models and a model of
+# the macro
 PNR_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
   asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
@@ -36,9 +47,9 @@ $(PNR_BUILD)/chip/synth.done: $(PNR_DEPS)
 	$(SYNTH) $(@D)/netlist $(RTL_FILES) $(TOP) syn/ams_top.sdc $(PNR_CORES) > $(@D)/synth.log
 	touch $@
 
-$(PNR_BUILD)/chip/gates.done: $(PNR_BUILD)/chip/synth.done $(SW_BUILD)/$(PNR_GATE_PROGRAM).hex $(PNR_GATE_TB)
+$(PNR_BUILD)/chip/gates_%.done: $(PNR_BUILD)/chip/synth.done $(SW_BUILD)/%.hex $(PNR_GATE_TB)
 	$(SIM) $(PNR_GATE_TB) $(@D)/netlist/$(TOP).v $(PNR_CELL_MODELS) --gates --top ams_gates_tb \
-	  +hex=$(abspath $(SW_BUILD)/$(PNR_GATE_PROGRAM).hex) > $(@D)/gates.log 2>&1 || true
+	  +hex=$(abspath $(SW_BUILD)/$*.hex) > $(@D)/gates_$*.log 2>&1 || true
 	touch $@
 
 # Port budgets of every unit from the whole chip with the units kept, timed
