@@ -2,8 +2,9 @@ Layout
 ======
 
 Amidships-MCU is placed and routed on ASAP7 with the OpenROAD flow scripts,
-from the netlist that synthesis writes. Synthesis gives 180,074 cells for the
-whole chip with the checker hart (90,284 without it), which is far past the
+from the netlist that synthesis writes. Synthesis gives 180,581 cells for the
+whole chip with the checker hart and the FPU (90,284 with one hart and no
+FPU on an older commit), which is far past the
 40,000 cells that the specification allows for a layout in one piece, so we
 lay the chip out unit by unit. Every unit is synthesized on its own as the top
 module, with the same ``pnr/config.mk`` and the same constraints
@@ -187,10 +188,13 @@ controller's ``csr_addr_i`` to ``csr_hit_o``, reaches ``irq_csr_hit_i`` at
 524.9 ps, leaves through ``slot_hold_o`` into the slot counter and ends at
 ``sleep_o``. The back end alone takes d = 8.8 ps between the two ports (one
 AOI21 gate), and the path has s = 261.4 ps at the output. The window is
-8.8 (1 + 2,450 / 2,188.6) / 2 = 9.3 ps. The back end's layout sees the
-maximum delay 9.3 + 750.3 + 1,804.9 = 2,564.5 ps from ``irq_csr_hit_i`` to
-``slot_hold_o``, where 750.3 ps is the input delay and 1,804.9 ps the
-output delay of the two ports.
+8.8 (1 + 2,450 / 2,188.6) / 2 = 9.3 ps. These figures are those of the
+budgets of commit 683194b. In the budgets of the results below the window
+is 9.4 ps, ``irq_csr_hit_i`` is due at 719.5 ps and ``slot_hold_o`` at
+524.9 ps, so the back end's layout sees the maximum delay
+9.4 + 719.5 + 1,925.1 = 2,654.0 ps from ``irq_csr_hit_i`` to
+``slot_hold_o``, where 719.5 ps is the input delay and 1,925.1 ps the output
+delay of the two ports.
 
 A window is written only where it is wider than the two port delays leave,
 since elsewhere the port delays already allow the path more. The windows
@@ -199,20 +203,24 @@ of the budgets of the results below are these:
 ====================  =======  ====================================================
 unit                  windows  paths
 ====================  =======  ====================================================
-``ams_fetch``               1  ``btic_check_word_fault_i[5]`` to ``id_instr_o[73]``
-``ams_backend``             2  ``irq_csr_hit_i`` and ``irq_chain_i`` to ``slot_hold_o``
-``ams_irq``                 4  ``csr_addr_i`` to ``csr_hit_o``
-``ams_itcm``                4  ``data_req_i[86]`` to ``snoop_o``, ``fetch_req_i[26]``
-                               to ``slave_gnt_o``, ``data_ecc_i[86]`` to ``corrected_o``
-``ams_dtcm``               26  ``data_req_i`` to ``snoop_o`` and ``slave_gnt_o``
+``ams_fetch``               9  ``redirect_i[3]`` to ``redirect_i[11]`` to
+                               ``itcm_req_o[8]``
+``ams_backend``            15  ``irq_req_i``, ``irq_csr_hit_i`` and ``irq_chain_i``
+                               to ``slot_hold_o``, ``fpu_result_wb_i`` to
+                               ``regfile_wdata_o`` (12 bits)
+``ams_irq``                12  ``csr_addr_i[0]`` to ``csr_addr_i[11]`` to
+                               ``csr_hit_o``
+``ams_itcm``                1  ``data_req_i[86]`` to ``data_gnt_o``
+``ams_dtcm``               11  ``data_req_i`` to ``snoop_o`` (7 bits),
+                               ``data_req_i[86]`` to ``data_gnt_o``,
+                               ``slave_gnt_o`` and two bits of ``snoop_o``
 ``ams_axi_slave``           1  ``itcm_gnt_i`` to ``itcm_write_done_o``
-``ams_slot_counter``        1  ``itcm_write_pending_i`` to ``slot_o``
 ====================  =======  ====================================================
 
-The PMP check, the master port, the reset control and the lockstep unit have
-none. The 39 windows, with the cuts that move them to ``window_clk``, are
-every timing exception of the layouts apart from the false path on the
-chip's resets.
+The PMP check, the master port, the reset control, the slot counter, the
+lockstep unit and the FPU have none. The 49 windows, with the cuts that move
+them to ``window_clk``, are every timing exception of the layouts apart from
+the false path on the chip's resets.
 
 Due times that follow the pieces in front
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -223,7 +231,7 @@ due time. A unit that reads such an output must then
 take it later than its own due time says. The budget script therefore finds
 the latest time by which the pieces in front of each unit input may bring a
 path there, and moves the input's due time to it where that is later. With
-the budgets below, 2,191 input due times moved. An output of a unit that is
+the budgets below, 1,241 input due times moved. An output of a unit that is
 a chip pin and reaches another chip pin through a gate of the top (the back
 end's ``dbg_halted_o``, inverted to ``dbg_running_o``) is made due early
 enough to leave that gate its delay, 905.3 ps instead of 950 ps. The script
@@ -241,13 +249,14 @@ difference of the two due times). A gate of the top between two units
 counts with its delay in the whole chip's netlist, a chip input with its
 1,500 ps outside, and a path that ends at a chip pin or a flop of the top
 with the time that its check takes. The sum of every path must be at most
-T = 2,450 ps. The script walks back from every end of a path (6,624 of them)
+T = 2,450 ps. The script walks back from every end of a path (7,126 of them)
 and keeps, at each unit port, the largest sum of the paths that reach it for
 each sequence of unit places that they cross, so every path is covered
 without listing them one by one. It fails and names the path when a sum is
 larger, and it prints the worst sum. For the budgets below the worst sum is
-2,450.0 ps, on the checker hart's ``sleep_o`` into the lockstep unit's
-``checker_out_i[664]``, whose due time was moved as above.
+2,450.0 ps, over 950 sequences of unit places, on the checker hart's FPU
+``result_wb_o[15]`` through the back end's ``fpu_result_wb_i[15]`` and
+``regfile_wdata_o[15]`` into the lockstep unit's ``checker_out_i[680]``.
 
 Paths through three or more units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -255,14 +264,16 @@ Paths through three or more units
 The budget script also lists every sequence of three or more units that a
 path of the whole chip crosses in one cycle, in ``syn/unit_chains.txt``,
 with the worst sum of budgets of each and the unit ports of that path. On
-the netlist of the budgets below there are 730 such sequences, which cross
+the netlist of the budgets below there are 754 such sequences, which cross
 three to eight units. The back end to the interrupt controller, back into
 the back end and on to the slot counter is one of them. They are made of a
 small number of crossings, the input to output paths of a unit with no flop
 between, and a flop on such a crossing is what would split them. The table
-gives every crossing that the list holds and the figure of the timing page
-(``doc/timing.rst``) that a flop at one of its two ports would move. The
-checker hart's units have the same crossings.
+gives every crossing that the list holds and the figure that a flop at one
+of its two ports would move. The figures are those of the timing page
+(``doc/timing.rst``) unless the table names the interface page. The checker
+hart's units have the same crossings. The FPU has none, since every path
+through it passes a flop, but 24 sequences start or end at its ports.
 
 ====================  ===============================================  ==============================================
 unit                  crossing                                         figure that a flop there would move
@@ -273,13 +284,18 @@ unit                  crossing                                         figure th
 ``ams_backend``       ``freeze_i`` to the TCM requests, ECC outputs,   the frozen cycles: nothing issues, moves or
                       ``periph_ack_o``, ``sleep_o``, the take,         commits in a frozen or slot cycle
                       chain and exception outputs to the interrupt
-                      controller and ``btic_csr_we_o``
+                      controller, the FPU's iteration start and
+                      abort, ``fetch_issue_cnt_o`` and
+                      ``ecc_uncorrectable_o``
 ``ams_backend``       ``periph_rsp_i`` to ``periph_stall_o``,          the peripheral access, which is frozen from
-                      ``slot_hold_o``, the TCM requests and the        ``w`` to ``r`` and commits in ``r+1``
-                      interrupt outputs
+                      ``periph_ack_o``, ``slot_hold_o``, the TCM       ``w`` to ``r`` and commits in ``r+1``
+                      requests, the interrupt outputs, the BTIC
+                      commit, ``regfile_wdata_o`` and the FPU's
+                      iteration operands
 ``ams_backend``       ``irq_req_i``, ``irq_csr_hit_i`` and             the interrupt entry of 10 cycles, with one
                       ``irq_chain_i`` to ``slot_hold_o``;              more only for a slot in cycle 0 or 1, and the
-                      ``irq_wake_i`` to the TCM requests               wake from ``wfi``
+                      ``irq_csr_hit_i`` and ``irq_wake_i`` to the      wake from ``wfi``
+                      TCM requests and the FPU's iteration start
 ``ams_backend``       CSR read data (``irq_csr_rdata_i``,              the use latency of 2 of a CSR read, and the
                       ``btic_csr_rdata_i``, ``slot_count_i``, the      WB redirect of a CSR write
                       TCM capture counts) to ``regfile_wdata_o`` and
@@ -287,8 +303,16 @@ unit                  crossing                                         figure th
 ``ams_backend``       TCM read data to the TCM requests and ECC        the load use latency of 1 and the freezes of
                       outputs; ``fetch_instr_i`` to                    ITCM accesses; issue in ID in the cycle that
                       ``fetch_issue_cnt_o``                            the instruction is offered
+``ams_backend``       ``fpu_result_wb_i`` to ``regfile_wdata_o``       a float instruction commits in ``c+3`` with
+                                                                       its result, use latency 2
+``ams_backend``       ``fpu_iter_done_i`` to ``fpu_iter_abort_o``      ``fdiv.s`` and ``fsqrt.s`` commit in ``p+18``,
+                                                                       and a trap abandons a running one
+``ams_backend``       ``vector_fault_i`` to ``ecc_uncorrectable_o``    the interrupt entry of 10 cycles through a
+                                                                       vector read from ITCM
 ``ams_fetch``         ``freeze_i`` to ``itcm_req_o`` and the ECC       the frozen cycles
                       outputs
+``ams_fetch``         ``redirect_i`` to ``itcm_req_o``                 the redirect costs ``K`` of the release rule
+``ams_fetch``         ``trap_vector_i`` to ``vector_target_o``         the interrupt entry of 10 cycles
 ``ams_fetch``         ``btic_check_word_fault_i`` to ``id_instr_o``    a BTIC hit costs K = 0, with the words it
                                                                        supplies offered together with their PMP
                                                                        check in the next cycle
@@ -298,22 +322,45 @@ unit                  crossing                                         figure th
                       and ``csr_rdata_o``                              redirect of a controller CSR write
 ``ams_itcm``,         requests, ``slot_i`` and ``hart_block_i`` to     the load use latency of 1, the freezes of ITCM
 ``ams_dtcm``          the grants and ``snoop_o``                       accesses and the slave write in slot ``s``
-``ams_itcm``,         ``data_ecc_i`` and ``slave_ecc_i`` to            not settled (see below)
-``ams_dtcm``          ``corrected_o``
+``ams_itcm``,         ``data_ecc_i`` and ``slave_ecc_i`` to            the value of ``mhpmcounter5`` read in a given
+``ams_dtcm``          ``corrected_o``                                  cycle (see below)
 ``ams_axi_slave``     ``itcm_gnt_i``, ``dtcm_gnt_i`` and ``slot_i``    the BTIC flush in ``s`` and the refetch with
                       to ``itcm_write_done_o`` and the TCM requests    K = 3 anchored at ``s``
-``ams_axi_master``    ``hart_block_i`` to ``rsp_o``                    not settled (see below)
+``ams_axi_master``    ``hart_block_i`` to ``rsp_o``                    the peripheral access's commit in ``r+1``, and
+                                                                       on the interface page the cycle from which a
+                                                                       core reset blocks the master port (see below)
 ====================  ===============================================  ==============================================
 
-No flop has been added, and every one of these paths stays as it is. For
-all but two crossings a flop would move a figure of the timing page. The
-corrected-error outputs of the TCMs reach the back end only through the sum
-in ``ams_top``, where they count corrected errors, and the master port's
-``hart_block_i`` holds a response back while the hart is held in reset.
-Neither is a figure of the timing page, but a flop on either changes the
-cycle in which a count or a blocked response is seen, and we have not yet
-checked that against the testbench and the reference model. Both stay for
-now.
+No flop has been added, and every one of these paths stays as it is, since
+each flop would move a figure. The last two crossings of the table need a
+word more.
+
+A corrected error is found in the cycle that the data returns, ``corrected_o``
+carries it to the sum in ``ams_top`` and the back end counts it in
+``mhpmcounter5`` at the end of that cycle. The timing page says that the
+event counters count their events in the cycles before the WB cycle ``w`` of
+the CSR read, so a read in ``w`` sees an error of cycle ``w-1``. A flop at
+``corrected_o`` or at the back end's ``ecc_corrected_i`` would count it a
+cycle later, and that read would see one error less. Errors that fetch and
+the slave port find come in any cycle, frozen ones included, so such a read
+is ordinary. A flop at ``data_ecc_i`` or ``slave_ecc_i`` delays the count in the
+same way and also the capture and the scrub. The path therefore stays.
+
+The master port's ``hart_block_i`` comes from the reset control, which blocks
+the hart's requests from the edge at which the synchronized core reset is
+asserted and resets the hart one cycle later (the interface page's *Core
+reset*, edges 2 and 3 of its example). In that blocked cycle the hart still
+runs, and the port holds a waiting response back (``rsp_o.valid`` is low) and
+starts no new access. A flop at ``hart_block_i`` would let the port see the
+block a cycle late. A response taken in the cycle before would then reach
+the hart, and that access would commit in the blocked cycle, and an access
+presented in the blocked cycle would go out on the bus. Both break the core
+reset rule of the interface page. A flop at ``rsp_o`` instead delays every
+response, so a peripheral access would commit in ``r+2`` and cost one cycle
+more. Registering the block a cycle early in the reset control is not
+possible either, because it would need the first flop of the core reset's
+synchronizer, which may be metastable, or a third synchronizer flop, which
+moves the hart's start by a cycle. The path stays.
 
 Clock edge of the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -415,7 +462,7 @@ there. It then compares the reset control again register by register, and
 every clear must come from an input or a synchronizer.
 
 The gate-level run takes the whole chip as synthesized, starts every flop and
-macro word at an unknown value, loads ``muldiv.S`` through the AXI slave port
+macro word at an unknown value, loads a program through the AXI slave port
 while the hart is held in reset, releases the hart and reads ``tohost`` back
 through the same port. Every control output (the valid and ready signals of
 both ports, the debug status, ``sleep_o`` and ``ecc_uncorrectable_o``) must be
@@ -424,76 +471,91 @@ known in every cycle from the second cycle of reset on, and
 run is made with ``LOCKSTEP`` at 1, the default, so the netlist holds both
 harts and the lockstep unit.
 
+``make pnr`` makes this run once for each program of ``PNR_GATE_PROGRAMS``,
+each from reset and from unknown state, and fails unless every run passes.
+The two programs are ``muldiv.S`` and the float program ``fpu_csr.S``. The
+gate-level run judges a program only by the code that it writes to
+``tohost``, so the float program must check its own results. ``fpu_csr.S``
+checks the reset values and field widths of ``fflags``, ``frm`` and
+``fcsr``, the flags that float instructions raise and accrue, and the float
+instructions and CSRs in U-mode, and it takes 648 cycles in the top-level
+testbench. ``fpu_arith.S`` was not chosen, because it checks no result of
+its own (the top-level testbench compares every result with the model) and
+runs for 26,584 cycles.
+
 Results
 -------
 
-The figures below were measured by ``make pnr`` on commit 683194b, with the
-units synthesized at high effort, the port budgets of the high-effort chip
-and the windows of paths through a unit on their own virtual clock. Slack is
-in picoseconds, at 2.5 ns, and includes the recovery and removal checks of
-the reset pins. Cells are standard cells after layout (tie cells and the
-buffers of timing repair included, fillers and taps left out), with their
-area. Hold buffers are counted in the finished layout by their names
-(``hold1``, ``hold2`` and so on). The cells and hold buffers of the layouts
-of commit cbf41fe (medium effort, budgets of the medium-effort chip, no
-windows) are given for comparison.
+The figures below were measured by ``make pnr`` on commit 537f0d9, with the
+twelve units synthesized at high effort, the port budgets of that commit
+and the windows of paths through a unit on their own virtual clock. That
+commit holds the FPU and the changes of the RTL to the fetch queue's issue
+count and the load-store unit's held store word. Slack is in picoseconds,
+at 2.5 ns, and includes the recovery and removal checks of the reset pins.
+Cells are standard cells after layout (tie cells and the buffers of timing
+repair included, fillers and taps left out), with their area. Hold buffers
+are counted in the finished layout by their names (``hold1``, ``hold2`` and
+so on).
 
-====================  ===========  ======  ===================  ============  ========  ======  ======  ========  ===  ===========
-unit                  cells 1.1     cells  hold buffers 1.1     hold buffers  area um2  macros    nets  unrouted  DRC  equivalence
-====================  ===========  ======  ===================  ============  ========  ======  ======  ========  ===  ===========
-``ams_fetch``              35,962  34,719                1,370           148     4,949       0  35,233         0    0       proved
-``ams_backend``            37,797  37,050                  744           628     5,073       0  38,817         0    0       proved
-``ams_irq``                 4,092   4,106                    2             1       571       0   4,225         0    0       proved
-``ams_pmp``                 3,025   3,091                    0             0       332       0   3,734         0    0       proved
-``ams_itcm``                2,745   2,383                    0             0       291       8   3,225         0    0       proved
-``ams_dtcm``                1,841   2,102                    0             0       231       4   2,599         0    0       proved
-``ams_axi_slave``           5,763   5,445                   62            50       730       0   6,004         0    0       proved
-``ams_axi_master``            800     804                    5             1        97       0     920         0    0       proved
-``ams_reset_ctrl``             23      23                    4             4       3.0       0      26         0    0       proved
-``ams_slot_counter``           34      33                    1             0       4.0       0      38         0    0       proved
-``ams_lockstep``           16,796  16,764                2,185         2,148     2,241       0  18,917         0    0       proved
-====================  ===========  ======  ===================  ============  ========  ======  ======  ========  ===  ===========
+====================  ======  ============  ========  ======  ======  ========  ===  ===========
+unit                   cells  hold buffers  area um2  macros    nets  unrouted  DRC  equivalence
+====================  ======  ============  ========  ======  ======  ========  ===  ===========
+``ams_fetch``         35,588         3,145     5,145       0  35,932         0    0       proved
+``ams_backend``       39,988         1,061     5,384       0  41,859         0    0       proved
+``ams_irq``            4,050             1       568       0   4,170         0    0       proved
+``ams_pmp``            3,083             0       333       0   3,726         0    0       proved
+``ams_itcm``           2,363             0       275       8   3,205         0    0       proved
+``ams_dtcm``           1,914             0       227       4   2,411         0    0       proved
+``ams_axi_slave``      5,455            43       735       0   6,014         0    0       proved
+``ams_axi_master``       794             1        97       0     910         0    0       proved
+``ams_reset_ctrl``        23             4       3.0       0      26         0    0       proved
+``ams_slot_counter``      31             1       4.0       0      36         0    0       proved
+``ams_lockstep``      16,548         2,189     2,223       0  18,701         0    0       proved
+``ams_fpu``            8,090             7       976       0   8,644         0    0       proved
+====================  ======  ============  ========  ======  ======  ========  ===  ===========
 
-====================  ========  =======  ========  =======
-unit                  WC setup  WC hold  BC setup  BC hold
-====================  ========  =======  ========  =======
-``ams_fetch``           -147.2    +66.2    +110.3    +20.2
-``ams_backend``         -133.1    +60.7     -30.6    +19.8
-``ams_irq``              +91.2    +67.5    +158.1    +20.2
-``ams_pmp``              +46.7   +259.5    +141.5   +181.5
-``ams_itcm``             -36.7    +74.3     +17.3    +24.1
-``ams_dtcm``            -131.5    +72.2     +12.0    +23.0
-``ams_axi_slave``        +20.9    +46.0     +57.2    +20.9
-``ams_axi_master``       +44.8    +56.5     +79.9    +23.6
-``ams_reset_ctrl``      +113.1    +74.7    +201.2    +24.0
-``ams_slot_counter``      -4.8    +78.7     +31.3    +26.7
-``ams_lockstep``         +59.7    +60.8     +81.0    +16.9
-====================  ========  =======  ========  =======
+The twelve layouts hold 117,927 standard cells with 15,969 um2. The slack of
+each unit is below, with the setup slack of the layouts of commit 683194b
+(before the FPU and the two changes of the RTL) beside it.
+
+====================  ========  =======  ========  =======  ==============  ==============
+unit                  WC setup  WC hold  BC setup  BC hold  WC setup 683194b  BC setup 683194b
+====================  ========  =======  ========  =======  ==============  ==============
+``ams_fetch``            -95.1    +65.3      +5.8    +19.5          -147.2          +110.3
+``ams_backend``          -95.8    +66.1     -29.7    +19.7          -133.1           -30.6
+``ams_irq``              -37.7    +72.9     +27.5    +21.5           +91.2          +158.1
+``ams_pmp``              +75.0   +248.3    +175.4   +175.4           +46.7          +141.5
+``ams_itcm``             -63.3    +69.6      +4.6    +21.7           -36.7           +17.3
+``ams_dtcm``             -75.7    +71.1     -12.0    +22.7          -131.5           +12.0
+``ams_axi_slave``         -9.5    +42.3     +26.4    +21.0           +20.9           +57.2
+``ams_axi_master``       -23.7    +56.2      +7.7    +25.0           +44.8           +79.9
+``ams_reset_ctrl``       +55.5    +74.4    +143.7    +23.9          +113.1          +201.2
+``ams_slot_counter``      +4.0    +79.8     +38.0    +23.8            -4.8           +31.3
+``ams_lockstep``         +38.0    +62.7     +58.1    +17.4           +59.7           +81.0
+``ams_fpu``             +173.1    +67.5    +288.3    +20.3               -               -
+====================  ========  =======  ========  =======  ==============  ==============
 
 Every net of every unit is routed, the router leaves no DRC violation, and
-every routed netlist is proved equal to its RTL. Six units meet setup and
-hold at both corners: the interrupt controller, the PMP check, the slave
-port, the master port, the reset control and the lockstep unit. Hold is met
-in every unit at both corners. The fetch unit, the ITCM, the DTCM and the
-slot counter miss setup at the slow corner only, and the back end at both.
+every routed netlist is proved equal to its RTL. Hold is met in every unit
+at both corners. Five units meet setup at both corners: the FPU, the PMP
+check, the reset control, the slot counter and the lockstep unit. The fetch
+unit, the ITCM, the interrupt controller, the slave port and the master port
+miss it at the slow corner only, and the back end and the DTCM at both.
 
-The first layouts with windows (commit 4048b45) timed each window as a
-maximum delay on ``core_clk``, which paid the reference flop's insertion
-delay (see *Paths through a unit*). With the same budgets they gave these
-figures where they differ from the table above. The units without windows
-came out the same.
+The FPU has 8,090 cells and meets setup by 173.1 ps at the slow corner,
+where its worst path runs from ``valid_ex_i`` to the EX to MEM register
+(``ex_mem_q``), and by 288.3 ps at the fast corner (``iter_start_i`` to the
+divide and square root unit's ``count_q``). Its ports carry no window,
+since every path through it passes a flop.
 
-====================  ========  =======  ========  =======
-unit                  WC setup  WC hold  BC setup  BC hold
-====================  ========  =======  ========  =======
-``ams_fetch``           -151.3    +65.0     +48.4    +19.0
-``ams_backend``         -254.8    +57.7    -139.1    +19.8
-``ams_irq``              +33.6    +66.3    +119.3    +20.2
-``ams_itcm``            -156.8    +68.4     -54.0    +20.8
-``ams_dtcm``            -110.9    +70.2     -13.8    +19.7
-``ams_axi_slave``        -68.8    +36.7      +2.8    +20.6
-``ams_slot_counter``      +5.3    +79.8     +35.5    +24.4
-====================  ========  =======  ========  =======
+The two changes of the RTL shortened the paths that they were made for. The
+fetch unit's ``id_issue_cnt_i`` to the queue's ``entry_q`` went from
+-147.2 ps to -58.4 ps, and the back end's ``itcm_snoop_i`` to
+``mem_held_word_q`` from -133.1 ps to -80.0 ps. Neither is the worst path of
+its unit any more. The DTCM's scrubber (``data_q``) is no longer among the
+DTCM's worst paths either. The fetch unit now has 3,145 hold buffers where
+it had 148. They drive the data pins of 3,004 flops of the BTIC's
+``entry_line_q``. We have not traced which change made those paths short.
 
 Hold repair
 ~~~~~~~~~~~
@@ -507,87 +569,113 @@ the tree, so each such path had to be padded by hundreds of picoseconds. The
 cap was reached at 1,750 buffers in the ITCM and 3,070 in the lockstep unit.
 Now that the inputs count from a flop of the unit, those paths need no
 padding, and hold repair finishes under the cap in every unit. The ITCM
-needs no hold buffer at all, and the lockstep unit needs 2,148.
+needs no hold buffer at all, and the lockstep unit needs 2,189.
 ``HOLD_SLACK_MARGIN`` and the hold uncertainty are unchanged, and no variable
 of the flow scripts had to be changed.
 
 Open misses
 ~~~~~~~~~~~
 
-The misses below are open after two attempts with windows, the first on
-``core_clk`` and the second on ``window_clk``. Each is listed with the worst
-path of the check that fails, its slack in both attempts, and its slack on
-commit cbf41fe without windows.
+Each miss is listed below with its worst path. Most of them are short paths
+straight through a unit, and the rest enter a unit late and end at a flop.
 
-====================  ========  ======  =======  ======  ==============================================================
-unit                  check     second    first     1.1  worst path of the second attempt
-====================  ========  ======  =======  ======  ==============================================================
-``ams_fetch``         WC setup  -147.2   -151.3   -62.1  ``id_issue_cnt_i[0]`` to the fetch queue's ``entry_q``
-``ams_backend``       WC setup  -133.1   -254.8  -206.2  ``itcm_snoop_i[86]`` to the load-store unit's
-                                                         ``mem_held_word_q``
-``ams_backend``       BC setup   -30.6   -139.1  -154.0  ``irq_csr_hit_i`` to ``slot_hold_o``
-``ams_itcm``          WC setup   -36.7   -156.8   -21.0  ``data_req_i[72]`` to ``snoop_o[72]``
-``ams_dtcm``          WC setup  -131.5   -110.9    -3.0  ``data_req_i[72]`` to the scrubber's ``data_q``
-``ams_slot_counter``  WC setup    -4.8     +5.3    -9.5  ``hold_i`` to ``slot_o``
-====================  ========  ======  =======  ======  ==============================================================
+====================  ========  ======  ================================================================
+unit                  check      slack  worst path
+====================  ========  ======  ================================================================
+``ams_fetch``         WC setup   -95.1  ``btic_check_word_fault_i[2]`` to ``id_instr_o[2]``, no window;
+                                        then ``slave_flush_i`` to the BTIC's ``fill_open_q`` (-65.2)
+``ams_backend``       WC setup   -95.8  ``irq_csr_hit_i`` to ``sleep_o``, a chip pin; then
+                                        ``slot_used_i`` to ``mhpmcounter6`` (-87.7)
+``ams_backend``       BC setup   -29.7  ``irq_csr_hit_i`` to ``slot_hold_o``, window of 9.4 ps
+``ams_dtcm``          WC setup   -75.7  ``data_req_i[44]`` to ``snoop_o[44]``, no window
+``ams_dtcm``          BC setup   -12.0  ``data_req_i[86]`` to ``slave_gnt_o``, window of 32.7 ps
+``ams_itcm``          WC setup   -63.3  ``fetch_req_i[26]`` to ``slave_gnt_o``, no window
+``ams_irq``           WC setup   -37.7  ``csr_addr_i[1]`` to ``csr_hit_o``, window of 90.9 ps
+``ams_axi_master``    WC setup   -23.7  ``hart_block_i`` to ``rsp_o[33]``, no window
+``ams_axi_slave``     WC setup    -9.5  ``itcm_gnt_i`` to ``itcm_write_done_o``, window of 59.0 ps
+====================  ========  ======  ================================================================
 
-The windows did what they were meant to for the paths that only pass through
-a unit. The slave port now meets setup with its window on ``itcm_gnt_i`` to
-``itcm_write_done_o`` (the PMP check meets it under the new budgets with no
-window), and in the back end ``irq_csr_hit_i`` to ``slot_hold_o`` has a
-window of 9.3 ps instead of -105.2 ps. It still misses (-72.2 ps at the slow corner), because its layout
-puts an input buffer, the AOI21 gate and an output buffer between the ports,
-81.5 ps in all, where the netlist of the budgets has the gate alone. The
-rule shares the slack of a path in proportion to its delay in that netlist,
-so a short piece gets almost none of it, whatever the wire and buffers of its
-layout. We tried a window of the delay plus up to 100 ps (at most half the
-path's slack) in the budget script. The path sums then passed only after 6,648
-due times had moved, and the fetch unit's ``id_issue_cnt_i`` moved from
-1,980.5 ps to 2,118.2 ps, so that attempt was not laid out.
+A path through a unit gets from the budgets either its window or the room
+that the due times of its two ports leave, and both are close to its delay
+in the chip's netlist. The layout adds a buffer at each port and pays the
+spread of the reference flop's clock, which that netlist does not hold. The
+master port's ``hart_block_i`` is due at 216.0 ps and its ``rsp_o[33]`` at
+254.4 ps, for example, which leaves 38.4 ps. The layout spends 20.4 ps in the
+input buffer, 13.2 ps in the NOR2 gate and 23.0 ps in the output buffer, and
+5.5 ps go to the clock spread. The other paths through a unit in the table
+miss for the same reason, by more where the logic between the ports is
+longer.
 
-The other misses enter a unit late and end at a flop or a port. The fetch
-unit's ``id_issue_cnt_i`` is due at 1,980.5 ps with about 600 ps of logic
-behind it in the fetch queue, and the back end's ``itcm_snoop_i[86]`` at
-2,197.5 ps in front of ``mem_held_word_q``. Both are the late-select paths
-that a change of the RTL is to shorten. The DTCM's ``data_req_i`` is due later
-than on cbf41fe (1,968.3 ps against 1,854.0 ps for ``data_req_i[72]``),
-because the back end's ``dtcm_req_o`` arrives later in the high-effort chip,
-and the DTCM's scrubber has more logic behind that input than the rest of the
-cycle holds in its layout. Two misses pass straight through a unit with no
-window, because the port delays leave them more than the rule's window: the
-ITCM's ``data_req_i[72]`` to ``snoop_o[72]`` (128.4 ps, missed by 36.7 ps)
-and the slot counter's ``hold_i`` to ``slot_o`` (63.7 ps, missed by 4.8 ps).
-Both also pay the early and late spread of the reference flop's clock.
+The back end's ``irq_csr_hit_i`` to ``sleep_o`` is different. ``sleep_o`` is
+a chip pin, timed from ``clk_i`` with 950 ps inside the chip, while
+``irq_csr_hit_i`` counts from the reference flop's clock, 185.5 ps later at
+the slow corner. The path of 140.8 ps from the input buffer to the output
+buffer therefore has 45 ps. In the chip the flop that starts this path sees
+the clock that late too, so the miss is real for the chip pin and no budget
+can hide it. ``slot_used_i`` is formed in ``ams_top`` from the slot and both
+slave grants and is due at 2,121.1 ps, in front of the 64-bit increment of
+``mhpmcounter6``.
+
+One more attempt was made in the budget script. A path through a unit got
+a window of at least its delay plus an allowance of 60 ps for the two port
+buffers and the clock spread, as far as half of its path's slack allowed, so
+that the pieces on either side kept the other half. The path-sum check
+refused it: the worst sum came to 2,514.5 ps, on the reset control's
+``hart_block_o`` through the master port's ``rsp_o`` and the back end's
+``periph_stall_o``, ``freeze_i`` and ``sleep_o`` to the chip pin. With a
+quarter of the slack instead of a half it still came to 2,489.9 ps on the
+same path. Several windows lie on such a path, each took its share of the
+same slack, and a chip pin at the end cannot be made due later, so no input
+due time could take up the difference. Both runs were refused by the check,
+the script was left as it was, and nothing was laid out with them. A rule
+that gives such allowances must first find the worst sum through each
+window and share what is left among the windows of that path.
+
+No change of the RTL was made for these misses. The paths through a unit
+are short already (one to four gates), and each crossing that a flop would
+split moves a figure of the timing page (see *Paths through three or more
+units*).
 
 Whole chip
 ~~~~~~~~~~
 
-Every synthesis of the layout flow now runs at the synthesis tool's high
+Every synthesis of the layout flow runs at the synthesis tool's high
 effort: the whole chip of ``make synth``, each unit and the netlist of the
 gate-level run in ``make pnr``, and the chip with the units kept in
 ``make pnr-budgets``. The units and the gate-level netlist were synthesized
-at medium effort up to commit cbf41fe. With one hart (commit 3865156,
-medium effort, before the lockstep unit was wired in) it has 90,284 cells, an
-area of 53,181 um2 and 198.7 ps to spare, with its worst path from the BTIC's
-fill count to the data register of the ITCM's scrubber. With both harts and
-the lockstep unit at medium effort it met 2.5 ns by 88.4 ps on commit 451ac43
-(180,074 cells), and missed it by 61.6 ps on commit cbf41fe (173,813 cells),
-in the checker hart's divider, from the execute stage's ``ex_q`` to
-``divisor_triple_q``. The same path in the main hart met, so the two
-identical harts came out of synthesis differently. At high effort
-(``make synth`` on commit 731960d) the whole chip has 173,500 cells, an area
-of 65,772 um2 and 117.6 ps to spare, and its worst path ends in the checker
-hart's ``ex_q``. The gate-level run of the medium-effort netlist of cbf41fe
-passes, with ``tohost`` written in cycle 7959, and so does the run of the
-high-effort netlist of ``make pnr`` on commit 683194b, which has 117.6 ps to
-spare.
+at medium effort up to commit cbf41fe.
 
-The gate-level run of the netlist of 451ac43 passes: ``muldiv.S`` writes 1 to
-``tohost`` in cycle 7959, no control output is ever unknown, and
-``lockstep_error_o`` is 0 in every cycle from the second cycle of reset on.
-To see that the check can fail, a copy of the testbench forced
-``lockstep_error_o`` to x for cycles 7000 to 7002 and to 1 for cycles 7003 to
-7005. That run reported each of the six cycles and failed.
+The whole chip of the gate-level run of ``make pnr`` on commit 537f0d9, with
+the FPU in both harts, has 180,581 cells and an area of 66,826 um2, and
+misses 2.5 ns by 503.3 ps at the slow corner. It is made by the same
+synthesis script and effort as ``make synth``, on 3 threads. Its worst path
+runs in the main hart from the fetch queue's ``head_ptr_q`` through the
+instructions that the queue offers, the back end's issue logic and the issue
+count back into the queue's ``entry_q``, the path that the late select of
+the issue count was made for. The chip with the units kept, which the
+budgets are read from, misses by 724.2 ps in report_checks, with its worst
+path ending in the ITCM scrubber's ``data_q``. On commit 731960d, before the
+FPU and the two changes of the RTL, ``make synth`` met 2.5 ns by 117.6 ps
+with 173,500 cells and an area of 65,772 um2. We have not found which of the
+changes since then lengthened the path, and ``make synth`` itself was not
+run on 537f0d9. The unit layouts are each synthesized with their own port
+budgets and meet or miss as the tables above show.
+
+Both gate-level runs of that netlist pass. ``muldiv.S`` writes 1 to
+``tohost`` in cycle 7959 and ``fpu_csr.S`` in cycle 8503, no control output
+is ever unknown, and ``lockstep_error_o`` is 0 in every cycle from the
+second cycle of reset on. These runs take no account of delays, so they say
+nothing about the missed timing. To see that the check can fail, a copy of
+the testbench once forced ``lockstep_error_o`` to x for cycles 7000 to 7002
+and to 1 for cycles 7003 to 7005 (commit 451ac43). That run reported each of
+the six cycles and failed.
+
+Earlier figures of the whole chip were these. With one hart (commit
+3865156, medium effort, before the lockstep unit was wired in) it had 90,284
+cells, an area of 53,181 um2 and 198.7 ps to spare. With both harts and the
+lockstep unit at medium effort it met 2.5 ns by 88.4 ps on commit 451ac43
+(180,074 cells), and missed it by 61.6 ps on commit cbf41fe (173,813 cells)
+in the checker hart's divider, while the same path in the main hart met.
 
 The equivalence proofs of the fetch unit and the back end treat an unknown
 value of the RTL (a constant ``'x`` or an index past the end of an array) as
