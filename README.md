@@ -112,7 +112,9 @@ registries this project reaches. `make synth` and `make pnr` run outside CI,
 before a release. Both synthesize at high effort: `make synth` the whole chip,
 and `make pnr` each unit and the chip of its gate-level run. `make
 pnr-budgets`, which writes the port budgets of the units, synthesizes the
-chip with the units kept at high effort too.
+chip with the units kept at high effort too. The gate-level run of `make pnr`
+runs two programs on the synthesized chip, `muldiv.S` and the float program
+`fpu_csr.S`.
 
 The team's tool flow (simulator, synthesis, place and route, equivalence) is
 described in `tools/README.rst`, and the documents start at `doc/index.rst`.
@@ -129,8 +131,9 @@ their tests, and `make mutants` was run again over the whole table. Later
 commits change documents and that table, the port budgets and the
 synthesis effort of the layout, the lint waivers and an FPU package that no
 module uses yet. `make ipc` and `make synth` were run on the same RTL of the
-hart, and `make pnr-budgets` and `make pnr` on commit 683194b (*Layout*,
-section *Results*). The register header is `sw/include/ams_regs.h`.
+hart. `make pnr-budgets` and `make pnr` were run on commit 537f0d9, which
+holds the FPU and the changes of the RTL to the fetch queue and the
+load-store unit (*Layout*, section *Results*). The register header is `sw/include/ams_regs.h`.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -140,35 +143,36 @@ section *Results*). The register header is `sw/include/ams_regs.h`.
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`), on `btic_loops.S` and `btic_offsets.S` (hits) and on the `btic_short_fill*.S` programs | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset), `irq_dma_strict.S` and `dma_itcm_irq*.S`, one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` holds in every run, and `formal-core-entry_prove` proves it on the whole hart | `make test-top`, `make formal` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
-| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +117.6 ps with both harts and the lockstep unit (173,500 cells, area 65,772 µm²), at high synthesis effort | `make synth` |
-| layout of the eleven units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 11 of 11 proved equal, hold met everywhere. Setup is missed in 5 units (see the table below and *Known issues*) | `make pnr` |
-| port budgets: the budgets of the pieces of every timed path between units add up to at most the cycle less the setup uncertainty | at most 2,450 ps | 2,450.0 ps at worst, over 6,624 path ends, with 39 windows for paths through a unit | `make pnr-budgets` |
-| synthesized chip in the simulator from unknown state | one program passes, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` passes (`tohost` in cycle 7959), no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
+| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | −503.3 ps with both harts, the FPU and the lockstep unit (180,581 cells, area 66,826 µm²), at high synthesis effort, on commit 537f0d9 by the chip synthesis of `make pnr` (the script and effort of `make synth`). Before the FPU, `make synth` gave +117.6 ps on commit 731960d (see *Known issues*) | `make pnr`, `make synth` |
+| layout of the twelve units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 12 of 12 proved equal, hold met everywhere. Setup is missed in 7 units (see the table below and *Known issues*) | `make pnr` |
+| port budgets: the budgets of the pieces of every timed path between units add up to at most the cycle less the setup uncertainty | at most 2,450 ps | 2,450.0 ps at worst, over 7,126 path ends, with 49 windows for paths through a unit | `make pnr-budgets` |
+| synthesized chip in the simulator from unknown state | `muldiv.S` and a float program pass, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (`tohost` in cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 22 of 22 tasks, the 7 simulations of their checkers, and the 7 faults planted in a copy of the lockstep unit (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart closes by induction at depth 9, and the lockstep detection rules close by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit) | every one killed, at most two waived | 33 killed and M005 proved equivalent (`make formal-mutant-m005`) over 34 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (2847 of 2847) and 99.9% of branches (1184 of 1185) over 317 runs, one exclusion with its reason | `make coverage` |
 | cover points of the test plan | every point hit or excluded with its reason | 746 points, 744 hit, 2 excluded with their reasons, none missed | `make coverage` |
 
-Layout by unit (`make pnr`). Slack in ps at 2.5 ns, with the recovery and
-removal checks of the reset pins. Cells are standard cells after layout,
-hold buffers included. The checker hart is a second instance of the same
-units and reuses their layouts.
+Layout by unit (`make pnr` on commit 537f0d9). Slack in ps at 2.5 ns, with
+the recovery and removal checks of the reset pins. Cells are standard cells
+after layout, hold buffers included. The checker hart is a second instance of
+the same units and reuses their layouts.
 
 | unit | cells | hold buffers | area µm² | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
-| `ams_fetch` | 34,719 | 148 | 4,949 | −147.2 | +66.2 | +110.3 | +20.2 |
-| `ams_backend` | 37,050 | 628 | 5,073 | −133.1 | +60.7 | −30.6 | +19.8 |
-| `ams_irq` | 4,106 | 1 | 571 | +91.2 | +67.5 | +158.1 | +20.2 |
-| `ams_pmp` | 3,091 | 0 | 332 | +46.7 | +259.5 | +141.5 | +181.5 |
-| `ams_itcm` (8 macros) | 2,383 | 0 | 291 | −36.7 | +74.3 | +17.3 | +24.1 |
-| `ams_dtcm` (4 macros) | 2,102 | 0 | 231 | −131.5 | +72.2 | +12.0 | +23.0 |
-| `ams_axi_slave` | 5,445 | 50 | 730 | +20.9 | +46.0 | +57.2 | +20.9 |
-| `ams_axi_master` | 804 | 1 | 97 | +44.8 | +56.5 | +79.9 | +23.6 |
-| `ams_reset_ctrl` | 23 | 4 | 3.0 | +113.1 | +74.7 | +201.2 | +24.0 |
-| `ams_slot_counter` | 33 | 0 | 4.0 | −4.8 | +78.7 | +31.3 | +26.7 |
-| `ams_lockstep` | 16,764 | 2,148 | 2,241 | +59.7 | +60.8 | +81.0 | +16.9 |
+| `ams_fetch` | 35,588 | 3,145 | 5,145 | −95.1 | +65.3 | +5.8 | +19.5 |
+| `ams_backend` | 39,988 | 1,061 | 5,384 | −95.8 | +66.1 | −29.7 | +19.7 |
+| `ams_irq` | 4,050 | 1 | 568 | −37.7 | +72.9 | +27.5 | +21.5 |
+| `ams_pmp` | 3,083 | 0 | 333 | +75.0 | +248.3 | +175.4 | +175.4 |
+| `ams_itcm` (8 macros) | 2,363 | 0 | 275 | −63.3 | +69.6 | +4.6 | +21.7 |
+| `ams_dtcm` (4 macros) | 1,914 | 0 | 227 | −75.7 | +71.1 | −12.0 | +22.7 |
+| `ams_axi_slave` | 5,455 | 43 | 735 | −9.5 | +42.3 | +26.4 | +21.0 |
+| `ams_axi_master` | 794 | 1 | 97 | −23.7 | +56.2 | +7.7 | +25.0 |
+| `ams_reset_ctrl` | 23 | 4 | 3.0 | +55.5 | +74.4 | +143.7 | +23.9 |
+| `ams_slot_counter` | 31 | 1 | 4.0 | +4.0 | +79.8 | +38.0 | +23.8 |
+| `ams_lockstep` | 16,548 | 2,189 | 2,223 | +38.0 | +62.7 | +58.1 | +17.4 |
+| `ams_fpu` | 8,090 | 7 | 976 | +173.1 | +67.5 | +288.3 | +20.3 |
 
-The chip is laid out unit by unit, because at about 174,000 cells it is far
+The chip is laid out unit by unit, because at about 181,000 cells it is far
 past the 40,000 that the specification allows for one layout. Every port
 between units is due at a time taken from the whole chip's timing, with the
 driving unit's output delay and the receiving unit's input delay adding up to
@@ -179,32 +183,40 @@ chip, and `make pnr-budgets` checks that the budgets of every path between
 units add up to at most one cycle less the uncertainty. Setup carries 50 ps
 of clock uncertainty and hold 20 ps. Hold buffers fell from 23,472 under the
 old constraints (ten units, 30 % of the cycle outside each unit on every
-port, 50 ps on hold) to 2,980 over the eleven units. Only the wiring of
-`ams_core` and `ams_top`, with a few gates there, is in no unit (*Layout*).
+port, 50 ps on hold) to 6,452 over the twelve units, 3,145 of them in the
+fetch unit. Only the wiring of `ams_core` and `ams_top`, with a few gates
+there, is in no unit (*Layout*).
 
 ## Known issues
 
-- Setup is missed after layout in five units under the port budgets that
-  add up to one cycle, after two attempts with windows for paths through a
-  unit (on `core_clk`, then on a virtual clock of their own). Best slack at
-  the slow corner: fetch −147.2 ps (`id_issue_cnt_i` into the queue
-  entries), back end −133.1 ps (`itcm_snoop_i` into its held store word, and
-  −30.6 ps at the fast corner on `irq_csr_hit_i` to `slot_hold_o`), DTCM
-  −131.5 ps (`data_req_i` into the scrubber), ITCM −36.7 ps (`data_req_i` to
-  `snoop_o`) and slot counter −4.8 ps (`hold_i` to `slot_o`). The first two
-  are the late-select paths that a change of the RTL is to shorten. A window
-  is a share of its path's slack in proportion to the path's delay in the
-  chip's netlist, so a short path through a unit gets almost none of it for
-  its port buffers and wire (the back end's `irq_csr_hit_i` to
-  `slot_hold_o` has 9.3 ps and takes 81.5 ps in the layout). The whole chip's
-  synthesis, which times every path between units in full, meets 2.5 ns.
-  The budget script's worst path sum is 2,450.0 ps, the cycle less the
-  uncertainty (*Layout*).
-- Of the crossings that join three or more units in one cycle, the TCMs'
-  `corrected_o` and the master port's `hart_block_i` to `rsp_o` are not yet
-  settled: a flop there moves no figure of the timing page, but we have not
-  checked its effect on the testbench and the reference model, so no flop
-  was added (*Layout*, *Paths through three or more units*).
+- Setup is missed after layout in seven of the twelve units under the port
+  budgets that add up to one cycle (`make pnr` on commit 537f0d9, with the
+  FPU and the late-select changes of the fetch queue and the load-store
+  unit). Best slack at the slow corner, with the worst path: fetch −95.1 ps
+  (`btic_check_word_fault_i` to `id_instr_o`), back end −95.8 ps
+  (`irq_csr_hit_i` to the chip pin `sleep_o`, and −29.7 ps at the fast
+  corner on `irq_csr_hit_i` to `slot_hold_o`), DTCM −75.7 ps (`data_req_i`
+  to `snoop_o`, and −12.0 ps at the fast corner on `data_req_i` to
+  `slave_gnt_o`), ITCM −63.3 ps (`fetch_req_i` to `slave_gnt_o`), interrupt
+  controller −37.7 ps (`csr_addr_i` to `csr_hit_o`), master port −23.7 ps
+  (`hart_block_i` to `rsp_o`) and slave port −9.5 ps (`itcm_gnt_i` to
+  `itcm_write_done_o`). Most are short paths straight through a unit, whose
+  window or port delays leave little more than the path's delay in the
+  chip's netlist and nothing for the two port buffers of the layout. The
+  late-select paths improved (fetch `id_issue_cnt_i` −147.2 to −58.4 ps,
+  back end `itcm_snoop_i` −133.1 to −80.0 ps) but still miss. A window
+  allowance for port buffers was tried in the budget script and refused by
+  its path-sum check (2,514.5 ps, and 2,489.9 ps with a smaller allowance),
+  so it was not laid out. The budget script's worst path sum is 2,450.0 ps,
+  the cycle less the uncertainty (*Layout*, *Open misses*).
+- The whole chip's synthesis misses 2.5 ns by 503.3 ps at high effort on
+  commit 537f0d9 (180,581 cells), on the main hart's path from the fetch
+  queue's `head_ptr_q` through the back end's issue logic back into the
+  queue's `entry_q`. It met by 117.6 ps on commit 731960d, before the FPU and
+  the late-select changes. The figure comes from the chip synthesis of
+  `make pnr`, which runs the script and effort of `make synth`. `make synth`
+  itself has not been run on that commit, and the change that lengthened
+  the path has not been found (*Layout*, *Whole chip*).
 - Fetch ordering is proved only to bounded depths. From reset it holds for 7
   to 9 cycles, short of the 13 that a BTIC miss, the commit of its fill, a
   hit on it and a redirect after it need. From a warm BTIC start, in which
