@@ -516,24 +516,24 @@ unit                   cells  hold buffers  area um2  macros    nets  unrouted  
 
 The twelve layouts hold 117,927 standard cells with 15,969 um2. The slack of
 each unit is below, with the setup slack of the layouts of commit 683194b
-(before the FPU and the two changes of the RTL) beside it.
+(before the FPU and the two changes of the RTL) in the last two columns.
 
-====================  ========  =======  ========  =======  ==============  ==============
-unit                  WC setup  WC hold  BC setup  BC hold  WC setup 683194b  BC setup 683194b
-====================  ========  =======  ========  =======  ==============  ==============
-``ams_fetch``            -95.1    +65.3      +5.8    +19.5          -147.2          +110.3
-``ams_backend``          -95.8    +66.1     -29.7    +19.7          -133.1           -30.6
-``ams_irq``              -37.7    +72.9     +27.5    +21.5           +91.2          +158.1
-``ams_pmp``              +75.0   +248.3    +175.4   +175.4           +46.7          +141.5
-``ams_itcm``             -63.3    +69.6      +4.6    +21.7           -36.7           +17.3
-``ams_dtcm``             -75.7    +71.1     -12.0    +22.7          -131.5           +12.0
-``ams_axi_slave``         -9.5    +42.3     +26.4    +21.0           +20.9           +57.2
-``ams_axi_master``       -23.7    +56.2      +7.7    +25.0           +44.8           +79.9
-``ams_reset_ctrl``       +55.5    +74.4    +143.7    +23.9          +113.1          +201.2
-``ams_slot_counter``      +4.0    +79.8     +38.0    +23.8            -4.8           +31.3
-``ams_lockstep``         +38.0    +62.7     +58.1    +17.4           +59.7           +81.0
-``ams_fpu``             +173.1    +67.5    +288.3    +20.3               -               -
-====================  ========  =======  ========  =======  ==============  ==============
+====================  ========  =======  ========  =======  ===========  ===========
+unit                  WC setup  WC hold  BC setup  BC hold  WC 683194b   BC 683194b
+====================  ========  =======  ========  =======  ===========  ===========
+``ams_fetch``            -95.1    +65.3      +5.8    +19.5       -147.2       +110.3
+``ams_backend``          -95.8    +66.1     -29.7    +19.7       -133.1        -30.6
+``ams_irq``              -37.7    +72.9     +27.5    +21.5        +91.2       +158.1
+``ams_pmp``              +75.0   +248.3    +175.4   +175.4        +46.7       +141.5
+``ams_itcm``             -63.3    +69.6      +4.6    +21.7        -36.7        +17.3
+``ams_dtcm``             -75.7    +71.1     -12.0    +22.7       -131.5        +12.0
+``ams_axi_slave``         -9.5    +42.3     +26.4    +21.0        +20.9        +57.2
+``ams_axi_master``       -23.7    +56.2      +7.7    +25.0        +44.8        +79.9
+``ams_reset_ctrl``       +55.5    +74.4    +143.7    +23.9       +113.1       +201.2
+``ams_slot_counter``      +4.0    +79.8     +38.0    +23.8         -4.8        +31.3
+``ams_lockstep``         +38.0    +62.7     +58.1    +17.4        +59.7        +81.0
+``ams_fpu``             +173.1    +67.5    +288.3    +20.3            -            -
+====================  ========  =======  ========  =======  ===========  ===========
 
 Every net of every unit is routed, the router leaves no DRC violation, and
 every routed netlist is proved equal to its RTL. Hold is met in every unit
