@@ -3,9 +3,8 @@
 // the halfword masks of the two head packets as instructions leave, and a
 // packet whose mask runs empty is released in the same cycle unless it is a
 // BTIC packet held for the rest of its halfwords, which a later push merges in.
-// We work out the source and mask of every entry once for each issue count,
-// so the issue count, which comes late in the cycle, picks only those few
-// bits, and they pick the entries right in front of the flops.
+// We build the next state once for each issue count, so the issue count,
+// which comes late in the cycle, only picks one of three in front of the flops.
 module ams_fetch_queue
   import ams_pkg::*;
   import ams_fetch_pkg::*;
@@ -207,92 +206,39 @@ module ams_fetch_queue
     end
   end
 
-  // Merged tail packet. Only its mask depends on the issue count.
-  fetch_packet_t merged_entry;
-
-  always_comb begin
-    merged_entry = '0;
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      if (last_ptr == PTR_W'(e)) merged_entry = entry_marked[e];
-    end
-    for (int unsigned k = 0; k < PACKET_SLOTS; k++) begin
-      if (push_packet_i[0].hw_valid[k]) begin
-        merged_entry.data[HALFWORD_W*k+:HALFWORD_W] = push_packet_i[0].data[HALFWORD_W*k+:HALFWORD_W];
-      end
-    end
-    merged_entry.hw_is32      = last_entry.hw_is32 | push_packet_i[0].hw_is32;
-    merged_entry.hw_taken     = last_entry.hw_taken | push_packet_i[0].hw_taken;
-    merged_entry.hw_fault     = last_entry.hw_fault | push_packet_i[0].hw_fault;
-    merged_entry.hw_fault_ecc = last_entry.hw_fault_ecc | push_packet_i[0].hw_fault_ecc;
-    merged_entry.hold         = 1'b0;
-  end
-
-  // Source and mask of every entry for each issue count. Later writes win:
-  // mask updates, the merge, then new packets, which may land in a slot
-  // released this cycle. The merge is also masked where a new packet lands.
-  // The priority below would cover that, but synthesis came out shorter on
-  // the issue count with the mask.
-  logic     [2:0][DEPTH-1:0][BTIC_PACKETS-1:0] take_alloc;
-  logic     [2:0][DEPTH-1:0]                   take_merge;
-  hw_mask_t [2:0][DEPTH-1:0]                   hw_valid_next;
+  // Entries for each issue count. Later writes win: mask updates, the merge,
+  // then new packets, which may land in a slot released this cycle.
+  fetch_packet_t [2:0][DEPTH-1:0] entry_next;
 
   always_comb begin
     for (int unsigned c = 0; c < 3; c++) begin
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        for (int unsigned a = 0; a < BTIC_PACKETS; a++) begin
-          take_alloc[c][e][a] = 32'(a) < 32'(alloc_cnt[c]) &&
-              ptr_add(tail_ptr_q, 2'(a)) == PTR_W'(e);
-        end
-        take_merge[c][e] = merge[c] && last_ptr == PTR_W'(e) && take_alloc[c][e] == '0;
-
-        hw_valid_next[c][e] = entry_marked[e].hw_valid;
-        if (pop_cnt_i[c] == 2'd0 && head_valid_o[0] && head_ptr_q == PTR_W'(e)) begin
-          hw_valid_next[c][e] = head_hw_valid_i[c][0];
-        end
-        if (pop_cnt_i[c] != 2'd2 && head_valid_o[1] && head_next_ptr == PTR_W'(e)) begin
-          hw_valid_next[c][e] = head_hw_valid_i[c][1];
-        end
-        if (merge[c] && last_ptr == PTR_W'(e)) begin
-          hw_valid_next[c][e] = last_hw_valid[c] | push_packet_i[0].hw_valid;
-        end
-        for (int unsigned a = 0; a < BTIC_PACKETS; a++) begin
-          if (take_alloc[c][e][a]) hw_valid_next[c][e] = alloc_packet[a].hw_valid;
-        end
+      entry_next[c] = entry_marked;
+      if (pop_cnt_i[c] == 2'd0 && head_valid_o[0]) begin
+        entry_next[c][head_ptr_q].hw_valid = head_hw_valid_i[c][0];
       end
-    end
-  end
-
-  // Late pick of sources and masks, then entries
-  logic          [DEPTH-1:0][BTIC_PACKETS-1:0] alloc_sel;
-  logic          [DEPTH-1:0]                   merge_sel;
-  hw_mask_t      [DEPTH-1:0]                   hw_valid_sel;
-  fetch_packet_t [DEPTH-1:0]                   entry_d;
-
-  always_comb begin
-    unique case (issue_cnt_i)
-      2'd0: begin
-        alloc_sel    = take_alloc[0];
-        merge_sel    = take_merge[0];
-        hw_valid_sel = hw_valid_next[0];
+      if (pop_cnt_i[c] != 2'd2 && head_valid_o[1]) begin
+        entry_next[c][head_next_ptr].hw_valid = head_hw_valid_i[c][1];
       end
-      2'd2: begin
-        alloc_sel    = take_alloc[2];
-        merge_sel    = take_merge[2];
-        hw_valid_sel = hw_valid_next[2];
+      if (merge[c]) begin
+        for (int unsigned k = 0; k < PACKET_SLOTS; k++) begin
+          if (push_packet_i[0].hw_valid[k]) begin
+            entry_next[c][last_ptr].data[HALFWORD_W*k+:HALFWORD_W] =
+                push_packet_i[0].data[HALFWORD_W*k+:HALFWORD_W];
+          end
+        end
+        entry_next[c][last_ptr].hw_valid = last_hw_valid[c] | push_packet_i[0].hw_valid;
+        entry_next[c][last_ptr].hw_is32 = last_entry.hw_is32 | push_packet_i[0].hw_is32;
+        entry_next[c][last_ptr].hw_taken = last_entry.hw_taken | push_packet_i[0].hw_taken;
+        entry_next[c][last_ptr].hw_fault = last_entry.hw_fault | push_packet_i[0].hw_fault;
+        entry_next[c][last_ptr].hw_fault_ecc =
+            last_entry.hw_fault_ecc | push_packet_i[0].hw_fault_ecc;
+        entry_next[c][last_ptr].hold = 1'b0;
       end
-      default: begin
-        alloc_sel    = take_alloc[1];
-        merge_sel    = take_merge[1];
-        hw_valid_sel = hw_valid_next[1];
-      end
-    endcase
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      entry_d[e] = entry_marked[e];
-      if (merge_sel[e]) entry_d[e] = merged_entry;
       for (int unsigned a = 0; a < BTIC_PACKETS; a++) begin
-        if (alloc_sel[e][a]) entry_d[e] = alloc_packet[a];
+        if (32'(a) < 32'(alloc_cnt[c])) begin
+          entry_next[c][ptr_add(tail_ptr_q, 2'(a))] = alloc_packet[a];
+        end
       end
-      entry_d[e].hw_valid = hw_valid_sel[e];
     end
   end
 
@@ -300,7 +246,11 @@ module ams_fetch_queue
     if (!rst_ni) begin
       entry_q <= '0;
     end else if (en_i && !flush_i) begin
-      entry_q <= entry_d;
+      unique case (issue_cnt_i)
+        2'd0:    entry_q <= entry_next[0];
+        2'd2:    entry_q <= entry_next[2];
+        default: entry_q <= entry_next[1];
+      endcase
     end
   end
 
