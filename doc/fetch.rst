@@ -148,12 +148,13 @@ Slot 1 is valid only when slot 0 is valid and is not a predicted-taken
 transfer, because the transfer ends its group and what follows it belongs to
 another stream. The aligner also works out, for each issue count that ID can
 report (zero, one or two), which halfwords of the head packets are taken and
-which head packets run empty. IF3 builds its next state for each of the
-three, and ``id_issue_cnt_i`` only picks one in front of the flops, because it
-arrives late in the cycle. The queue works out for each of the three where
-every entry comes from (kept, merged or a new packet) and its halfword mask,
-so the issue count picks only these few bits, and they pick the entries right
-in front of the flops.
+which head packets run empty. The queue and IF3 build their next state for
+each of the three, and ``id_issue_cnt_i`` only picks one in front of the
+flops, because it arrives late in the cycle. We tried a form in which the
+issue count picks only each entry's source and mask, which shortened the
+path in the fetch unit synthesized alone by 62 ps, but the whole chip then
+missed 2.5 ns by 503 ps through the issue logic into the queue entries, so
+the queue keeps its three whole next states.
 
 ==================  ==========================================================
 field               value
