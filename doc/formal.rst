@@ -1100,9 +1100,10 @@ also fails the task when the row no longer names its line). The task asserts
 that both dividers agree in every cycle on busy, done and the result, on
 their state and step count, and on their data registers while they are not
 idle. It holds by k-induction at depth 4, from every reachable state of the
-back end with every input free, in 17 seconds. To see that it can fail, we
-dropped the MEM term from the shadow's abort on a scratch copy, and the task
-failed.
+back end, in 17 seconds. Every input is free except the busy and done of the
+FPU's iterative unit, which follow the model described below. To see that it
+can fail, we dropped the MEM term from the shadow's abort on a scratch copy,
+and the task failed.
 
 The two aborts differ only on a WB redirect, and a WB redirect never starts
 a divide in the same cycle, so the extra abort matters only while the divider
@@ -1126,6 +1127,38 @@ the back end alone:
 * a ``wfi`` in MEM or WB has nothing behind it, a waiting ``wfi`` is in WB
   and has no divide with it, and a halted hart has an empty pipeline and an
   idle divider.
+
+``fdiv.s`` and ``fsqrt.s`` share the waiting register, the issue hold and the
+abort with the integer divide, and a done from the FPU's iterative unit
+completes whatever waits there. The unit itself sits in ``ams_core``, so at
+the back end's top ``fpu_iter_busy_i`` and ``fpu_iter_done_i`` would be free.
+Both tasks then fail induction (``no_redirect_while_iterating`` and
+``iterating_has_divide``). In the counterexample an integer divide waits after
+WB with the divider in its second step, the never-started unit reports done,
+the waiting divide commits with it and its WB redirect leaves the divider
+iterating without an abort.
+
+Both tasks therefore bind ``formal/mutant/ams_backend_fpu_env.sv`` into
+``ams_backend``. It keeps the state and step count of the unit as
+``ams_fpu_divsqrt`` does, moving only in enabled cycles: a start that is not
+aborted begins the iteration at step 0, step 15 is followed by the done
+cycle, and an abort returns it to idle. These are assumptions of both tasks:
+
+* ``iter_busy``: ``fpu_iter_busy_i`` is high exactly while the modelled unit
+  is not idle, which is from the cycle after a start up to and including the
+  done cycle;
+* ``iter_done``: ``fpu_iter_done_i`` is high exactly in the done cycle, the
+  17th enabled cycle after a start that was not aborted.
+
+The result and flags of the unit stay free. Each assumption only ties a free
+input to the model's state, so it can be met in every state and cuts no trace
+short. The real unit is held to the same timing in every simulation by
+``ams_fpu_divsqrt_checker``, which ``rtl/ams_sim.f`` binds into it. The
+environment also instantiates ``ams_fpu_iter_props`` on the model's state, so
+the invariants of ``fdiv.s`` and ``fsqrt.s`` listed under *Float op latency*
+are proved here too, as helpers. The one that closes the induction is
+``one_unit_busy`` (at most one of the two units is busy), together with
+``waiting_iter_busy`` and ``iter_busy_has_op``.
 
 We first tried a miter of two whole copies of ``ams_backend`` with every
 output and flop compared. Its induction step was still open after 10 minutes
@@ -1171,7 +1204,8 @@ float op latency           ``ams_core`` at the small sizes with the
                            datapath behind them. Its valid flops and the
                            divide unit's state, count, abort and done stay.
 M005                       ``ams_backend`` whole with a second divider bound
-                           in, every input free
+                           in, every input free but the busy and done of the
+                           FPU's iterative unit, which follow a model of it
 lockstep, ``detect``       the unit alone at full width, self-test held low
 lockstep, self-test tasks  ``formal/lockstep/ams_lockstep_narrow.sv``: compared
                            outputs tied low but for none or 38 bits, inputs
@@ -1196,8 +1230,9 @@ file                              contents
                                   surroundings, binds, file lists, tasks
 ``formal/fpu/``                   float latency property module, bind, file
                                   list, tasks, planted faults
-``formal/mutant/``                shadow divider of mutant M005, its bind, row
-                                  check, file lists and tasks
+``formal/mutant/``                shadow divider of mutant M005, FPU
+                                  surroundings of the back end, their binds,
+                                  row check, file lists and tasks
 ``formal/lockstep/``              lockstep reference compare, property module,
                                   bind, narrowing wrapper, planted faults,
                                   file lists and tasks
