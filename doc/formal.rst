@@ -1100,7 +1100,7 @@ also fails the task when the row no longer names its line). The task asserts
 that both dividers agree in every cycle on busy, done and the result, on
 their state and step count, and on their data registers while they are not
 idle. It holds by k-induction at depth 4, from every reachable state of the
-back end, in 17 seconds. Every input is free except the busy and done of the
+back end, in 8 seconds (the ``invariant`` task in 12). Every input is free except the busy and done of the
 FPU's iterative unit, which follow the model described below. To see that it
 can fail, we dropped the MEM term from the shadow's abort on a scratch copy,
 and the task failed.
@@ -1159,6 +1159,12 @@ the invariants of ``fdiv.s`` and ``fsqrt.s`` listed under *Float op latency*
 are proved here too, as helpers. The one that closes the induction is
 ``one_unit_busy`` (at most one of the two units is busy), together with
 ``waiting_iter_busy`` and ``iter_busy_has_op``.
+
+With the environment in place, the ``invariant`` task still fails its
+induction step on scratch copies of the RTL with either of two faults. If the
+abort ignores a WB redirect with a divide in MEM, it fails on
+``no_redirect_while_iterating``, and if the issue hold ignores a waiting
+``fdiv.s``, it fails on ``waiting_iter_alone``.
 
 We first tried a miter of two whole copies of ``ams_backend`` with every
 output and flop compared. Its induction step was still open after 10 minutes
