@@ -1133,10 +1133,11 @@ abort with the integer divide, and a done from the FPU's iterative unit
 completes whatever waits there. The unit itself sits in ``ams_core``, so at
 the back end's top ``fpu_iter_busy_i`` and ``fpu_iter_done_i`` would be free.
 Both tasks then fail induction (``no_redirect_while_iterating`` and
-``iterating_has_divide``). In the counterexample an integer divide waits after
-WB with the divider in its second step, the never-started unit reports done,
-the waiting divide commits with it and its WB redirect leaves the divider
-iterating without an abort.
+``iterating_has_divide``). In both counterexamples an integer divide waits
+after WB with the divider iterating, and the unit, never started, reports
+done. The waiting divide then commits early. In the ``invariant`` task its WB
+redirect leaves the divider iterating without an abort, and in the ``shadow``
+task the divider finishes with no divide left to take its result.
 
 Both tasks therefore bind ``formal/mutant/ams_backend_fpu_env.sv`` into
 ``ams_backend``. It keeps the state and step count of the unit as
@@ -1144,7 +1145,7 @@ Both tasks therefore bind ``formal/mutant/ams_backend_fpu_env.sv`` into
 aborted begins the iteration at step 0, step 15 is followed by the done
 cycle, and an abort returns it to idle. These are assumptions of both tasks:
 
-* ``iter_busy``: ``fpu_iter_busy_i`` is high exactly while the modelled unit
+* ``iter_busy``: ``fpu_iter_busy_i`` is high exactly while the model
   is not idle, which is from the cycle after a start up to and including the
   done cycle;
 * ``iter_done``: ``fpu_iter_done_i`` is high exactly in the done cycle, the
@@ -1156,9 +1157,8 @@ short. The real unit is held to the same timing in every simulation by
 ``ams_fpu_divsqrt_checker``, which ``rtl/ams_sim.f`` binds into it. The
 environment also instantiates ``ams_fpu_iter_props`` on the model's state, so
 the invariants of ``fdiv.s`` and ``fsqrt.s`` listed under *Float op latency*
-are proved here too, as helpers. The one that closes the induction is
-``one_unit_busy`` (at most one of the two units is busy), together with
-``waiting_iter_busy`` and ``iter_busy_has_op``.
+are proved here too, as helpers. Among them is ``one_unit_busy``, which says
+that at most one of the two units is busy.
 
 With the environment in place, the ``invariant`` task still fails its
 induction step on scratch copies of the RTL with either of two faults. If the
