@@ -190,10 +190,10 @@ controller's ``csr_addr_i`` to ``csr_hit_o``, reaches ``irq_csr_hit_i`` at
 AOI21 gate), and the path has s = 261.4 ps at the output. The window is
 8.8 (1 + 2,450 / 2,188.6) / 2 = 9.3 ps. These figures are those of the
 budgets of commit 683194b. In the budgets of the results below the window
-is 9.4 ps, ``irq_csr_hit_i`` is due at 719.5 ps and ``slot_hold_o`` at
-524.9 ps, so the back end's layout sees the maximum delay
-9.4 + 719.5 + 1,925.1 = 2,654.0 ps from ``irq_csr_hit_i`` to
-``slot_hold_o``, where 719.5 ps is the input delay and 1,925.1 ps the output
+is 9.2 ps, ``irq_csr_hit_i`` is due at 592.2 ps and ``slot_hold_o`` at
+477.7 ps, so the back end's layout sees the maximum delay
+9.2 + 592.2 + 1,972.3 = 2,573.7 ps from ``irq_csr_hit_i`` to
+``slot_hold_o``, where 592.2 ps is the input delay and 1,972.3 ps the output
 delay of the two ports.
 
 A window is written only where it is wider than the two port delays leave,
@@ -203,22 +203,24 @@ of the budgets of the results below are these:
 ====================  =======  ====================================================
 unit                  windows  paths
 ====================  =======  ====================================================
-``ams_fetch``               9  ``redirect_i[3]`` to ``redirect_i[11]`` to
-                               ``itcm_req_o[8]``
-``ams_backend``            15  ``irq_req_i``, ``irq_csr_hit_i`` and ``irq_chain_i``
-                               to ``slot_hold_o``, ``fpu_result_wb_i`` to
-                               ``regfile_wdata_o`` (12 bits)
-``ams_irq``                12  ``csr_addr_i[0]`` to ``csr_addr_i[11]`` to
+``ams_backend``            16  ``irq_csr_hit_i`` and ``irq_chain_i`` to
+                               ``slot_hold_o``, ``freeze_i`` to ``irq_take_o``,
+                               ``irq_csr_rdata_i`` to ``btic_csr_wdata_o``,
+                               ``fpu_result_wb_i`` to ``regfile_wdata_o``
+                               (12 bits)
+``ams_irq``                11  ``csr_addr_i[1]`` to ``csr_addr_i[11]`` to
                                ``csr_hit_o``
-``ams_itcm``                1  ``data_req_i[86]`` to ``data_gnt_o``
-``ams_dtcm``               11  ``data_req_i`` to ``snoop_o`` (7 bits),
-                               ``data_req_i[86]`` to ``data_gnt_o``,
-                               ``slave_gnt_o`` and two bits of ``snoop_o``
-``ams_axi_slave``           1  ``itcm_gnt_i`` to ``itcm_write_done_o``
+``ams_pmp``                10  ten bits of ``cfg_i`` to ``allow_o``
+``ams_itcm``                3  ``data_req_i[86]`` to ``data_gnt_o`` and
+                               ``slave_gnt_o``, ``fetch_req_i[26]`` to
+                               ``slave_gnt_o``
+``ams_dtcm``               17  ``data_req_i`` to ``snoop_o``
+``ams_axi_slave``           2  ``itcm_gnt_i`` to ``itcm_write_done_o``, ``slot_i``
+                               to ``itcm_req_o[86]``
 ====================  =======  ====================================================
 
-The PMP check, the master port, the reset control, the slot counter, the
-lockstep unit and the FPU have none. The 49 windows, with the cuts that move
+The fetch unit, the master port, the reset control, the slot counter, the
+lockstep unit and the FPU have none. The 59 windows, with the cuts that move
 them to ``window_clk``, are every timing exception of the layouts apart from
 the false path on the chip's resets.
 
@@ -231,7 +233,7 @@ due time. A unit that reads such an output must then
 take it later than its own due time says. The budget script therefore finds
 the latest time by which the pieces in front of each unit input may bring a
 path there, and moves the input's due time to it where that is later. With
-the budgets below, 1,241 input due times moved. An output of a unit that is
+the budgets below, 1,447 input due times moved. An output of a unit that is
 a chip pin and reaches another chip pin through a gate of the top (the back
 end's ``dbg_halted_o``, inverted to ``dbg_running_o``) is made due early
 enough to leave that gate its delay, 905.3 ps instead of 950 ps. The script
@@ -264,7 +266,7 @@ Paths through three or more units
 The budget script also lists every sequence of three or more units that a
 path of the whole chip crosses in one cycle, in ``syn/unit_chains.txt``,
 with the worst sum of budgets of each and the unit ports of that path. On
-the netlist of the budgets below there are 754 such sequences, which cross
+the netlist of the budgets below there are 652 such sequences, which cross
 three to eight units. The back end to the interrupt controller, back into
 the back end and on to the slot counter is one of them. They are made of a
 small number of crossings, the input to output paths of a unit with no flop
@@ -486,76 +488,76 @@ runs for 26,584 cycles.
 Results
 -------
 
-The figures below were measured by ``make pnr`` on commit 537f0d9, with the
+The figures below were measured by ``make pnr`` on commit bfbf445, with the
 twelve units synthesized at high effort, the port budgets of that commit
 and the windows of paths through a unit on their own virtual clock. That
-commit holds the FPU and the changes of the RTL to the fetch queue's issue
-count and the load-store unit's held store word. Slack is in picoseconds,
-at 2.5 ns, and includes the recovery and removal checks of the reset pins.
-Cells are standard cells after layout (tie cells and the buffers of timing
-repair included, fillers and taps left out), with their area. Hold buffers
-are counted in the finished layout by their names (``hold1``, ``hold2`` and
-so on).
+commit holds the FPU, the back end's late select of a snoop into its held
+store word, and the fetch queue's three whole next states. Slack is in
+picoseconds, at 2.5 ns, and includes the recovery and removal checks of the
+reset pins. Cells are standard cells after layout (tie cells and the buffers
+of timing repair included, fillers and taps left out), with their area. Hold
+buffers are counted in the finished layout by their names (``hold1``,
+``hold2`` and so on).
 
 ====================  ======  ============  ========  ======  ======  ========  ===  ===========
 unit                   cells  hold buffers  area um2  macros    nets  unrouted  DRC  equivalence
 ====================  ======  ============  ========  ======  ======  ========  ===  ===========
-``ams_fetch``         35,588         3,145     5,145       0  35,932         0    0       proved
-``ams_backend``       39,988         1,061     5,384       0  41,859         0    0       proved
-``ams_irq``            4,050             1       568       0   4,170         0    0       proved
-``ams_pmp``            3,083             0       333       0   3,726         0    0       proved
-``ams_itcm``           2,363             0       275       8   3,205         0    0       proved
-``ams_dtcm``           1,914             0       227       4   2,411         0    0       proved
-``ams_axi_slave``      5,455            43       735       0   6,014         0    0       proved
-``ams_axi_master``       794             1        97       0     910         0    0       proved
+``ams_fetch``         35,890            27     5,007       0  36,380         0    0       proved
+``ams_backend``       39,875           760     5,389       0  41,736         0    0       proved
+``ams_irq``            4,061             5       568       0   4,182         0    0       proved
+``ams_pmp``            3,036             0       325       0   3,679         0    0       proved
+``ams_itcm``           2,446             0       274       8   3,288         0    0       proved
+``ams_dtcm``           1,809             0       210       4   2,306         0    0       proved
+``ams_axi_slave``      5,484            52       735       0   6,043         0    0       proved
+``ams_axi_master``       796             0        97       0     912         0    0       proved
 ``ams_reset_ctrl``        23             4       3.0       0      26         0    0       proved
-``ams_slot_counter``      31             1       4.0       0      36         0    0       proved
-``ams_lockstep``      16,548         2,189     2,223       0  18,701         0    0       proved
-``ams_fpu``            8,090             7       976       0   8,644         0    0       proved
+``ams_slot_counter``      32             1       4.0       0      37         0    0       proved
+``ams_lockstep``      16,472         2,149     2,217       0  18,625         0    0       proved
+``ams_fpu``            7,709            10       938       0   8,285         0    0       proved
 ====================  ======  ============  ========  ======  ======  ========  ===  ===========
 
-The twelve layouts hold 117,927 standard cells with 15,969 um2. The slack of
-each unit is below, with the setup slack of the layouts of commit 683194b
-(before the FPU and the two changes of the RTL) in the last two columns.
+The twelve layouts hold 117,633 standard cells with 15,767 um2. The slack of
+each unit is below, with the setup slack of the layouts of commits 683194b
+(before the FPU) and 537f0d9 (with the FPU and a form of the fetch queue
+that was taken back, see *Whole chip*) in the last four columns.
 
-====================  ========  =======  ========  =======  ===========  ===========
-unit                  WC setup  WC hold  BC setup  BC hold  WC 683194b   BC 683194b
-====================  ========  =======  ========  =======  ===========  ===========
-``ams_fetch``            -95.1    +65.3      +5.8    +19.5       -147.2       +110.3
-``ams_backend``          -95.8    +66.1     -29.7    +19.7       -133.1        -30.6
-``ams_irq``              -37.7    +72.9     +27.5    +21.5        +91.2       +158.1
-``ams_pmp``              +75.0   +248.3    +175.4   +175.4        +46.7       +141.5
-``ams_itcm``             -63.3    +69.6      +4.6    +21.7        -36.7        +17.3
-``ams_dtcm``             -75.7    +71.1     -12.0    +22.7       -131.5        +12.0
-``ams_axi_slave``         -9.5    +42.3     +26.4    +21.0        +20.9        +57.2
-``ams_axi_master``       -23.7    +56.2      +7.7    +25.0        +44.8        +79.9
-``ams_reset_ctrl``       +55.5    +74.4    +143.7    +23.9       +113.1       +201.2
-``ams_slot_counter``      +4.0    +79.8     +38.0    +23.8         -4.8        +31.3
-``ams_lockstep``         +38.0    +62.7     +58.1    +17.4        +59.7        +81.0
-``ams_fpu``             +173.1    +67.5    +288.3    +20.3            -            -
-====================  ========  =======  ========  =======  ===========  ===========
+====================  ========  =======  ========  =======  =======  =======  =======  =======
+unit                  WC setup  WC hold  BC setup  BC hold  WC       BC       WC       BC
+                                                            683194b  683194b  537f0d9  537f0d9
+====================  ========  =======  ========  =======  =======  =======  =======  =======
+``ams_fetch``           -131.4    +64.9     +97.4    +20.0   -147.2   +110.3    -95.1     +5.8
+``ams_backend``         -127.3    +66.5     -43.3    +19.6   -133.1    -30.6    -95.8    -29.7
+``ams_irq``              -79.7    +76.0     -15.1    +21.8    +91.2   +158.1    -37.7    +27.5
+``ams_pmp``              -10.3   +258.8    +101.0   +179.7    +46.7   +141.5    +75.0   +175.4
+``ams_itcm``             -95.1    +67.6     +35.3    +20.8    -36.7    +17.3    -63.3     +4.6
+``ams_dtcm``             -51.2    +69.1     +12.3    +21.6   -131.5    +12.0    -75.7    -12.0
+``ams_axi_slave``        -35.2    +41.8      +0.7    +20.9    +20.9    +57.2     -9.5    +26.4
+``ams_axi_master``        +3.1    +56.1     +35.1    +24.9    +44.8    +79.9    -23.7     +7.7
+``ams_reset_ctrl``       +12.8    +74.4    +101.0    +23.9   +113.1   +201.2    +55.5   +143.7
+``ams_slot_counter``     -12.1    +73.2     +23.7    +20.4     -4.8    +31.3     +4.0    +38.0
+``ams_lockstep``         +40.0    +62.4     +63.0    +16.8    +59.7    +81.0    +38.0    +58.1
+``ams_fpu``             +194.1    +67.9    +308.9    +20.3        -        -   +173.1   +288.3
+====================  ========  =======  ========  =======  =======  =======  =======  =======
 
 Every net of every unit is routed, the router leaves no DRC violation, and
 every routed netlist is proved equal to its RTL. Hold is met in every unit
-at both corners. Five units meet setup at both corners: the FPU, the PMP
-check, the reset control, the slot counter and the lockstep unit. The fetch
-unit, the ITCM, the interrupt controller, the slave port and the master port
-miss it at the slow corner only, and the back end and the DTCM at both.
+at both corners. Four units meet setup at both corners: the FPU, the master
+port, the reset control and the lockstep unit. The fetch unit, the PMP
+check, the ITCM, the DTCM, the slave port and the slot counter miss it at
+the slow corner only, and the back end and the interrupt controller at both.
+The figures of a unit move by tens of picoseconds from one set of budgets to
+the next, because every change of the RTL or of the budget rule moves the
+due times of its ports.
 
-The FPU has 8,090 cells and meets setup by 173.1 ps at the slow corner,
-where its worst path runs from ``valid_ex_i`` to the EX to MEM register
-(``ex_mem_q``), and by 288.3 ps at the fast corner (``iter_start_i`` to the
-divide and square root unit's ``count_q``). Its ports carry no window,
-since every path through it passes a flop.
+The FPU has 7,709 cells and meets setup by 194.1 ps at the slow corner and
+by 308.9 ps at the fast corner. Its ports carry no window, since every path
+through it passes a flop.
 
-The two changes of the RTL shortened the paths that they were made for. The
-fetch unit's ``id_issue_cnt_i`` to the queue's ``entry_q`` went from
--147.2 ps to -58.4 ps, and the back end's ``itcm_snoop_i`` to
-``mem_held_word_q`` from -133.1 ps to -80.0 ps. Neither is the worst path of
-its unit any more. The DTCM's scrubber (``data_q``) is no longer among the
-DTCM's worst paths either. The fetch unit now has 3,145 hold buffers where
-it had 148. They drive the data pins of 3,004 flops of the BTIC's
-``entry_line_q``. We have not traced which change made those paths short.
+The back end's late snoop select shortened the path it was made for. The
+ITCM snoop into ``mem_held_word_q`` is no longer the back end's worst path,
+and the DTCM snoop is, at -127.3 ps. The fetch unit's ``id_issue_cnt_i``
+into the queue's ``entry_q`` is again its worst path at -131.4 ps, since the
+queue went back to its three whole next states.
 
 Hold repair
 ~~~~~~~~~~~
@@ -576,24 +578,27 @@ of the flow scripts had to be changed.
 Open misses
 ~~~~~~~~~~~
 
-Each miss is listed below with its worst path. Most of them are short paths
-straight through a unit, and the rest enter a unit late and end at a flop.
+Each miss of commit bfbf445 is listed below with its worst path. Most of them
+are short paths straight through a unit, and the rest enter a unit late and
+end at a flop.
 
 ====================  ========  ======  ================================================================
 unit                  check      slack  worst path
 ====================  ========  ======  ================================================================
-``ams_fetch``         WC setup   -95.1  ``btic_check_word_fault_i[2]`` to ``id_instr_o[2]``, no window;
-                                        then ``slave_flush_i`` to the BTIC's ``fill_open_q`` (-65.2)
-``ams_backend``       WC setup   -95.8  ``irq_csr_hit_i`` to ``sleep_o``, a chip pin; then
-                                        ``slot_used_i`` to ``mhpmcounter6`` (-87.7)
-``ams_backend``       BC setup   -29.7  ``irq_csr_hit_i`` to ``slot_hold_o``, window of 9.4 ps
-``ams_dtcm``          WC setup   -75.7  ``data_req_i[44]`` to ``snoop_o[44]``, no window
-``ams_dtcm``          BC setup   -12.0  ``data_req_i[86]`` to ``slave_gnt_o``, window of 32.7 ps
-``ams_itcm``          WC setup   -63.3  ``fetch_req_i[26]`` to ``slave_gnt_o``, no window
-``ams_irq``           WC setup   -37.7  ``csr_addr_i[1]`` to ``csr_hit_o``, window of 90.9 ps
-``ams_axi_master``    WC setup   -23.7  ``hart_block_i`` to ``rsp_o[33]``, no window
-``ams_axi_slave``     WC setup    -9.5  ``itcm_gnt_i`` to ``itcm_write_done_o``, window of 59.0 ps
+``ams_fetch``         WC setup  -131.4  ``id_issue_cnt_i[0]`` into the queue's ``entry_q``
+``ams_backend``       WC setup  -127.3  ``dtcm_snoop_i[78]`` into ``mem_held_word_q``
+``ams_backend``       BC setup   -43.3  ``irq_csr_hit_i`` to ``slot_hold_o``, window of its own
+``ams_itcm``          WC setup   -95.1  ``fetch_req_i[24]`` to the address of a macro
+``ams_irq``           WC setup   -79.7  ``csr_addr_i[11]`` to ``csr_hit_o``, window of its own
+``ams_irq``           BC setup   -15.1  the same path
+``ams_dtcm``          WC setup   -51.2  ``data_req_i[8]`` to ``snoop_o[8]``
+``ams_axi_slave``     WC setup   -35.2  ``itcm_gnt_i`` to ``itcm_write_done_o``, window of its own
+``ams_slot_counter``  WC setup   -12.1  ``hold_i`` to ``slot_o``
+``ams_pmp``           WC setup   -10.3  ``cfg_i[41]`` to ``allow_o``
 ====================  ========  ======  ================================================================
+
+The paragraphs below were written for the layouts of commit 537f0d9, whose
+misses were of the same kinds.
 
 A path through a unit gets from the budgets either its window or the room
 that the due times of its two ports leave, and both are close to its delay
@@ -645,30 +650,31 @@ gate-level run in ``make pnr``, and the chip with the units kept in
 ``make pnr-budgets``. The units and the gate-level netlist were synthesized
 at medium effort up to commit cbf41fe.
 
-The whole chip of the gate-level run of ``make pnr`` on commit 537f0d9, with
-the FPU in both harts, has 180,581 cells and an area of 66,826 um2, and
-misses 2.5 ns by 503.3 ps at the slow corner. It is made by the same
-synthesis script and effort as ``make synth``, on 3 threads. Its worst path
-runs in the main hart from the fetch queue's ``head_ptr_q`` through the
-instructions that the queue offers, the back end's issue logic and the issue
-count back into the queue's ``entry_q``, the path that the late select of
-the issue count was made for. The chip with the units kept, which the
-budgets are read from, misses by 724.2 ps in report_checks, with its worst
-path ending in the ITCM scrubber's ``data_q``. On commit 731960d, before the
-FPU and the two changes of the RTL, ``make synth`` met 2.5 ns by 117.6 ps
-with 173,500 cells and an area of 65,772 um2. We have not found which of the
-changes since then lengthened the path, and ``make synth`` itself was not
-run on 537f0d9. The unit layouts are each synthesized with their own port
-budgets and meet or miss as the tables above show.
+``make synth`` on commit bfbf445, with the FPU in both harts, gives 190,107
+cells and an area of 68,008 um2, and meets 2.5 ns by 129.1 ps at the slow
+corner. The gate-level netlist of ``make pnr`` on the same commit, made by
+the same script on 3 threads, meets it by 129.1 ps too.
 
-Both gate-level runs of that netlist pass. ``muldiv.S`` writes 1 to
-``tohost`` in cycle 7959 and ``fpu_csr.S`` in cycle 8503, no control output
-is ever unknown, and ``lockstep_error_o`` is 0 in every cycle from the
-second cycle of reset on. These runs take no account of delays, so they say
-nothing about the missed timing. To see that the check can fail, a copy of
-the testbench once forced ``lockstep_error_o`` to x for cycles 7000 to 7002
-and to 1 for cycles 7003 to 7005 (commit 451ac43). That run reported each of
-the six cycles and failed.
+On commit 537f0d9 the fetch queue had a form in which the issue count picked
+only each entry's source and mask. The fetch unit synthesized alone under
+its budgets was 62 ps faster on the path from ``id_issue_cnt_i``, but the
+whole chip missed 2.5 ns by 503.3 ps (180,581 cells), on the main hart's path
+from the queue's ``head_ptr_q`` through the instructions the queue offers,
+the back end's issue logic and the issue count back into the queue's
+``entry_q``. The same design with only that change taken back met by
+129.1 ps, so the queue went back to building its three whole next states and
+picking one with the issue count. The chip with the units kept, which the
+budgets are read from, misses by 635.5 ps in report_checks on commit
+bfbf445, as it missed before the FPU (by 528.9 ps), because
+nothing is optimized across the unit boundaries there.
+
+Both gate-level runs of the netlist of commit bfbf445 pass. ``muldiv.S``
+writes 1 to ``tohost`` in cycle 7959 and ``fpu_csr.S`` in cycle 8503, no
+control output is ever unknown, and ``lockstep_error_o`` is 0 in every cycle
+from the second cycle of reset on. These runs take no account of delays. To
+see that the check can fail, a copy of the testbench once forced
+``lockstep_error_o`` to x for cycles 7000 to 7002 and to 1 for cycles 7003 to
+7005 (commit 451ac43). That run reported each of the six cycles and failed.
 
 Earlier figures of the whole chip were these. With one hart (commit
 3865156, medium effort, before the lockstep unit was wired in) it had 90,284

@@ -48,7 +48,7 @@ the split, so both harts see the same synchronized lines.
 
 ## Features
 
-Version 1.1. Every feature below is built, wired into the top level and
+Version 1.2. Every feature below is built, wired into the top level and
 tested there by programs checked commit by commit and cycle by cycle against
 the reference model. The programs named are examples, and the test plan
 (*Test plan*, section *Release traceability*) lists them all.
@@ -122,58 +122,64 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
-Measured at commit a845a32 in a clean clone with an empty home folder by
-`.ci/run` (lint, elaboration, tests, mutants, proofs and coverage, 28 min 29 s
-of wall time and 214 min of CPU time with 8 job slots on the 8-core
-developer machine). Every part passed there except the mutants, where two
-rows (M006 and M024) still pointed at lines that an edit above them had
-moved by one. They were pointed at their lines again and then killed by
-their tests, and `make mutants` was run again over the whole table. Later
-commits change documents and that table, the port budgets and the
-synthesis effort of the layout, the lint waivers and an FPU package that no
-module uses yet. `make ipc` and `make synth` were run on the same RTL of the
-hart. `make pnr-budgets` and `make pnr` were run on commit 537f0d9, which
-holds the FPU and the changes of the RTL to the fetch queue and the
-load-store unit (*Layout*, section *Results*). The register header is `sw/include/ams_regs.h`.
+Measured at commit a5c3539 in a clean clone with an empty home folder by
+`.ci/run` (lint, elaboration, tests, mutants, proofs and coverage, 31 min 43 s
+of wall time and 188 min of CPU time with 8 job slots on the 8-core
+developer machine, which ran the unit layouts of `make pnr` at the same
+time). Every part passed there except the mutants, where the equivalence
+proof of M005 failed its induction step, because the FPU's divide and square
+root handshake is free at the back end's top. The proof's surroundings then
+got a model of that handshake (*Formal proofs*, section on M005), after
+which `make formal-mutant-m005` and the M005 row of `make mutants` pass, and
+the whole-hart proofs that share those files, `make formal-core-entry_prove`
+and `make formal-fpu_latency-prove`, and `make formal-sva` were run again and
+pass. Later commits change only those proof files, the port budgets and
+documents. `make synth`, `make pnr-budgets` and `make pnr` were run on commit
+bfbf445 and `make ipc` on the same RTL. The register header is
+`sw/include/ams_regs.h`.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| unit tests | all pass | all 13 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug, lockstep unit) | the `test-*` targets of `make test` |
-| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 261 of 261 pass and none is listed as a known failure, among them 39 random programs with interrupt, DMA (ITCM included while the hart runs), peripheral and debug traffic, 30 lockstep programs (fault runs, self-tests, resets and clears) and 12 programs run again on the build without the checker hart with the same commit and cycle counts, and 11 checks that must fail and do (among them `tb_catches_valid_in_reset` and four on the lockstep compare) | `make test-top` |
+| unit tests | all pass | all 14 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug, lockstep unit, FPU with 565,556 pipelined ops and about 6,700 divides and square roots a run against the model) | the `test-*` targets of `make test` |
+| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 293 of 293 pass and none is listed as a known failure, among them the 15 float programs, 8 random float programs, 45 programs with interrupt, DMA (ITCM included while the hart runs), peripheral and debug traffic (6 of them with float work), 31 lockstep programs (fault runs, one of them in the FPU, self-tests, resets and clears), 13 programs run again on the build without the checker hart with the same commit and cycle counts, and 11 checks that must fail and do (among them `tb_catches_valid_in_reset` and four on the lockstep compare) | `make test-top` |
 | IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
+| the float FOC step in single precision (`-march=rv32imc_zfinx`) | no target; the model predicts its cycles | 2961 instructions in 3725 cycles over 16 steps (232.8 cycles a step), IPC 0.795, equal to the model and bit for bit equal to a host build | `make ipc` |
+| float use latencies | 2 for every float op but `fdiv.s` and `fsqrt.s`, 18 for those | equal to the model on `fpu_timing.S` and `fp_timing.S`; commit and flags in the third moving cycle after issue (the eighteenth for `fdiv.s` and `fsqrt.s`) and nothing from a flushed op, proved on the whole hart by induction | `make test-top`, `make formal-fpu_latency-prove` |
+| float arithmetic of the reference model against Berkeley SoftFloat (RISC-V configuration, through `softfloatpy`) | no mismatch | 374,069 directed and 1,830,000 random cases over every instruction and rounding mode, no mismatch | `make test-softfloat` |
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`), on `btic_loops.S` and `btic_offsets.S` (hits) and on the `btic_short_fill*.S` programs | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset), `irq_dma_strict.S` and `dma_itcm_irq*.S`, one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` holds in every run, and `formal-core-entry_prove` proves it on the whole hart | `make test-top`, `make formal` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
-| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | −503.3 ps with both harts, the FPU and the lockstep unit (180,581 cells, area 66,826 µm²), at high synthesis effort, on commit 537f0d9 by the chip synthesis of `make pnr` (the script and effort of `make synth`). Before the FPU, `make synth` gave +117.6 ps on commit 731960d (see *Known issues*) | `make pnr`, `make synth` |
-| layout of the twelve units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 12 of 12 proved equal, hold met everywhere. Setup is missed in 7 units (see the table below and *Known issues*) | `make pnr` |
-| port budgets: the budgets of the pieces of every timed path between units add up to at most the cycle less the setup uncertainty | at most 2,450 ps | 2,450.0 ps at worst, over 7,126 path ends, with 49 windows for paths through a unit | `make pnr-budgets` |
+| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +129.1 ps with both harts, their FPUs and the lockstep unit (190,107 cells, area 68,008 µm²), at high synthesis effort | `make synth` |
+| layout of the twelve units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 12 of 12 proved equal, hold met everywhere. The FPU meets setup by +194.1 ps (WC) and +308.9 ps (BC) with 7,709 cells. Setup is missed in 8 units (see the table below and *Known issues*) | `make pnr` |
+| port budgets: the budgets of the pieces of every timed path between units add up to at most the cycle less the setup uncertainty | at most 2,450 ps | 2,450.0 ps at worst, over 7,126 path ends, with 59 windows for paths through a unit | `make pnr-budgets` |
 | synthesized chip in the simulator from unknown state | `muldiv.S` and a float program pass, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (`tohost` in cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
-| formal proofs | all pass | 22 of 22 tasks, the 7 simulations of their checkers, and the 7 faults planted in a copy of the lockstep unit (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart closes by induction at depth 9, and the lockstep detection rules close by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
-| mutants (one-line faults drawn across the units, four of them in the lockstep unit) | every one killed, at most two waived | 33 killed and M005 proved equivalent (`make formal-mutant-m005`) over 34 rows, none waived | `make mutants` |
-| line and branch coverage of the RTL | at least 90% | 100.0% of lines (2847 of 2847) and 99.9% of branches (1184 of 1185) over 317 runs, one exclusion with its reason | `make coverage` |
-| cover points of the test plan | every point hit or excluded with its reason | 746 points, 744 hit, 2 excluded with their reasons, none missed | `make coverage` |
+| formal proofs | all pass | 24 of 24 tasks, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
+| mutants (one-line faults drawn across the units, four of them in the lockstep unit and six in the FPU) | every one killed, at most two waived | 38 killed, M005 proved equivalent (`make formal-mutant-m005`) and M039 proved equivalent with eqy (`make formal-mutant-m039`) over 40 rows, none waived | `make mutants` |
+| line and branch coverage of the RTL | at least 90% | 100.0% of lines (3394 of 3394) and 99.9% of branches (1445 of 1446) over 353 runs, one exclusion with its reason | `make coverage` |
+| cover points of the test plan | every point hit or excluded with its reason | 1129 points, 1127 hit, 2 excluded with their reasons, none missed | `make coverage` |
 
-Layout by unit (`make pnr` on commit 537f0d9). Slack in ps at 2.5 ns, with
+Layout by unit (`make pnr` on commit bfbf445). Slack in ps at 2.5 ns, with
 the recovery and removal checks of the reset pins. Cells are standard cells
 after layout, hold buffers included. The checker hart is a second instance of
-the same units and reuses their layouts.
+the same units and reuses their layouts. Every synthesis of `make synth`,
+`make pnr-budgets` and `make pnr` runs at the synthesis tool's high effort.
 
 | unit | cells | hold buffers | area µm² | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
-| `ams_fetch` | 35,588 | 3,145 | 5,145 | −95.1 | +65.3 | +5.8 | +19.5 |
-| `ams_backend` | 39,988 | 1,061 | 5,384 | −95.8 | +66.1 | −29.7 | +19.7 |
-| `ams_irq` | 4,050 | 1 | 568 | −37.7 | +72.9 | +27.5 | +21.5 |
-| `ams_pmp` | 3,083 | 0 | 333 | +75.0 | +248.3 | +175.4 | +175.4 |
-| `ams_itcm` (8 macros) | 2,363 | 0 | 275 | −63.3 | +69.6 | +4.6 | +21.7 |
-| `ams_dtcm` (4 macros) | 1,914 | 0 | 227 | −75.7 | +71.1 | −12.0 | +22.7 |
-| `ams_axi_slave` | 5,455 | 43 | 735 | −9.5 | +42.3 | +26.4 | +21.0 |
-| `ams_axi_master` | 794 | 1 | 97 | −23.7 | +56.2 | +7.7 | +25.0 |
-| `ams_reset_ctrl` | 23 | 4 | 3.0 | +55.5 | +74.4 | +143.7 | +23.9 |
-| `ams_slot_counter` | 31 | 1 | 4.0 | +4.0 | +79.8 | +38.0 | +23.8 |
-| `ams_lockstep` | 16,548 | 2,189 | 2,223 | +38.0 | +62.7 | +58.1 | +17.4 |
-| `ams_fpu` | 8,090 | 7 | 976 | +173.1 | +67.5 | +288.3 | +20.3 |
+| `ams_fetch` | 35,890 | 27 | 5,007 | −131.4 | +64.9 | +97.4 | +20.0 |
+| `ams_backend` | 39,875 | 760 | 5,389 | −127.3 | +66.5 | −43.3 | +19.6 |
+| `ams_irq` | 4,061 | 5 | 568 | −79.7 | +76.0 | −15.1 | +21.8 |
+| `ams_pmp` | 3,036 | 0 | 325 | −10.3 | +258.8 | +101.0 | +179.7 |
+| `ams_itcm` (8 macros) | 2,446 | 0 | 274 | −95.1 | +67.6 | +35.3 | +20.8 |
+| `ams_dtcm` (4 macros) | 1,809 | 0 | 210 | −51.2 | +69.1 | +12.3 | +21.6 |
+| `ams_axi_slave` | 5,484 | 52 | 735 | −35.2 | +41.8 | +0.7 | +20.9 |
+| `ams_axi_master` | 796 | 0 | 97 | +3.1 | +56.1 | +35.1 | +24.9 |
+| `ams_reset_ctrl` | 23 | 4 | 3.0 | +12.8 | +74.4 | +101.0 | +23.9 |
+| `ams_slot_counter` | 32 | 1 | 4.0 | −12.1 | +73.2 | +23.7 | +20.4 |
+| `ams_lockstep` | 16,472 | 2,149 | 2,217 | +40.0 | +62.4 | +63.0 | +16.8 |
+| `ams_fpu` | 7,709 | 10 | 938 | +194.1 | +67.9 | +308.9 | +20.3 |
 
-The chip is laid out unit by unit, because at about 181,000 cells it is far
+The chip is laid out unit by unit, because at about 190,000 cells it is far
 past the 40,000 that the specification allows for one layout. Every port
 between units is due at a time taken from the whole chip's timing, with the
 driving unit's output delay and the receiving unit's input delay adding up to
@@ -182,42 +188,58 @@ that both sides see the same edge after the clock tree. A path that passes
 straight through a unit gets a window of its own from one path of the whole
 chip, and `make pnr-budgets` checks that the budgets of every path between
 units add up to at most one cycle less the uncertainty. Setup carries 50 ps
-of clock uncertainty and hold 20 ps. Hold buffers fell from 23,472 under the
-old constraints (ten units, 30 % of the cycle outside each unit on every
-port, 50 ps on hold) to 6,452 over the twelve units, 3,145 of them in the
-fetch unit. Only the wiring of `ams_core` and `ams_top`, with a few gates
-there, is in no unit (*Layout*).
+of clock uncertainty and hold 20 ps. Only the wiring of `ams_core` and
+`ams_top`, with a few gates there, is in no unit (*Layout*).
 
 ## Known issues
 
-- Setup is missed after layout in seven of the twelve units under the port
-  budgets that add up to one cycle (`make pnr` on commit 537f0d9, with the
-  FPU and the late-select changes of the fetch queue and the load-store
-  unit). Best slack at the slow corner, with the worst path: fetch −95.1 ps
-  (`btic_check_word_fault_i` to `id_instr_o`), back end −95.8 ps
-  (`irq_csr_hit_i` to the chip pin `sleep_o`, and −29.7 ps at the fast
-  corner on `irq_csr_hit_i` to `slot_hold_o`), DTCM −75.7 ps (`data_req_i`
-  to `snoop_o`, and −12.0 ps at the fast corner on `data_req_i` to
-  `slave_gnt_o`), ITCM −63.3 ps (`fetch_req_i` to `slave_gnt_o`), interrupt
-  controller −37.7 ps (`csr_addr_i` to `csr_hit_o`), master port −23.7 ps
-  (`hart_block_i` to `rsp_o`) and slave port −9.5 ps (`itcm_gnt_i` to
-  `itcm_write_done_o`). Most are short paths straight through a unit, whose
-  window or port delays leave little more than the path's delay in the
-  chip's netlist and nothing for the two port buffers of the layout. The
-  late-select paths improved (fetch `id_issue_cnt_i` −147.2 to −58.4 ps,
-  back end `itcm_snoop_i` −133.1 to −80.0 ps) but still miss. A window
-  allowance for port buffers was tried in the budget script and refused by
-  its path-sum check (2,514.5 ps, and 2,489.9 ps with a smaller allowance),
-  so it was not laid out. The budget script's worst path sum is 2,450.0 ps,
-  the cycle less the uncertainty (*Layout*, *Open misses*).
-- The whole chip's synthesis misses 2.5 ns by 503.3 ps at high effort on
-  commit 537f0d9 (180,581 cells), on the main hart's path from the fetch
-  queue's `head_ptr_q` through the back end's issue logic back into the
-  queue's `entry_q`. It met by 117.6 ps on commit 731960d, before the FPU and
-  the late-select changes. The figure comes from the chip synthesis of
-  `make pnr`, which runs the script and effort of `make synth`. `make synth`
-  itself has not been run on that commit, and the change that lengthened
-  the path has not been found (*Layout*, *Whole chip*).
+- Setup is missed after layout in eight of the twelve units under the port
+  budgets that add up to one cycle, after four attempts on these budgets
+  (due times from `clk_i`, then from a flop of each unit, then windows for
+  paths through a unit on the core clock, then on a clock of their own) and
+  a run with the FPU and the back end's late snoop select. Slack at the slow
+  corner on commit bfbf445, with the worst path, and the best slack of any of
+  the attempts: fetch −131.4 ps (`id_issue_cnt_i` into the queue's
+  `entry_q`; best −58.4 ps on commit 537f0d9, with a form of the queue that
+  made the whole chip miss, see *Fetch*), back end −127.3 ps (`dtcm_snoop_i`
+  into the held store word; best −95.8 ps) and −43.3 ps at the fast corner
+  (`irq_csr_hit_i` to `slot_hold_o`, window 9.4 ps; best −29.7 ps), ITCM
+  −95.1 ps (`fetch_req_i` to a macro; best −21.0 ps), interrupt controller
+  −79.7 ps and −15.1 ps at the fast corner (`csr_addr_i` to `csr_hit_o`; met
+  by +91.2 ps on commit 683194b), DTCM −51.2 ps (`data_req_i` to `snoop_o`;
+  best −3.0 ps), slave port −35.2 ps (`itcm_gnt_i` to `itcm_write_done_o`;
+  met by +20.9 ps on 683194b), slot counter −12.1 ps (`hold_i` to `slot_o`;
+  met by +5.3 ps on commit 4048b45) and PMP check −10.3 ps (`cfg_i` to
+  `allow_o`; met by +75.0 ps on 537f0d9). Most are short paths straight
+  through a unit, whose window leaves little more than the path's delay in
+  the chip's netlist and nothing for the two port buffers of the layout, and
+  the figures move by tens of picoseconds whenever the budgets are made
+  again. An allowance for the port buffers was refused by the budget
+  script's path-sum check, whose worst sum is 2,450.0 ps, the cycle less the
+  uncertainty. The whole chip meets 2.5 ns in synthesis by 129.1 ps
+  (*Layout*, section *Open misses*).
+- The fetch queue keeps its three whole next states picked by the issue
+  count. A form that picked only each entry's source and mask shortened the
+  fetch unit's own path but made the whole chip miss 2.5 ns by 503.3 ps
+  through the issue logic, so it was taken back, and the path from
+  `id_issue_cnt_i` misses in the fetch unit's layout (above).
+- The FPU's MEM stage counts the leading zeros of the sum exactly after the
+  adder, where the plan puts a leading-zero anticipator beside it. MEM has
+  close to a nanosecond of slack in the FPU's synthesis, and WB then needs no
+  one-bit correction (*Floating-point unit*).
+- The float latency proof cuts the FPU's result and flag outputs, so it shows
+  that the back end writes what the FPU offers in the op's WB cycle, and the
+  FPU's unit test shows that the offered value belongs to that op. It leaves
+  out debug mode, where the debugger writes registers, and a CSR write of
+  `fflags` or `fcsr` in WB. The M005 proof at the back end's top assumes a
+  model of the FPU's divide and square root handshake, which the FPU's own
+  checker holds the real unit to in every simulation. The invariants of the
+  FPU's iterative unit that the whole-hart proofs use as induction helpers
+  have no simulator form of their own (*Formal proofs*).
+- Verilator does not evaluate goto repetition, so the five sequence
+  properties of the float latency checker are left out of the Verilator
+  coverage runs. The simulator runs of every program and the proof check
+  them.
 - Fetch ordering is proved only to bounded depths. From reset it holds for 7
   to 9 cycles, short of the 13 that a BTIC miss, the commit of its fill, a
   hit on it and a redirect after it need. From a warm BTIC start, in which
