@@ -1123,16 +1123,17 @@ with ``make ipc`` and ``make qemu-check`` run on the same design.
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           261 passed, 0 failed, no known failure, with
+``make test-top``           293 passed, 0 failed, no known failure, with
                             ``lockstep_error_o`` checked in every cycle of every
-                            run. Among them are the 30 lockstep programs, the 12
-                            runs without the checker hart and
-                            the 39 random programs with traffic (34
-                            ``random_traffic_N`` and 5 ``mixed_traffic_N``). A
-                            soak over seeds 41 to 400 of ``--traffic`` and 1 to
-                            120 of ``--mixed``, run outside CI, found four model
-                            faults, which are fixed, and three disagreements
-                            that the specification now settles. The seeds of the
+                            run. Among them are the 15 float programs, the 31
+                            lockstep programs, the 13 runs without the checker
+                            hart and the 45 programs with traffic (34
+                            ``random_traffic_N``, 5 ``mixed_traffic_N`` and 6
+                            ``float_traffic_N``). A soak over seeds 41 to 400 of
+                            ``--traffic`` and 1 to 120 of ``--mixed``, run
+                            outside CI before the FPU, found four model faults,
+                            which are fixed, and three disagreements that the
+                            specification now settles. The seeds of the
                             disagreements are in the set
 ``make random-cover``       every floor met over the 39 programs with traffic:
                             1984 interrupt entries, 930 tail chains (48 to a line
@@ -1145,7 +1146,9 @@ target                      result
                             and 129 error responses
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
-                            misses and 19 mispredicts or ``jalr``
+                            misses and 19 mispredicts or ``jalr``. The float
+                            step: 2961 instructions in 3725 cycles, IPC 0.795,
+                            with 1 BTIC miss and 51 mispredicts or ``jalr``
 ``make model-isa``,         every program passes on the model alone
 ``model-btic``,
 ``model-irq``,
@@ -1156,9 +1159,10 @@ target                      result
 ``qemu-check-random``       the first transfer that depends on a value QEMU
                             implements differently, the PMP programs other than
                             ``pmp_misaligned`` to their end
-unit tests                  all 13 pass (decoder, fetch, issue, load-store unit,
+unit tests                  all 14 pass (decoder, fetch, issue, load-store unit,
                             CSR file, multiply and divide, TCM, slave, master,
-                            interrupt controller, PMP, debug, lockstep unit)
+                            interrupt controller, PMP, debug, lockstep unit,
+                            FPU), and ``make test-softfloat`` finds no mismatch
 ==========================  ======================================================
 
 Every disagreement between the model and the design found this way was

@@ -96,10 +96,11 @@ make elab     # synthesis front end on both builds: latches, loops, undriven and
 make synth    # synthesis of the full-size design with a timing estimate
 make pnr      # layout of every unit at both corners, equivalence, gate-level run
 make formal   # proofs at small sizes
+make formal-lockstep-walk   # the two whole-walk runs of the lockstep self-test, outside CI
 make ipc      # instructions per cycle of the FOC step
 make coverage # line and branch coverage and the cover points, under Verilator
 make mutants  # each row of the mutant table against its test
-make qemu-check   # ISA, BTIC and PMP programs on the reference model and on QEMU, commit by commit
+make qemu-check   # ISA, BTIC, PMP and float programs on the reference model and on QEMU, commit by commit
 ```
 
 CI (`.ci/run`) runs `make -k -j$(nproc) ci`, which builds the programs and
