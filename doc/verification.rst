@@ -1135,15 +1135,18 @@ target                      result
                             which are fixed, and three disagreements that the
                             specification now settles. The seeds of the
                             disagreements are in the set
-``make random-cover``       every floor met over the 39 programs with traffic:
-                            1984 interrupt entries, 930 tail chains (48 to a line
-                            that rose just before), 104 nested entries, 87 entries
-                            from U-mode, 109 from a waiting ``wfi``, 176 ``wfi``
-                            that waited, 365 threshold writes, 190 debug halts
-                            and 194 steps, 8541 DMA bursts, 21 programs in slot
-                            mode, 19 with ITCM DMA in reset and 22 with ITCM
-                            writes while the hart runs, 2123 peripheral accesses
-                            and 129 error responses
+``make random-cover``       every floor met over the 45 programs with traffic:
+                            2275 interrupt entries, 1068 tail chains (54 to a
+                            line that rose just before), 109 nested entries, 95
+                            entries from U-mode, 123 from a waiting ``wfi``, 195
+                            ``wfi`` that waited, 397 threshold writes, 222 debug
+                            halts and 211 steps, 9761 DMA bursts, 24 programs in
+                            slot mode, 21 with ITCM DMA in reset and 25 with
+                            ITCM writes while the hart runs, 2339 peripheral
+                            accesses and 142 error responses, 899 float
+                            instructions, 111 ``fdiv.s`` and ``fsqrt.s``, 101
+                            with a dynamic rounding mode and 10 interrupt
+                            entries behind a float op
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
                             misses and 19 mispredicts or ``jalr``. The float
