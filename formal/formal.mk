@@ -7,6 +7,8 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 
 # Longest first, so that make -j2 keeps both cores busy
 FORMAL_PROOFS := \
+  lockstep:walk_347 \
+  lockstep:walk_348 \
   core:entry_cover \
   core:entry_prove \
   fpu_latency:prove \
@@ -68,12 +70,10 @@ FPU_FAULTS := late_valid flushed_flags
 formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults formal-fpu-faults
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
 
-# The two runs over one whole walk of the lockstep self-test take over four
-# minutes each, which would put CI past its half hour, so they run outside
-# make formal and CI, before a release
+# The two runs over one whole walk of the lockstep self-test, which make
+# formal runs first as its longest tasks, also on their own
 .PHONY: formal-lockstep-walk
-FORMAL_WALK_TARGETS := formal-lockstep-walk_347 formal-lockstep-walk_348
-formal-lockstep-walk: $(FORMAL_WALK_TARGETS)
+formal-lockstep-walk: formal-lockstep-walk_347 formal-lockstep-walk_348
 
 formal-sva:
 	@mkdir -p $(FORMAL_DIR)
@@ -104,7 +104,7 @@ formal-mutant-m039:
 # Each task checks the tools itself. A shared prerequisite target would hold
 # every task back under make -j until make's next pass over the goals, so the
 # long tasks would start after the rest of a large goal such as make ci.
-$(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS) $(FORMAL_WALK_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%:
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
 	done
