@@ -965,12 +965,11 @@ A complete walk is far beyond those bounds. ``walk_347`` and ``walk_348`` fix
 one test that starts in the first cycle out of reset and lasts one cycle less
 than a complete walk or exactly a complete walk, with no clear and no second
 reset, and check every assertion to two cycles past its end. The first test
-must fail and the second must pass, with every flag set. Both take over four
-minutes, and with them CI would pass its half hour, so they stay out of
-``make formal`` and CI in a target of their own, ``make formal-lockstep-walk``,
-which is run before a release. Its last run, on commit 9cfb4cf (the lockstep
-unit as in release 1.1), passed both in 254 and 250 seconds. The simulator
-form checks these lengths too, among tests of every length.
+must fail and the second must pass, with every flag set. Both pass and take
+over four minutes each (254 and 250 seconds on their own), so ``make formal``
+starts them first. CI stays inside its half hour with them, and
+``make formal-lockstep-walk`` runs the two alone. The simulator form checks
+these lengths too, among tests of every length.
 
 Simulator form
 ~~~~~~~~~~~~~~

@@ -96,7 +96,7 @@ make elab     # synthesis front end on both builds: latches, loops, undriven and
 make synth    # synthesis of the full-size design with a timing estimate
 make pnr      # layout of every unit at both corners, equivalence, gate-level run
 make formal   # proofs at small sizes
-make formal-lockstep-walk   # the two whole-walk runs of the lockstep self-test, outside CI
+make formal-lockstep-walk   # the two whole-walk runs of the lockstep self-test alone (also in make formal)
 make ipc      # instructions per cycle of the FOC step
 make coverage # line and branch coverage and the cover points, under Verilator
 make mutants  # each row of the mutant table against its test
@@ -123,19 +123,11 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
-Measured at commit a5c3539 in a clean clone with an empty home folder by
-`.ci/run` (lint, elaboration, tests, mutants, proofs and coverage, 31 min 43 s
-of wall time and 188 min of CPU time with 8 job slots on the 8-core
-developer machine, which ran the unit layouts of `make pnr` at the same
-time). Every part passed there except the mutants, where the equivalence
-proof of M005 failed its induction step, because the FPU's divide and square
-root handshake is free at the back end's top. The proof's surroundings then
-got a model of that handshake (*Formal proofs*, section on M005), after
-which `make formal-mutant-m005` and the M005 row of `make mutants` pass, and
-the whole-hart proofs that share those files, `make formal-core-entry_prove`
-and `make formal-fpu_latency-prove`, and `make formal-sva` were run again and
-pass. Later commits change only those proof files, the port budgets and
-documents. `make synth`, `make pnr-budgets` and `make pnr` were run on commit
+Measured at commit a6e7cfb in a clean clone with an empty home folder by
+`.ci/run` (lint, elaboration, tests, mutants, proofs and coverage, 21 min 38 s
+of wall time and 170 min of CPU time with 8 job slots on the 8-core
+developer machine), and every part passed. Later commits change documents
+only. `make synth`, `make pnr-budgets` and `make pnr` were run on commit
 bfbf445 and `make ipc` on the same RTL. The register header is
 `sw/include/ams_regs.h`.
 
@@ -154,7 +146,7 @@ bfbf445 and `make ipc` on the same RTL. The register header is
 | layout of the twelve units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 12 of 12 proved equal, hold met everywhere. The FPU meets setup by +194.1 ps (WC) and +308.9 ps (BC) with 7,709 cells. Setup is missed in 8 units (see the table below and *Known issues*) | `make pnr` |
 | port budgets: the budgets of the pieces of every timed path between units add up to at most the cycle less the setup uncertainty | at most 2,450 ps | 2,450.0 ps at worst, over 7,126 path ends, with 59 windows for paths through a unit | `make pnr-budgets` |
 | synthesized chip in the simulator from unknown state | `muldiv.S` and a float program pass, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (`tohost` in cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
-| formal proofs | all pass | 24 of 24 tasks, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
+| formal proofs | all pass | 26 of 26 tasks (the two runs over a whole walk of the lockstep self-test among them), the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit and six in the FPU) | every one killed, at most two waived | 38 killed, M005 proved equivalent (`make formal-mutant-m005`) and M039 proved equivalent with eqy (`make formal-mutant-m039`) over 40 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3394 of 3394) and 99.9% of branches (1445 of 1446) over 353 runs, one exclusion with its reason | `make coverage` |
 | cover points of the test plan | every point hit or excluded with its reason | 1129 points, 1127 hit, 2 excluded with their reasons, none missed | `make coverage` |
@@ -251,11 +243,11 @@ of clock uncertainty and hold 20 ps. Only the wiring of `ams_core` and
   simulation but no proof shows, and it does not check the bytes a hit
   supplies. Two attempts to close the proof by induction failed.
 - Three self-test rules of the lockstep unit (a test fails on a group without
-  a difference, only with a cause, and in the exact cycle) are proved only to
-  24 cycles in `make formal`. Two runs over one whole walk (352 and 353
-  cycles) take over 4 minutes each, which would put CI past its half hour,
-  so they run outside CI in `make formal-lockstep-walk`. Both passed there
-  on commit 9cfb4cf, in 254 and 250 seconds (*Formal proofs*).
+  a difference, only with a cause, and in the exact cycle) are proved for
+  every start only to 24 cycles. Over one whole walk they are proved for a
+  test that starts in the first cycle out of reset and lasts one cycle less
+  than a walk or exactly a walk (352 and 353 cycles, over 4 minutes each),
+  which `make formal` runs first as its longest tasks (*Formal proofs*).
 - A fault run that flips a bit in the main hart leaves the reference model
   behind, so from the flip on it checks the lockstep outputs and the
   program's own result, not every commit. The fault runs on the pipeline
