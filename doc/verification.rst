@@ -918,7 +918,9 @@ fails if an op and mode pair or an abort cycle got no case.
 
 ``make test-softfloat`` checks the model's float arithmetic itself against
 Berkeley SoftFloat in its RISC-V configuration, through the ``softfloatpy``
-binding: 374,069 directed cases (every special-value pair of each instruction,
+binding, which the target installs into a virtual environment in the build
+folder (Debian's Python refuses a package installed beside its own, and
+``.ci/run`` installs ``python3-venv`` where it is missing): 374,069 directed cases (every special-value pair of each instruction,
 every triple of the fused multiply-adds, halfway, underflow and cancellation
 cases) and 1,830,000 random ones on fixed seeds, over every instruction and
 rounding mode. SoftFloat has no sign injection, ``fmin``, ``fmax`` or

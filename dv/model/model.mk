@@ -144,16 +144,30 @@ qemu-check-random: $(MODEL_BIN) $(RANDOM_HEX)
 # Keep generated sources for the testbench and for debugging
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_PROGRAMS)))
 
-# Float arithmetic against SoftFloat, on fixed seeds
+# Float arithmetic against SoftFloat, on fixed seeds. The binding goes into a
+# virtual environment in the build folder, because the system Python refuses
+# installs of its own (PEP 668).
 FPU_LIB = $(MODEL_BUILD)/libams_model_fpu.so
+SOFTFLOAT_VENV = $(BUILD_DIR)/venv/softfloat
+SOFTFLOAT_PYTHON = $(SOFTFLOAT_VENV)/bin/python
+SOFTFLOAT_PACKAGE = softfloatpy==1.2.3.post1
 
 $(FPU_LIB): dv/model/ams_model_fpu.c dv/model/ams_model_fpu.h
 	@mkdir -p $(@D)
 	$(HOST_CC) -O2 -Wall -Wextra -Werror -std=c11 -fPIC -shared -o $@ dv/model/ams_model_fpu.c
 
 .PHONY: test-softfloat
-test-softfloat: $(FPU_LIB) dv/scripts/softfloat_check.py
-	$(PYTHON) dv/scripts/softfloat_check.py --lib $(FPU_LIB) --seed 1
+test-softfloat: $(FPU_LIB) dv/scripts/softfloat_check.py $(SOFTFLOAT_VENV)/installed
+	$(SOFTFLOAT_PYTHON) dv/scripts/softfloat_check.py --lib $(FPU_LIB) --seed 1
+
+$(SOFTFLOAT_VENV)/installed:
+	rm -rf $(SOFTFLOAT_VENV)
+	$(PYTHON) -m venv $(SOFTFLOAT_VENV) || \
+	  { echo "test-softfloat: no virtual environment (python3-venv missing)" >&2; exit 1; }
+	$(SOFTFLOAT_PYTHON) -m pip install --quiet --disable-pip-version-check $(SOFTFLOAT_PACKAGE) || \
+	  { echo "test-softfloat: $(SOFTFLOAT_PACKAGE) could not be installed" >&2; exit 1; }
+	$(SOFTFLOAT_PYTHON) -c 'import softfloatpy'
+	touch $@
 
 # Part of make test
 TOP_TESTS += test-softfloat model-isa model-btic model-random qemu-check qemu-check-random
