@@ -43,9 +43,10 @@ bit, and one far above it leaves the product in the sticky bit. The Booth
 rows are as wide as the window and carry their sign extension in one constant
 row, so the adder sees the exact product modulo 2^77 and can add a negated
 addend without a separate sign step. We count the leading zeros of the sum
-after the adder rather than anticipating them beside it, because MEM has
-close to a nanosecond of slack at the slow corner and WB then needs no
-one-bit correction.
+exactly after the adder rather than anticipating them beside it. That is the
+design, not a shortcut: MEM has close to a nanosecond of slack at the slow
+corner, and an exact count spares WB the one-bit correction that an
+anticipator's count would need.
 
 Addition and subtraction are a product with 1.0. ``fmul.s`` has no addend at
 all rather than a +0 addend, because a zero product plus +0 would change the

@@ -216,10 +216,6 @@ of clock uncertainty and hold 20 ps. Only the wiring of `ams_core` and
   fetch unit's own path but made the whole chip miss 2.5 ns by 503.3 ps
   through the issue logic, so it was taken back, and the path from
   `id_issue_cnt_i` misses in the fetch unit's layout (above).
-- The FPU's MEM stage counts the leading zeros of the sum exactly after the
-  adder, where the plan puts a leading-zero anticipator beside it. MEM has
-  close to a nanosecond of slack in the FPU's synthesis, and WB then needs no
-  one-bit correction (*Floating-point unit*).
 - The float latency proof cuts the FPU's result and flag outputs, so it shows
   that the back end writes what the FPU offers in the op's WB cycle, and the
   FPU's unit test shows that the offered value belongs to that op. It leaves
