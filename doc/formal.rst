@@ -966,9 +966,10 @@ one test that starts in the first cycle out of reset and lasts one cycle less
 than a complete walk or exactly a complete walk, with no clear and no second
 reset, and check every assertion to two cycles past its end. The first test
 must fail and the second must pass, with every flag set. Both pass and take
-over four minutes each (254 and 250 seconds on their own), so ``make formal``
-starts them first. CI stays inside its half hour with them, and
-``make formal-lockstep-walk`` runs the two alone. The simulator form checks
+over four minutes each (254 and 250 seconds on their own). They are not part
+of ``make formal``: with them, CI took 33 minutes on a clean machine that
+installed its packages first, past its half hour, so ``make
+formal-lockstep-walk`` runs the two on their own, before a release. The simulator form checks
 these lengths too, among tests of every length.
 
 Simulator form

@@ -7,8 +7,6 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 
 # Longest first, so that make -j2 keeps both cores busy
 FORMAL_PROOFS := \
-  lockstep:walk_347 \
-  lockstep:walk_348 \
   core:entry_cover \
   core:entry_prove \
   fpu_latency:prove \
@@ -35,6 +33,15 @@ FORMAL_PROOFS := \
   irq:cover
 
 FORMAL_TARGETS := $(foreach p,$(FORMAL_PROOFS),formal-$(subst :,-,$(p)))
+
+# The two runs over one whole walk of the lockstep self-test, over 4 minutes
+# each. They stay out of make formal so that CI keeps inside its half hour on
+# a machine that installs its packages first.
+FORMAL_WALK_PROOFS := \
+  lockstep:walk_347 \
+  lockstep:walk_348
+
+FORMAL_WALK_TARGETS := $(foreach p,$(FORMAL_WALK_PROOFS),formal-$(subst :,-,$(p)))
 
 # Equivalence of surviving mutants, run by make mutants through the table
 FORMAL_MUTANT_PROOFS := \
@@ -70,10 +77,8 @@ FPU_FAULTS := late_valid flushed_flags
 formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults formal-fpu-faults
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
 
-# The two runs over one whole walk of the lockstep self-test, which make
-# formal runs first as its longest tasks, also on their own
-.PHONY: formal-lockstep-walk
-formal-lockstep-walk: formal-lockstep-walk_347 formal-lockstep-walk_348
+.PHONY: formal-lockstep-walk $(FORMAL_WALK_TARGETS)
+formal-lockstep-walk: $(FORMAL_WALK_TARGETS)
 
 formal-sva:
 	@mkdir -p $(FORMAL_DIR)
@@ -104,7 +109,7 @@ formal-mutant-m039:
 # Each task checks the tools itself. A shared prerequisite target would hold
 # every task back under make -j until make's next pass over the goals, so the
 # long tasks would start after the rest of a large goal such as make ci.
-$(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_WALK_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%:
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
 	done

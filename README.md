@@ -96,7 +96,7 @@ make elab     # synthesis front end on both builds: latches, loops, undriven and
 make synth    # synthesis of the full-size design with a timing estimate
 make pnr      # layout of every unit at both corners, equivalence, gate-level run
 make formal   # proofs at small sizes
-make formal-lockstep-walk   # the two whole-walk runs of the lockstep self-test alone (also in make formal)
+make formal-lockstep-walk   # the two whole-walk runs of the lockstep self-test (outside make formal and CI)
 make ipc      # instructions per cycle of the FOC step
 make coverage # line and branch coverage and the cover points, under Verilator
 make mutants  # each row of the mutant table against its test
@@ -242,8 +242,10 @@ of clock uncertainty and hold 20 ps. Only the wiring of `ams_core` and
   a difference, only with a cause, and in the exact cycle) are proved for
   every start only to 24 cycles. Over one whole walk they are proved for a
   test that starts in the first cycle out of reset and lasts one cycle less
-  than a walk or exactly a walk (352 and 353 cycles, over 4 minutes each),
-  which `make formal` runs first as its longest tasks (*Formal proofs*).
+  than a walk or exactly a walk (352 and 353 cycles, over 4 minutes each).
+  These two runs are not part of `make formal` or CI, which took 33 minutes
+  with them on a clean machine that installed its packages first. They run
+  as `make formal-lockstep-walk` before a release (*Formal proofs*).
 - A fault run that flips a bit in the main hart leaves the reference model
   behind, so from the flip on it checks the lockstep outputs and the
   program's own result, not every commit. The fault runs on the pipeline
