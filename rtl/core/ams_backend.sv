@@ -4,7 +4,8 @@
 // redirects fetch. This module holds the redirect, issue and the register
 // file, and the stages sit in their own modules. The FPU sits beside the back
 // end in the hart, and its ports here follow the multiplier's and the
-// divider's timing.
+// divider's timing. The stacking sequencer in WB shares the DTCM port with
+// the load-store unit and freezes the hart in the frame check cycle.
 module ams_backend
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -130,7 +131,13 @@ module ams_backend
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      fpu_iter_done_i,
     input  logic             [            31:0]       fpu_iter_result_i,
-    input  fpu_flags_t                                fpu_iter_flags_i
+    input  fpu_flags_t                                fpu_iter_flags_i,
+    // Register stacking: the controller's levels and the frame check cycle
+    input  logic             [             3:0]       irq_saved_level_i = '0,
+    output logic                                      irq_restore_o,
+    output logic             [             3:0]       irq_restore_level_o,
+    output logic             [             3:0]       irq_restore_saved_o,
+    output logic                                      frame_freeze_o
 );
 
 
@@ -156,8 +163,17 @@ module ams_backend
   logic                   slave_refetch_late;
   logic                   periph_live;
   logic            [31:0] commit_pc;
+  logic                   stage_freeze;
+  logic                   frame_freeze;
+  logic                   wb_redirect_fault;
+  logic                   stack_issue_hold;
+  logic                   stack_wb_hold;
 
-  assign stage_en = !freeze_i;
+  // The frame check cycle of a stacked take freezes the hart like a slot,
+  // but not the sequencer, which writes the last doubleword in it
+  assign stage_freeze   = freeze_i || frame_freeze;
+  assign frame_freeze_o = frame_freeze;
+  assign stage_en       = !stage_freeze;
 
   // The boot redirect is not held by a freeze, so cycle 0 never slips
   always_comb begin
@@ -170,7 +186,7 @@ module ams_backend
       redirect_vector_d = wb_redirect && wb_redirect_irq;
       // An interrupt taken in the refetch cycle of a slave write goes out
       // behind the refetch redirect, so the entry keeps its timing
-      if (wb_redirect && (!slave_refetch || wb_redirect_irq)) begin
+      if (wb_redirect && (!slave_refetch || wb_redirect_irq || wb_redirect_fault)) begin
         redirect_d = '{valid: 1'b1, target: wb_redirect_target};
       end else if (ex_redirect) begin
         redirect_d = '{valid: 1'b1, target: ex_redirect_target};
@@ -296,17 +312,17 @@ module ams_backend
   ams_issue u_issue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .hold_i           (freeze_i),
+      .hold_i           (stage_freeze),
       .run_i            (running_q),
       .fetch_instr_i    (fetch_instr_i),
       .decoded_i        (id_decoded),
       .redirect_valid_i (redirect_q.valid),
-      .div_busy_i       (div_busy || wfi_busy),
+      .div_busy_i       (div_busy || wfi_busy || stack_issue_hold),
       .ex_itcm_load_i   (ex_itcm_load),
       .ex_itcm_store_i  (ex_itcm_store),
       .ex_redirect_i    (ex_redirect),
       .wb_redirect_i    (wb_redirect),
-      .wb_anchor_early_i(slave_refetch),
+      .wb_anchor_early_i(slave_refetch && !wb_redirect_fault),
       .irq_entry_i      (wb_redirect_irq),
       .debug_hold_i     (debug_issue_hold),
       .single_i         (debug_issue_single),
@@ -324,6 +340,8 @@ module ams_backend
   assign regfile_waddr_o = regfile_waddr;
   assign regfile_wdata_o = regfile_wdata;
 
+  logic [NUM_REGS-1:1][31:0] regfile_regs;
+
   ams_regfile #(
       .NUM_READ(NUM_READ)
   ) u_regfile (
@@ -333,39 +351,45 @@ module ams_backend
       .rdata_o(regfile_rdata),
       .we_i   (regfile_we),
       .waddr_i(regfile_waddr),
-      .wdata_i(regfile_wdata)
+      .wdata_i(regfile_wdata),
+      .regs_o (regfile_regs)
   );
 
   // EX
 
-  ex_entry_t   [NUM_PIPES-1:0]       ex_entry;
-  pipe_entry_t [NUM_PIPES-1:0]       mem_entry;
-  logic        [NUM_PIPES-1:0]       mem_btic_hit;
-  logic        [NUM_PIPES-1:0][31:0] mem_next_pc;
-  logic                              mem_itcm_store;
-  logic        [         31:0]       mem_load_data;
-  logic                              mem_ecc_fault;
-  logic                              mem_pmp_fault;
-  pipe_entry_t [NUM_PIPES-1:0]       wb_entry;
-  pipe_entry_t [NUM_PIPES-1:0]       wb_view;
-  priv_e                             csr_data_priv;
-  logic        [         15:0][ 7:0] csr_pmp_cfg;
-  logic        [         15:0][31:0] csr_pmp_addr;
-  logic        [         31:0]       mul_result_wb;
+  ex_entry_t       [NUM_PIPES-1:0]       ex_entry;
+  pipe_entry_t     [NUM_PIPES-1:0]       mem_entry;
+  logic            [NUM_PIPES-1:0]       mem_btic_hit;
+  logic            [NUM_PIPES-1:0][31:0] mem_next_pc;
+  logic                                  mem_itcm_store;
+  logic            [         31:0]       mem_load_data;
+  logic                                  mem_ecc_fault;
+  logic                                  mem_pmp_fault;
+  pipe_entry_t     [NUM_PIPES-1:0]       wb_entry;
+  pipe_entry_t     [NUM_PIPES-1:0]       wb_view;
+  priv_e                                 csr_data_priv;
+  logic            [         15:0][ 7:0] csr_pmp_cfg;
+  logic            [         15:0][31:0] csr_pmp_addr;
+  logic            [         31:0]       mul_result_wb;
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                              div_busy_unit;
+  logic                                  div_busy_unit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              div_abort;
-  logic                              div_done_unit;
-  logic        [         31:0]       div_result_unit;
-  logic                              div_done;
-  logic        [         31:0]       div_result;
+  logic                                  div_abort;
+  logic                                  div_done_unit;
+  logic            [         31:0]       div_result_unit;
+  logic                                  div_done;
+  logic            [         31:0]       div_result;
+
+  tcm_req_t                              lsu_dtcm_req;
+  tcm_ecc_report_t                       lsu_dtcm_ecc;
+  tcm_req_t                              stack_dtcm_req;
+  tcm_ecc_report_t                       stack_dtcm_ecc;
 
   ams_ex_stage u_ex_stage (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .freeze_i            (freeze_i),
+      .freeze_i            (stage_freeze),
       .id_slot_i           (id_slot),
       .id_btic_hit_i       (id_btic_hit),
       .id_rs3_value_i      (id_rs3_value),
@@ -410,12 +434,17 @@ module ams_backend
       .itcm_odd_rdata_i    (itcm_odd_rdata_i),
       .itcm_snoop_i        (itcm_snoop_i),
       .itcm_ecc_o          (itcm_ecc_o),
-      .dtcm_req_o          (dtcm_req_o),
+      .dtcm_req_o          (lsu_dtcm_req),
       .dtcm_gnt_i          (dtcm_gnt_i),
       .dtcm_rdata_i        (dtcm_rdata_i),
       .dtcm_snoop_i        (dtcm_snoop_i),
-      .dtcm_ecc_o          (dtcm_ecc_o)
+      .dtcm_ecc_o          (lsu_dtcm_ecc)
   );
+
+  // The sequencer's accesses fall in cycles without a load or store in EX
+  // or MEM, so the two never meet on the DTCM port
+  assign dtcm_req_o = stack_dtcm_req.req ? stack_dtcm_req : lsu_dtcm_req;
+  assign dtcm_ecc_o = stack_dtcm_ecc.valid ? stack_dtcm_ecc : lsu_dtcm_ecc;
 
   // MEM and WB
 
@@ -426,7 +455,7 @@ module ams_backend
   ams_mem_wb u_mem_wb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .freeze_i        (freeze_i),
+      .freeze_i        (stage_freeze),
       .mem_i           (mem_entry),
       .mem_btic_hit_i  (mem_btic_hit),
       .mem_next_pc_i   (mem_next_pc),
@@ -435,7 +464,7 @@ module ams_backend
       .mem_ecc_fault_i (mem_ecc_fault),
       .mem_pmp_fault_i (mem_pmp_fault),
       .wb_redirect_i   (wb_redirect),
-      .wfi_wait_i      (wfi_wait),
+      .wb_hold_i       (wfi_wait || stack_wb_hold),
       .wb_o            (wb_entry),
       .wb_view_o       (wb_view),
       .wb_btic_hit_o   (wb_btic_hit),
@@ -459,7 +488,8 @@ module ams_backend
   ) u_wb_ctrl (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .freeze_i            (freeze_i),
+      .freeze_i            (stage_freeze),
+      .hart_freeze_i       (freeze_i),
       .start_i             (start_i),
       .run_i               (running_q),
       .boot_addr_i         (boot_addr_i),
@@ -553,7 +583,19 @@ module ams_backend
       .bp_debug_o          (bp_debug),
       .debug_gpr_read_o    (debug_gpr_read),
       .debug_gpr_addr_o    (debug_gpr_addr),
-      .debug_gpr_rdata_i   (regfile_rdata[0])
+      .debug_gpr_rdata_i   (regfile_rdata[0]),
+      .regs_i              (regfile_regs),
+      .irq_saved_level_i   (irq_saved_level_i),
+      .irq_restore_o       (irq_restore_o),
+      .irq_restore_level_o (irq_restore_level_o),
+      .irq_restore_saved_o (irq_restore_saved_o),
+      .stack_dtcm_req_o    (stack_dtcm_req),
+      .dtcm_rdata_i        (dtcm_rdata_i),
+      .stack_dtcm_ecc_o    (stack_dtcm_ecc),
+      .frame_freeze_o      (frame_freeze),
+      .stack_issue_hold_o  (stack_issue_hold),
+      .stack_wb_hold_o     (stack_wb_hold),
+      .redirect_fault_o    (wb_redirect_fault)
   );
 
   assign pmp_cfg_o  = csr_pmp_cfg;

@@ -2,6 +2,8 @@
 // A CSR instruction in WB reads through one flat address decode that also
 // yields the illegal and refetch flags in the same cycle, and its write is
 // applied at the end of that cycle together with any trap entry or mret.
+// mstack keeps the register stacking enable and the frame bits, and a
+// stacked mret restores mstatus, mepc and fcsr from its frame at its commit.
 // Counters, PMP registers and the float CSRs sit in their own submodules. The debug CSRs
 // and the breakpoint comparators live in the debug unit, which says whether
 // an address exists and supplies its value, as the interrupt controller does.
@@ -30,33 +32,48 @@ module ams_csr
     output logic           csr_refetch_o,
 
     // Trap entry and mret
-    input  logic                         trap_i,
-    input  logic                         trap_interrupt_i,
-    input  logic  [           4:0]       trap_cause_i,
+    input  logic                                  trap_i,
+    input  logic                                  trap_interrupt_i,
+    input  logic           [           4:0]       trap_cause_i,
     // mepc holds bits 31:1 only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic  [          31:0]       trap_epc_i,
+    input  logic           [          31:0]       trap_epc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  [          31:0]       trap_tval_i,
-    input  logic                         mret_i,
+    input  logic           [          31:0]       trap_tval_i,
+    input  logic                                  mret_i,
     // Tail chain: the mret goes straight into an interrupt entry. Vector
     // fault: a bad vector table entry turns the entry into an instruction
     // access fault. Both write mcause and mtval from the trap inputs.
-    input  logic                         chain_i = 1'b0,
-    input  logic                         vector_fault_i = 1'b0,
+    input  logic                                  chain_i = 1'b0,
+    input  logic                                  vector_fault_i = 1'b0,
+    // Register stacking: the sequencer's writes of mscratch, a failed frame
+    // (FRAME cleared, PFRAME given) and the restore of a stacked mret
+    input  logic                                  stack_mscratch_we_i = 1'b0,
+    input  logic           [          31:0]       stack_mscratch_wdata_i = '0,
+    input  logic                                  stack_fail_i = 1'b0,
+    input  logic                                  stack_fail_pframe_i = 1'b0,
+    input  logic                                  stack_restore_i = 1'b0,
+    input  frame_restore_t                        stack_restore_value_i = '0,
+    output logic                                  stack_enable_o,
+    output logic                                  stack_frame_o,
+    output logic                                  stack_take_o,
+    output stack_before_t                         stack_before_o,
+    output logic           [          31:0]       mscratch_o,
+    output logic                                  mstatus_mpie_o,
+    output priv_e                                 mstatus_mpp_o,
     // Debug entry runs the hart in M-mode, and resume restores dcsr.prv
-    input  logic                         debug_enter_i = 1'b0,
-    input  logic                         debug_resume_i = 1'b0,
-    input  priv_e                        debug_resume_priv_i = PRIV_M,
-    output logic  [          31:0]       mtvec_o,
-    output logic  [          31:0]       mepc_o,
-    output priv_e                        priv_o,
-    output priv_e                        data_priv_o,
-    output logic                         mstatus_mie_o,
-    output logic                         irq_enabled_o,
-    output logic                         mret_irq_enabled_o,
-    output logic  [PmpEntries-1:0][ 7:0] pmp_cfg_o,
-    output logic  [PmpEntries-1:0][31:0] pmp_addr_o,
+    input  logic                                  debug_enter_i = 1'b0,
+    input  logic                                  debug_resume_i = 1'b0,
+    input  priv_e                                 debug_resume_priv_i = PRIV_M,
+    output logic           [          31:0]       mtvec_o,
+    output logic           [          31:0]       mepc_o,
+    output priv_e                                 priv_o,
+    output priv_e                                 data_priv_o,
+    output logic                                  mstatus_mie_o,
+    output logic                                  irq_enabled_o,
+    output logic                                  mret_irq_enabled_o,
+    output logic           [PmpEntries-1:0][ 7:0] pmp_cfg_o,
+    output logic           [PmpEntries-1:0][31:0] pmp_addr_o,
 
     // Counters
     input logic         [1:0] retire_cnt_i,
@@ -113,6 +130,11 @@ module ams_csr
   localparam int unsigned CaptureUncorrectableBit = 30;
   localparam int unsigned CaptureOverflowBit = 29;
 
+  // A frame's privilege fields hold M or U, and any other value reads as U
+  function automatic priv_e frame_priv(priv_e priv);
+    return (priv == PRIV_M) ? PRIV_M : PRIV_U;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -135,6 +157,9 @@ module ams_csr
   logic  [   BticIndexW-1:0]       mbticsel_q;
   logic                            run_q;
   logic  [             31:0]       mhartid_q;
+  logic                            mstack_en_q;
+  logic                            mstack_frame_q;
+  logic                            mstack_pframe_q;
 
   logic  [             63:0]       mcycle;
   logic  [             63:0]       minstret;
@@ -211,6 +236,11 @@ module ams_csr
       CSR_MHARTID:                   read_value = mhartid_q;
       CSR_MCONFIGPTR:                read_value = '0;
       CSR_MTCMARB:                   read_value[0] = tcm_arb_slot_q;
+      CSR_MSTACK: begin
+        read_value[MSTACK_EN_BIT]     = mstack_en_q;
+        read_value[MSTACK_FRAME_BIT]  = mstack_frame_q;
+        read_value[MSTACK_PFRAME_BIT] = mstack_pframe_q;
+      end
       CSR_MBTICSEL:                  read_value = 32'(mbticsel_q);
       CSR_MBTICTAG:                  read_value = btic_tag_rdata_i;
       CSR_MITCMERR: begin
@@ -330,6 +360,7 @@ module ams_csr
   logic                       we_mcause;
   logic                       we_mtval;
   logic                       we_mtcmarb;
+  logic                       we_mstack;
   logic [PmpCfgCsrs-1:0]      we_pmpcfg;
   logic [PmpEntries-1:0]      we_pmpaddr;
   logic [           1:0]      we_mcycle;
@@ -347,6 +378,7 @@ module ams_csr
   assign we_mcause = csr_we && (csr_addr_i == CSR_MCAUSE);
   assign we_mtval = csr_we && (csr_addr_i == CSR_MTVAL);
   assign we_mtcmarb = csr_we && (csr_addr_i == CSR_MTCMARB);
+  assign we_mstack = csr_we && (csr_addr_i == CSR_MSTACK);
   assign btic_tag_we_o = csr_we && (csr_addr_i == CSR_MBTICTAG);
   assign btic_tag_wdata_o = wdata;
   assign btic_index_o = mbticsel_q;
@@ -424,6 +456,8 @@ module ams_csr
       priv_q <= debug_resume_priv_i;
     end else if (trap_take || chain_take) begin
       priv_q <= PRIV_M;
+    end else if (mret_take && stack_restore_i) begin
+      priv_q <= frame_priv(stack_restore_value_i.status.mpp);
     end else if (mret_take) begin
       priv_q <= mstatus_mpp_q;
     end
@@ -444,6 +478,13 @@ module ams_csr
       // The mret and the entry after it: MPIE and MPP end as they were
       mstatus_mie_q  <= 1'b0;
       mstatus_mprv_q <= (mstatus_mpp_q == PRIV_U) ? 1'b0 : mstatus_mprv_q;
+    end else if (mret_take && stack_restore_i) begin
+      mstatus_mie_q <= stack_restore_value_i.status.mpie;
+      mstatus_mpie_q <= stack_restore_value_i.status.pmpie;
+      mstatus_mpp_q <= frame_priv(stack_restore_value_i.status.pmpp);
+      mstatus_mprv_q <= (frame_priv(
+          stack_restore_value_i.status.mpp
+      ) == PRIV_U) ? 1'b0 : mstatus_mprv_q;
     end else if (mret_take) begin
       mstatus_mie_q  <= mstatus_mpie_q;
       mstatus_mpie_q <= 1'b1;
@@ -466,6 +507,8 @@ module ams_csr
       mepc_q <= '0;
     end else if (trap_take) begin
       mepc_q <= trap_epc_i[31:1];
+    end else if (mret_take && stack_restore_i) begin
+      mepc_q <= stack_restore_value_i.mepc[31:1];
     end else if (we_mepc) begin
       mepc_q <= wdata[31:1];
     end
@@ -533,8 +576,67 @@ module ams_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mscratch_q <= '0;
+    end else if (stack_mscratch_we_i) begin
+      mscratch_q <= stack_mscratch_wdata_i;
     end else if (we_mscratch) begin
       mscratch_q <= wdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // mstack
+  // ---------------------------------------------------------------------------
+
+  // A write in the take cycle of an interrupt is applied before the take, as
+  // for mstatus, so the take sees the written enable and frame bits
+  logic written_en;
+  logic written_frame;
+  logic written_pframe;
+
+  always_comb begin
+    written_en     = mstack_en_q;
+    written_frame  = mstack_frame_q;
+    written_pframe = mstack_pframe_q;
+    if (we_mstack) begin
+      written_en     = wdata[MSTACK_EN_BIT];
+      written_frame  = wdata[MSTACK_FRAME_BIT];
+      written_pframe = wdata[MSTACK_PFRAME_BIT];
+    end
+  end
+
+  assign stack_take_o = trap_take && trap_interrupt_i && written_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mstack_en_q <= 1'b0;
+    end else if (we_mstack) begin
+      mstack_en_q <= written_en;
+    end
+  end
+
+  // Every trap that does not stack moves FRAME into PFRAME, a chain and a
+  // debug entry leave both alone
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mstack_frame_q  <= 1'b0;
+      mstack_pframe_q <= 1'b0;
+    end else if (stack_take_o) begin
+      mstack_frame_q  <= 1'b1;
+      mstack_pframe_q <= 1'b0;
+    end else if (trap_take) begin
+      mstack_frame_q  <= 1'b0;
+      mstack_pframe_q <= written_frame;
+    end else if (stack_fail_i) begin
+      mstack_frame_q  <= 1'b0;
+      mstack_pframe_q <= stack_fail_pframe_i;
+    end else if (mret_take && stack_restore_i) begin
+      mstack_frame_q  <= stack_restore_value_i.status.frame;
+      mstack_pframe_q <= stack_restore_value_i.status.pframe;
+    end else if (mret_take) begin
+      mstack_frame_q <= mstack_pframe_q;
+    end else if (we_mstack) begin
+      mstack_frame_q  <= written_frame;
+      mstack_pframe_q <= written_pframe;
     end
   end
 
@@ -604,23 +706,37 @@ module ams_csr
   );
 
   ams_csr_float u_float (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .en_i       (en_i),
-      .addr_i     (csr_addr_i),
-      .we_i       (csr_we),
-      .wdata_i    (wdata[FRM_W+FFLAGS_W-1:0]),
-      .flags_set_i(fflags_set_i),
-      .rdata_o    (float_rdata),
-      .frm_o      (frm_o),
-      .fflags_o   (fflags_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .en_i          (en_i),
+      .addr_i        (csr_addr_i),
+      .we_i          (csr_we),
+      .wdata_i       (wdata[FRM_W+FFLAGS_W-1:0]),
+      .flags_set_i   (fflags_set_i),
+      .restore_i     (mret_take && stack_restore_i),
+      .restore_fcsr_i(stack_restore_value_i.fcsr),
+      .rdata_o       (float_rdata),
+      .frm_o         (frm_o),
+      .fflags_o      (fflags_o)
   );
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign mtvec_o            = {mtvec_base_q, 2'b00};
+  assign mtvec_o        = {mtvec_base_q, 2'b00};
+  assign mscratch_o     = mscratch_q;
+  assign mstatus_mpie_o = mstatus_mpie_q;
+  assign mstatus_mpp_o  = mstatus_mpp_q;
+  assign stack_enable_o = mstack_en_q;
+  assign stack_frame_o  = mstack_frame_q;
+
+  always_comb begin
+    stack_before_o.frame  = written_frame;
+    stack_before_o.pframe = written_pframe;
+    stack_before_o.mpie   = written_mpie;
+    stack_before_o.mpp    = written_mpp;
+  end
   assign mepc_o             = {mepc_q, 1'b0};
   assign priv_o             = priv_q;
   assign data_priv_o        = (mstatus_mprv_q && (priv_q == PRIV_M)) ? mstatus_mpp_q : priv_q;

@@ -1,4 +1,5 @@
-// Float CSRs: fflags and frm, and fcsr as both of them
+// Float CSRs: fflags and frm, and fcsr as both of them. A stacked mret
+// restores fcsr from its frame.
 module ams_csr_float
   import ams_pkg::*;
   import ams_fpu_pkg::*;
@@ -12,6 +13,8 @@ module ams_csr_float
     input  logic                    we_i,
     input  logic       [FCSR_W-1:0] wdata_i,
     input  fpu_flags_t              flags_set_i,
+    input  logic                    restore_i,
+    input  logic       [FCSR_W-1:0] restore_fcsr_i,
     output logic       [      31:0] rdata_o,
     output logic       [ FRM_W-1:0] frm_o,
     output fpu_flags_t              fflags_o
@@ -47,6 +50,9 @@ module ams_csr_float
     if (we_fflags || we_fcsr) begin
       fflags_d = wdata_i[FFLAGS_W-1:0];
     end
+    if (restore_i) begin
+      fflags_d = restore_fcsr_i[FFLAGS_W-1:0];
+    end
     if (en_i) begin
       fflags_d = fflags_d | flags_set_i;
     end
@@ -63,6 +69,8 @@ module ams_csr_float
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frm_q <= '0;
+    end else if (restore_i) begin
+      frm_q <= restore_fcsr_i[FCSR_FRM_LSB+:FRM_W];
     end else if (we_frm) begin
       frm_q <= wdata_i[FRM_W-1:0];
     end else if (we_fcsr) begin

@@ -1,7 +1,9 @@
 // Interrupt entry after the take in WB. The redirect names a vector table
 // entry, fetch reads the handler address from it, and slave slots are held
-// off until the handler issues. A bad entry traps as an instruction access
-// fault through the trap inputs of the CSR file.
+// off until the handler issues, or until the frame check cycle of a stacked
+// entry. A bad entry traps as an instruction access fault through the trap
+// inputs of the CSR file, and so does the frame fault of a stacked entry as
+// a store access fault.
 module ams_irq_entry
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -21,10 +23,14 @@ module ams_irq_entry
     input  logic        wb_ecc_uncorrectable_i,
     input  logic        slot_hold_i,
     input  logic        periph_stall_i,
+    input  logic        stack_save_i,
+    input  logic        frame_fault_i,
+    input  logic [31:0] frame_fault_tval_i,
     output logic        csr_trap_o,
     output logic [ 4:0] csr_trap_cause_o,
     output logic [31:0] csr_trap_tval_o,
     output logic        csr_vector_fault_o,
+    output logic        vector_fault_o,
     output logic        ecc_uncorrectable_o,
     output logic        slot_hold_o,
     output logic        entry_busy_o
@@ -49,10 +55,14 @@ module ams_irq_entry
     if (vector_fault) begin
       csr_trap_cause_o = EXC_INSTR_ACCESS;
       csr_trap_tval_o  = vector_entry_q;
+    end else if (frame_fault_i) begin
+      csr_trap_cause_o = EXC_STORE_ACCESS;
+      csr_trap_tval_o  = frame_fault_tval_i;
     end
   end
 
-  assign csr_vector_fault_o  = vector_fault;
+  assign csr_vector_fault_o  = vector_fault || frame_fault_i;
+  assign vector_fault_o      = vector_fault;
   assign ecc_uncorrectable_o = wb_ecc_uncorrectable_i || (vector_fault && vector_ecc_i);
 
   // Vector table entry of the entry in progress, for mtval
@@ -77,7 +87,7 @@ module ams_irq_entry
 
   // A take due during a peripheral wait happens in the response cycle, so
   // slots are held only from then on
-  assign slot_hold_o  = (slot_hold_i && !periph_stall_i) || (irq_window_q != '0);
-  assign entry_busy_o = irq_window_q != '0;
+  assign slot_hold_o  = (slot_hold_i && !periph_stall_i) || (irq_window_q != '0) || stack_save_i;
+  assign entry_busy_o = (irq_window_q != '0) || stack_save_i;
 
 endmodule

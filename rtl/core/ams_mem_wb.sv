@@ -1,6 +1,6 @@
 // MEM stage and the WB stage registers. MEM takes the load data and the
-// PMP and ECC faults from the load-store unit, and WB holds a waiting wfi and
-// a peripheral access. The access goes out from WB and the whole hart waits
+// PMP and ECC faults from the load-store unit, and WB holds a waiting wfi, a
+// stacked mret that reads its frame and a peripheral access. The access goes out from WB and the whole hart waits
 // for its response, which WB then presents to commit and to the EX bypass.
 module ams_mem_wb
   import ams_pkg::*;
@@ -18,7 +18,7 @@ module ams_mem_wb
     input  logic                              mem_ecc_fault_i,
     input  logic                              mem_pmp_fault_i,
     input  logic                              wb_redirect_i,
-    input  logic                              wfi_wait_i,
+    input  logic                              wb_hold_i,
     output pipe_entry_t [NUM_PIPES-1:0]       wb_o,
     output pipe_entry_t [NUM_PIPES-1:0]       wb_view_o,
     output logic        [NUM_PIPES-1:0]       wb_btic_hit_o,
@@ -63,11 +63,11 @@ module ams_mem_wb
     end
   end
 
-  // A waiting wfi stays in WB, and issue is blocked behind it
+  // A waiting wfi or a stacked mret stays in WB, and issue is blocked behind it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_q <= '0;
-    end else if (stage_en && !wfi_wait_i) begin
+    end else if (stage_en && !wb_hold_i) begin
       wb_q <= wb_d;
     end
   end
@@ -84,7 +84,7 @@ module ams_mem_wb
       wb_btic_hit_q   <= '0;
       wb_next_pc_q    <= '0;
       wb_itcm_store_q <= 1'b0;
-    end else if (stage_en && !wfi_wait_i) begin
+    end else if (stage_en && !wb_hold_i) begin
       wb_btic_hit_q   <= mem_btic_hit_i;
       wb_next_pc_q    <= mem_next_pc_i;
       wb_itcm_store_q <= mem_itcm_store_i;

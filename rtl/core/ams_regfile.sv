@@ -2,7 +2,8 @@
 // Five combinational read ports serve both pipes' two operands and the third
 // operand of a float multiply-add, and two write ports take WB of pipe 0 and
 // pipe 1. A write becomes visible the cycle after it, so the back end
-// bypasses same-cycle write-back itself.
+// bypasses same-cycle write-back itself. The stacking sequencer reads its
+// fixed registers straight from the flops.
 module ams_regfile
   import ams_pkg::*;
 #(
@@ -14,7 +15,8 @@ module ams_regfile
     output logic [NUM_READ-1:0][  XLEN-1:0] rdata_o,
     input  logic [         1:0]             we_i,
     input  logic [         1:0][REG_AW-1:0] waddr_i,
-    input  logic [         1:0][  XLEN-1:0] wdata_i
+    input  logic [         1:0][  XLEN-1:0] wdata_i,
+    output logic [NUM_REGS-1:1][  XLEN-1:0] regs_o
 );
 
   localparam int unsigned NUM_WRITE = 2;
@@ -53,6 +55,7 @@ module ams_regfile
 
   // Read ports
   assign regs_read = {regs_q, XLEN'(0)};
+  assign regs_o    = regs_q;
 
   for (genvar port = 0; port < NUM_READ; port++) begin : gen_read
     assign rdata_o[port] = regs_read[raddr_i[port]];

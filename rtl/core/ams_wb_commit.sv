@@ -8,7 +8,8 @@
 // that finishes commits alone through pipe 0's port. Every committing float
 // op hands its flags to fflags in its commit cycle. Debug entry is taken here too, from a
 // halt request, the end of a step, an ebreak or a breakpoint comparator, and
-// so is the resume that leaves debug mode.
+// so is the resume that leaves debug mode. A stacked mret waits here while
+// its frame is read, and the frame fault of a stacked entry is taken here.
 module ams_wb_commit
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -49,6 +50,21 @@ module ams_wb_commit
     output logic irq_slot_hold_o,  // a take or chain is due, whether or not the cycle is frozen
     output logic wfi_wait_o,
     input logic irq_entry_busy_i,  // from an interrupt take to its handler's issue
+    // Register stacking
+    input logic stack_enable_i,  // mstack.EN
+    input logic stack_frame_i,  // mstack.FRAME: an mret reads a frame
+    input logic stack_busy_i,  // a stacked mret reads its frame
+    input logic stack_redirect_i,  // its return fetch starts
+    input logic [31:0] stack_target_i,  // the frame's mepc
+    input logic stack_commit_i,  // its last doubleword is in
+    input logic stack_read_fault_i,
+    input logic [31:0] stack_read_fault_tval_i,
+    input logic stack_read_fault_ecc_i,
+    input logic stack_entry_fault_i,  // frame fault of a stacked entry, due
+    output logic stack_mret_start_o,
+    output logic stack_mret_wait_o,  // the stacked mret stays in WB
+    output logic stack_chain_ready_o,  // the mret in WB chains if it commits
+    output logic stack_entry_fault_o,  // the frame fault is taken
     // Debug
     input logic debug_halt_pending_i,
     input logic [2:0] debug_halt_cause_i,
@@ -138,11 +154,24 @@ module ams_wb_commit
   logic                      take;
   logic                      chain;
   logic                      wfi_commit;
+  logic         [ 1:0]       pipe_retire_raw;
+  logic                      lane0_mret_raw;
+  logic                      stack_wait;
+  logic                      stack_fault_now;
+  logic                      entry_fault;
 
   // A slave write makes WB refetch everything that has not committed. An
   // interrupt taken in that cycle wins, and WB commits as at any take, so a
   // waiting wfi still commits and mepc points past it.
-  assign hold = hold_i || (slave_refetch_i && !take);
+  assign hold = hold_i || (slave_refetch_i && !take) || stack_entry_fault_i;
+
+  // The frame fault of a stacked entry replaces the commit of WB, and wins
+  // over a slave refetch and a halt in its cycle
+  assign entry_fault = stack_entry_fault_i && !hold_i;
+  assign stack_entry_fault_o = entry_fault;
+
+  // A read fault of a stacked mret is the mret's own load access fault
+  assign stack_fault_now = stack_read_fault_i && !chain_ready;
 
   // CSR access, pipe 0 only because CSR instructions issue alone
   assign csr_valid_o = !hold && wb_i[0].valid && (wb_i[0].dec.cls == CLASS_CSR) &&
@@ -211,6 +240,15 @@ module ams_wb_commit
           endcase
         end
       end
+      if ((pipe == 0) && stack_fault_now) begin
+        exc[pipe] = '{
+            valid: 1'b1,
+            cause: EXC_LOAD_ACCESS,
+            tval: stack_read_fault_tval_i,
+            ecc: stack_read_fault_ecc_i,
+            debug: 1'b0
+        };
+      end
       exc_valid[pipe] = wb_i[pipe].valid && exc[pipe].valid;
       is_div[pipe] = is_iterative(wb_i[pipe].dec.cls);
     end
@@ -238,11 +276,14 @@ module ams_wb_commit
   assign halt = halt_ready && !hold;
 
   // An mret or a controller write that commits keeps the take out of its cycle
+  // With stacking enabled an mret without a frame never chains, so that no
+  // handler runs on without a frame to return through
   assign take_ready = irq_req_i && irq_enabled_i && !mret_in_wb && !irq_csr_write_in_wb
-      && !debug_irq_block_i && !halt_ready;
-  assign chain_ready = mret_in_wb && mret_irq_enabled_i && irq_chain_i && !debug_irq_block_i;
+      && !debug_irq_block_i && !halt_ready && !stack_entry_fault_i;
+  assign chain_ready = mret_in_wb && mret_irq_enabled_i && irq_chain_i && !debug_irq_block_i
+      && !(stack_enable_i && !stack_frame_i);
   assign take = take_ready && !hold_i;
-  assign irq_slot_hold_o = take_ready || chain_ready;
+  assign irq_slot_hold_o = take_ready || chain_ready || (mret_in_wb && stack_frame_i);
 
   // wfi waits for a wake, except in a step, behind a halt or in a slave refetch
   assign wfi_wait_o = wfi_in_wb && !irq_wake_i && !take_ready && !halt_ready && !debug_irq_block_i
@@ -255,27 +296,37 @@ module ams_wb_commit
   assign store_older = older_pipe && lane1_present;
 
   always_comb begin
-    pipe_stop   = '0;
-    pipe_retire = '0;
+    pipe_stop       = '0;
+    pipe_retire_raw = '0;
     if (!hold && wb_i[older_pipe].valid) begin
       if (exc_valid[older_pipe]) begin
         pipe_stop[older_pipe] = 1'b1;
       end else begin
-        pipe_retire[older_pipe] = !is_div[older_pipe] && !(wfi_in_wb && !wfi_commit);
+        pipe_retire_raw[older_pipe] = !is_div[older_pipe] && !(wfi_in_wb && !wfi_commit);
         if (lane1_present) begin
           if (exc_valid[younger_pipe]) begin
             pipe_stop[younger_pipe] = 1'b1;
           end else begin
-            pipe_retire[younger_pipe] = !is_div[younger_pipe];
+            pipe_retire_raw[younger_pipe] = !is_div[younger_pipe];
           end
         end
       end
     end
-    if (pipe_retire[1] && wb_itcm_store_i && store_older) begin
-      pipe_retire[0] = 1'b0;
-      pipe_stop[0]   = 1'b0;
+    if (pipe_retire_raw[1] && wb_itcm_store_i && store_older) begin
+      pipe_retire_raw[0] = 1'b0;
+      pipe_stop[0]       = 1'b0;
     end
   end
+
+  // A stacked mret that does not chain stays in WB from its first cycle until
+  // its last doubleword is in. The first cycle flushes everything younger.
+  assign lane0_mret_raw = pipe_retire_raw[0] && (wb_i[0].dec.cls == CLASS_SYSTEM) &&
+      (wb_i[0].dec.sys_op == SYS_MRET);
+  assign stack_wait = lane0_mret_raw && stack_frame_i && !chain_ready && !stack_commit_i;
+  assign stack_mret_start_o = stack_wait && !stack_busy_i;
+  assign stack_mret_wait_o = stack_wait;
+  assign stack_chain_ready_o = chain_ready;
+  assign pipe_retire = {pipe_retire_raw[1], pipe_retire_raw[0] && !stack_wait};
 
   // The interrupt wins over the exception, which then does not commit, and
   // so does a halt. An ebreak or a breakpoint that enters debug mode stops
@@ -309,7 +360,9 @@ module ams_wb_commit
     div_wait_o  = 1'b0;
     div_flush_o = 1'b0;
     for (int unsigned pipe = 0; pipe < 2; pipe++) begin
-      if (!hold && wb_i[pipe].valid && is_div[pipe]) begin
+      if (entry_fault && wb_i[pipe].valid && is_div[pipe]) begin
+        div_flush_o = 1'b1;
+      end else if (!hold && wb_i[pipe].valid && is_div[pipe]) begin
         if (take || debug_flush || refetch_after_i) begin
           div_flush_o = 1'b1;
         end else if (store_older && pipe_retire[1] && wb_itcm_store_i && pipe == 0) begin
@@ -356,12 +409,14 @@ module ams_wb_commit
   assign chain = lane0_mret && chain_ready;
 
   always_comb begin
-    redirect_o = trap_o || lane0_mret || lane0_refetch || store_refetch
+    redirect_o = trap_o || (lane0_mret && !stack_commit_i) || lane0_refetch || store_refetch
                || (slave_refetch_i && !hold_i) || debug_enter_o || resume
-               || refetch_after_i;
+               || refetch_after_i || stack_mret_start_o || stack_redirect_i || entry_fault;
     redirect_irq_o = take || chain;
     if (take || chain) begin
       redirect_target_o = irq_vector_i;
+    end else if (entry_fault) begin
+      redirect_target_o = mtvec_i;
     end else if (debug_enter_o) begin
       redirect_target_o = commit_pc_o;
     end else if (resume) begin
@@ -370,6 +425,10 @@ module ams_wb_commit
       redirect_target_o = mtvec_i;
     end else if (lane0_mret) begin
       redirect_target_o = mepc_i;
+    end else if (stack_redirect_i) begin
+      redirect_target_o = stack_target_i;
+    end else if (stack_mret_start_o) begin
+      redirect_target_o = lane0_next_pc;
     end else if (store_refetch) begin
       redirect_target_o = wb_i[1].pc + instr_length(wb_i[1].dec.compressed);
     end else if (lane0_refetch) begin
@@ -384,14 +443,19 @@ module ams_wb_commit
   // Next pc after this cycle's commits, for a later slave refetch. A divide
   // that waits has not committed, and the pc before it already points at it.
   always_comb begin
-    commit_pc_we_o = !hold && (exc_trap || div_commit || pipe_retire != '0 || resume);
-    commit_pc_o    = commit_pc_i;
-    if (resume) begin
+    commit_pc_we_o = (!hold && (exc_trap || div_commit || pipe_retire != '0 || resume))
+        || entry_fault;
+    commit_pc_o = commit_pc_i;
+    if (entry_fault) begin
+      commit_pc_o = mtvec_i;
+    end else if (resume) begin
       commit_pc_o = debug_dpc_i;
     end else if (div_commit) begin
       commit_pc_o = div_entry_i.pc + 32'd4;
     end else if (exc_trap) begin
       commit_pc_o = mtvec_i;
+    end else if (lane0_mret && stack_commit_i) begin
+      commit_pc_o = stack_target_i;
     end else if (lane0_mret) begin
       commit_pc_o = mepc_i;
     end else if (pipe_retire[younger_pipe] && lane1_present) begin

@@ -33,6 +33,11 @@ module ams_irq
     output logic [       31:0] req_vector_o,
     output logic [       31:0] chain_vector_o,
     output logic [        3:0] level_o,
+    output logic [        3:0] saved_o,
+    // A stacked mret puts both levels back from its frame
+    input  logic               restore_i = 1'b0,
+    input  logic [        3:0] restore_level_i = '0,
+    input  logic [        3:0] restore_saved_i = '0,
     output logic               wake_o
 );
 
@@ -237,6 +242,9 @@ module ams_irq
       saved_d = level_q;
     end else if (chain_take_i) begin
       level_d = req_prio_o;
+    end else if (restore_i) begin
+      level_d = restore_level_i;
+      saved_d = restore_saved_i;
     end else if (mret_i) begin
       level_d = saved_q;
     end else if (exception_i) begin
@@ -247,7 +255,7 @@ module ams_irq
     end
   end
 
-  assign level_en = entry || mret_i || exception_i || level_write;
+  assign level_en = entry || mret_i || restore_i || exception_i || level_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,7 +279,7 @@ module ams_irq
   assign edge_clear       = NUM_IRQ'(entry_clear_wide | csr_pend_clear_wide);
 
   // Everything that changes the level or the programming empties the tree
-  assign flush_c0         = entry || mret_i || exception_i || csr_write;
+  assign flush_c0         = entry || mret_i || restore_i || exception_i || csr_write;
 
   // ---------------------------------------------------------------------------
   // Priority tree, cycle 0: group winners
@@ -373,6 +381,7 @@ module ams_irq
   assign req_vector_o   = {vec_entry_q, 2'b00};
   assign chain_vector_o = {vec_entry_q, 2'b00};
   assign level_o        = level_q;
+  assign saved_o        = saved_q;
   assign wake_o         = wake_q;
 
 endmodule

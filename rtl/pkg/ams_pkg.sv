@@ -292,6 +292,7 @@ package ams_pkg;
   localparam logic [11:0] CSR_MBTICSEL = 12'h7C0;  // BTIC entry select
   localparam logic [11:0] CSR_MBTICTAG = 12'h7C1;  // target and lock of the selected entry
   localparam logic [11:0] CSR_MTCMARB = 12'h7C8;  // arbiter mode
+  localparam logic [11:0] CSR_MSTACK = 12'h7C9;  // register stacking
   localparam logic [11:0] CSR_MITCMERR = 12'h7D0;  // ITCM error capture: flags and word address
   localparam logic [11:0] CSR_MITCMSYN = 12'h7D1;  // ITCM error capture: syndrome
   localparam logic [11:0] CSR_MDTCMERR = 12'h7D2;  // DTCM error capture: flags and word address
@@ -326,6 +327,86 @@ package ams_pkg;
   localparam int unsigned MSTATUS_MPIE_BIT = 7;
   localparam int unsigned MSTATUS_MPP_LSB = 11;
   localparam int unsigned MSTATUS_MPRV_BIT = 17;
+
+  // mstack fields
+  localparam int unsigned MSTACK_EN_BIT = 0;
+  localparam int unsigned MSTACK_FRAME_BIT = 1;
+  localparam int unsigned MSTACK_PFRAME_BIT = 2;
+
+  // Register stacking frame: ten doublewords below the new x2, each one
+  // whole TCM word. DW0 holds mepc and the status word, DW1 to DW8 the
+  // caller-saved registers (low word, high word) and DW9 fcsr.
+  localparam int unsigned FRAME_WORDS = 10;
+  localparam int unsigned FRAME_BYTES = FRAME_WORDS * TCM_WORD_BYTES;
+  localparam int unsigned FRAME_INDEX_W = 4;
+  localparam int unsigned FRAME_ALIGN_W = 4;
+  localparam int unsigned FRAME_DW_STATUS = 0;
+  localparam int unsigned FRAME_DW_FIRST_REG = 1;
+  localparam int unsigned FRAME_DW_LAST_REG = 8;
+  localparam int unsigned FRAME_DW_FCSR = 9;
+  localparam logic [REG_AW-1:0] REG_SP = 5'd2;
+
+  // Registers of each doubleword, by index, with x0 where none is saved
+  localparam int unsigned FRAME_INDEXES = 2 ** FRAME_INDEX_W;
+  localparam logic [FRAME_INDEXES-1:0][REG_AW-1:0] FRAME_REG_LOW = {
+    {(FRAME_INDEXES - FRAME_WORDS) {5'd0}},
+    5'd0,
+    5'd30,
+    5'd28,
+    5'd16,
+    5'd14,
+    5'd12,
+    5'd10,
+    5'd6,
+    5'd1,
+    5'd0
+  };
+  localparam logic [FRAME_INDEXES-1:0][REG_AW-1:0] FRAME_REG_HIGH = {
+    {(FRAME_INDEXES - FRAME_WORDS) {5'd0}},
+    5'd0,
+    5'd31,
+    5'd29,
+    5'd17,
+    5'd15,
+    5'd13,
+    5'd11,
+    5'd7,
+    5'd5,
+    5'd0
+  };
+
+  // Status word, the high word of DW0
+  typedef struct packed {
+    logic [1:0] reserved_31;
+    priv_e      pmpp;         // mstatus.MPP before the entry
+    logic       pmpie;        // mstatus.MPIE before the entry
+    logic       reserved_26;
+    logic       pframe;       // mstack.PFRAME before the entry
+    logic       frame;        // mstack.FRAME before the entry
+    logic [3:0] saved;        // saved level before the entry
+    logic [3:0] level;        // saved level after the entry
+    logic [2:0] reserved_15;
+    priv_e      mpp;          // mstatus.MPP after the entry
+    logic [2:0] reserved_10;
+    logic       mpie;         // mstatus.MPIE after the entry
+    logic [6:0] reserved_6;
+  } frame_status_t;
+
+  // State a stacked entry saves from before its take, after a CSR write of
+  // the take cycle
+  typedef struct packed {
+    logic  frame;
+    logic  pframe;
+    logic  mpie;
+    priv_e mpp;
+  } stack_before_t;
+
+  // Frame values a stacked mret hands the CSR file at its commit
+  typedef struct packed {
+    logic [31:0]   mepc;
+    frame_status_t status;
+    logic [7:0]    fcsr;
+  } frame_restore_t;
 
   // Performance events, one per counter mhpmcounter3 to mhpmcounter6
   typedef struct packed {

@@ -1,8 +1,9 @@
 // Free-running slot counter. The slave port owns count 15 in slot mode, and
 // in strict mode too while it holds an ITCM write, because ITCM writes wait
 // for a slot in both modes. A slot that falls while hold_i is high (an
-// interrupt entry or tail chain) is moved to the first cycle after the hold,
-// and the count runs on unchanged.
+// interrupt entry, a tail chain, a stacked entry or a stacked mret) is owed,
+// and owed slots are taken one a cycle from the first cycle without the
+// hold. The count runs on unchanged meanwhile.
 module ams_slot_counter (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -14,10 +15,13 @@ module ams_slot_counter (
 );
 
   localparam logic [3:0] SLOT_COUNT = 4'd15;
+  localparam int unsigned OWED_W = 2;
 
-  logic [3:0] count_q;
-  logic       slot_due;
-  logic       deferred_q;
+  logic [       3:0] count_q;
+  logic              slot_due;
+  logic [OWED_W-1:0] owed_q;
+  logic              owed_taken;
+  logic              owed_added;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -27,20 +31,22 @@ module ams_slot_counter (
     end
   end
 
-  assign slot_due = (slot_mode_i || itcm_write_pending_i) && (count_q == SLOT_COUNT);
+  assign slot_due   = (slot_mode_i || itcm_write_pending_i) && (count_q == SLOT_COUNT);
 
-  // Held-off slot
+  // Owed slots. A slot that falls while owed ones are being taken joins the
+  // end of the line, so none is merged or lost.
+  assign owed_taken = !hold_i && (owed_q != '0);
+  assign owed_added = slot_due && (hold_i || (owed_q != '0));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deferred_q <= 1'b0;
-    end else if (hold_i) begin
-      deferred_q <= deferred_q || slot_due;
-    end else begin
-      deferred_q <= 1'b0;
+      owed_q <= '0;
+    end else if (owed_taken != owed_added) begin
+      owed_q <= owed_added ? owed_q + 1'b1 : owed_q - 1'b1;
     end
   end
 
   assign count_o = count_q;
-  assign slot_o  = !hold_i && (slot_due || deferred_q);
+  assign slot_o  = !hold_i && (slot_due || (owed_q != '0));
 
 endmodule

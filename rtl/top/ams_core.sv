@@ -4,7 +4,8 @@
 // Interrupts and debug halts are taken at WB, and an interrupt enters through
 // the vector table, which fetch reads in the cycles the release rule waits
 // anyway. A peripheral access in WB freezes fetch and the back end alike
-// until its response. The FPU is a unit of its own beside the back end, which
+// until its response, and so does the frame check cycle of a stacked
+// interrupt entry. The FPU is a unit of its own beside the back end, which
 // feeds it from EX and takes its results in WB.
 module ams_core #(
     parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
@@ -91,8 +92,11 @@ module ams_core #(
 
   localparam int unsigned BTIC_INDEX_W = $clog2(BTIC_ENTRIES);
 
-  // The whole hart holds in a slot cycle and while WB waits for the bus
+  // The whole hart holds in a slot cycle and while WB waits for the bus. The
+  // back end adds the frame check cycle itself, and fetch and the FPU hold
+  // in it too.
   logic backend_periph_stall;
+  logic backend_frame_freeze;
   logic hart_freeze;
 
   assign hart_freeze = freeze_i || backend_periph_stall;
@@ -196,32 +200,40 @@ module ams_core #(
   logic [31:0] irq_chain_vector;
   logic [ 3:0] irq_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [ 3:0] irq_backend_saved_level;
+  logic        backend_irq_restore;
+  logic [ 3:0] backend_irq_restore_level;
+  logic [ 3:0] backend_irq_restore_saved;
 
   ams_irq #(
       .NUM_IRQ(NUM_IRQ)
   ) u_irq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .irq_i         (irq_i),
-      .csr_valid_i   (backend_irq_csr_valid),
-      .csr_addr_i    (backend_irq_csr_addr),
-      .csr_write_i   (backend_irq_csr_write),
-      .csr_wdata_i   (backend_irq_csr_wdata),
-      .csr_rdata_o   (irq_backend_csr_rdata),
-      .csr_hit_o     (irq_backend_csr_hit),
-      .req_o         (irq_backend_req),
-      .req_id_o      (irq_req_id),
-      .req_prio_o    (irq_req_prio),
-      .take_i        (backend_irq_take),
-      .mret_i        (backend_irq_mret),
-      .exception_i   (backend_irq_exception),
-      .chain_o       (irq_backend_chain),
-      .chain_id_o    (irq_chain_id),
-      .chain_take_i  (backend_irq_chain_take),
-      .req_vector_o  (irq_backend_vector),
-      .chain_vector_o(irq_chain_vector),
-      .level_o       (irq_level),
-      .wake_o        (irq_backend_wake)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .irq_i          (irq_i),
+      .csr_valid_i    (backend_irq_csr_valid),
+      .csr_addr_i     (backend_irq_csr_addr),
+      .csr_write_i    (backend_irq_csr_write),
+      .csr_wdata_i    (backend_irq_csr_wdata),
+      .csr_rdata_o    (irq_backend_csr_rdata),
+      .csr_hit_o      (irq_backend_csr_hit),
+      .req_o          (irq_backend_req),
+      .req_id_o       (irq_req_id),
+      .req_prio_o     (irq_req_prio),
+      .take_i         (backend_irq_take),
+      .mret_i         (backend_irq_mret),
+      .exception_i    (backend_irq_exception),
+      .chain_o        (irq_backend_chain),
+      .chain_id_o     (irq_chain_id),
+      .chain_take_i   (backend_irq_chain_take),
+      .req_vector_o   (irq_backend_vector),
+      .chain_vector_o (irq_chain_vector),
+      .level_o        (irq_level),
+      .saved_o        (irq_backend_saved_level),
+      .restore_i      (backend_irq_restore),
+      .restore_level_i(backend_irq_restore_level),
+      .restore_saved_i(backend_irq_restore_saved),
+      .wake_o         (irq_backend_wake)
   );
 
   ams_fetch #(
@@ -230,7 +242,7 @@ module ams_core #(
   ) u_fetch (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .freeze_i               (hart_freeze),
+      .freeze_i               (hart_freeze || backend_frame_freeze),
       .redirect_i             (backend_fetch_redirect),
       .itcm_req_o             (itcm_fetch_req_o),
       .itcm_gnt_i             (itcm_fetch_gnt_i),
@@ -284,7 +296,7 @@ module ams_core #(
   ams_fpu u_fpu (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .en_i         (!hart_freeze),
+      .en_i         (!(hart_freeze || backend_frame_freeze)),
       .valid_ex_i   (backend_fpu_valid_ex),
       .op_ex_i      (backend_fpu_op_ex),
       .rm_ex_i      (backend_fpu_rm_ex),
@@ -409,7 +421,12 @@ module ams_core #(
       .fpu_iter_busy_i     (fpu_backend_iter_busy),
       .fpu_iter_done_i     (fpu_backend_iter_done),
       .fpu_iter_result_i   (fpu_backend_iter_result),
-      .fpu_iter_flags_i    (fpu_backend_iter_flags)
+      .fpu_iter_flags_i    (fpu_backend_iter_flags),
+      .irq_saved_level_i   (irq_backend_saved_level),
+      .irq_restore_o       (backend_irq_restore),
+      .irq_restore_level_o (backend_irq_restore_level),
+      .irq_restore_saved_o (backend_irq_restore_saved),
+      .frame_freeze_o      (backend_frame_freeze)
   );
 
 endmodule
