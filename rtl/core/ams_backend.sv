@@ -168,6 +168,7 @@ module ams_backend
   logic                   wb_redirect_fault;
   logic                   stack_issue_hold;
   logic                   stack_wb_hold;
+  logic                   stack_mem_hold;
 
   // The frame check cycle of a stacked take freezes the hart like a slot,
   // but not the sequencer, which writes the last doubleword in it
@@ -328,6 +329,7 @@ module ams_backend
       .single_i         (debug_issue_single),
       .dynamic_rm_i     (id_dynamic_rm),
       .frm_write_busy_i (frm_write_busy),
+      .mem_hold_i       (stack_mem_hold),
       .issue_o          (id_issue),
       .slot_a_pipe1_o   (slot_a_pipe1),
       .frozen_o         (issue_frozen),
@@ -594,6 +596,7 @@ module ams_backend
       .stack_dtcm_ecc_o    (stack_dtcm_ecc),
       .frame_freeze_o      (frame_freeze),
       .stack_issue_hold_o  (stack_issue_hold),
+      .stack_mem_hold_o    (stack_mem_hold),
       .stack_wb_hold_o     (stack_wb_hold),
       .redirect_fault_o    (wb_redirect_fault)
   );

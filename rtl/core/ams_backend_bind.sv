@@ -2,7 +2,7 @@
 bind ams_backend ams_backend_checker u_backend_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .freeze_i       (freeze_i),
+    .freeze_i       (stage_freeze),
     .running_q      (running_q),
     .fetch_instr_i  (fetch_instr_i),
     .id_decoded     (id_decoded),
@@ -24,5 +24,6 @@ bind ams_backend ams_backend_checker u_backend_checker (
     .fpu_iter_busy  (fpu_iter_busy_i),
     .fflags         (csr_fflags),
     .debug_halted   (dbg_halted_o),
+    .stack_restore  (u_wb_ctrl.stack_commit),
     .commit_trace_o (commit_trace_o)
 );

@@ -28,6 +28,7 @@ module ams_backend_checker
     input logic                            fpu_iter_busy,
     input fpu_flags_t                      fflags,
     input logic                            debug_halted,
+    input logic                            stack_restore,
     // The cycle number is not checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input commit_trace_t                   commit_trace_o
@@ -131,8 +132,8 @@ module ams_backend_checker
     else $error("rs3 port does not read for the multiply-add in slot %0d", slot);
   end
 
-  // fflags moves only when a float op commits, a CSR instruction writes it
-  // or the debug port accesses CSRs
+  // fflags moves only when a float op commits, a CSR instruction writes it,
+  // a stacked mret restores it or the debug port accesses CSRs
   logic float_in_wb;
   logic fflags_csr_write;
   logic fflags_may_change;
@@ -142,7 +143,8 @@ module ams_backend_checker
   assign fflags_csr_write = wb_q[0].valid && (wb_q[0].dec.cls == CLASS_CSR) &&
       wb_q[0].dec.csr_write &&
       ((wb_q[0].dec.csr_addr == CSR_FFLAGS) || (wb_q[0].dec.csr_addr == CSR_FCSR));
-  assign fflags_may_change = !freeze_i && (float_in_wb || fflags_csr_write || debug_halted);
+  assign fflags_may_change = !freeze_i && (float_in_wb || fflags_csr_write || debug_halted ||
+      stack_restore);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fflags != $past(
       fflags

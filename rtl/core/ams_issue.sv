@@ -8,7 +8,9 @@
 // chain is a WB redirect whose handler issues seven cycles after it. Debug
 // holds issue while the hart is halted and lets one instruction through for a
 // single step. A float op with the dynamic rounding mode waits while a CSR
-// write of frm or fcsr is in EX, MEM or WB.
+// write of frm or fcsr is in EX, MEM or WB. While a stacked take writes its
+// frame no load or store issues, so none reaches the DTCM port before the
+// frame is done.
 module ams_issue
   import ams_pkg::*;
   import ams_backend_pkg::*;
@@ -36,6 +38,8 @@ module ams_issue
     // Float op with rm 111 in each slot, and a write of frm in flight
     input  logic         [1:0] dynamic_rm_i = '0,
     input  logic               frm_write_busy_i = 1'b0,
+    // Loads and stores wait
+    input  logic               mem_hold_i = 1'b0,
     output logic         [1:0] issue_o,
     output logic               slot_a_pipe1_o,
     output logic               frozen_o,
@@ -106,7 +110,7 @@ module ams_issue
       !debug_hold_i;
 
   assign issue_a = issue_allowed && fetch_instr_i[0].valid && ready[0] && rm_ready[0] &&
-      !(mem_op[0] && store_issued_q);
+      !(mem_op[0] && (store_issued_q || mem_hold_i));
 
   // Slot B
   assign slot_a_ends_group = transfer_taken[0] || (decoded_i[0].cls == CLASS_JALR) || is_iterative(
@@ -138,7 +142,7 @@ module ams_issue
       (decoded_i[1].rd_en && (decoded_i[1].rd == decoded_i[0].rd)));
 
   assign issue_b = issue_a && !single_i && fetch_instr_i[1].valid && !slot_a_ends_group && !pair_conflict &&
-      !pair_dependent && ready[1] && rm_ready[1] && !(mem_op[1] && store_issued_q);
+      !pair_dependent && ready[1] && rm_ready[1] && !(mem_op[1] && (store_issued_q || mem_hold_i));
 
   assign issue_o = {issue_b, issue_a};
 

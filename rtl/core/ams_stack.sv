@@ -50,6 +50,7 @@ module ams_stack
 
     // Entry window, the frame check cycle and the frame fault
     output logic        save_o,
+    output logic        mem_wait_o,
     output logic        frame_freeze_o,
     output logic        entry_fault_o,
     output logic [31:0] entry_fault_tval_o,
@@ -81,6 +82,10 @@ module ams_stack
   localparam logic [FRAME_INDEX_W-1:0] STATUS_INDEX = FRAME_INDEX_W'(FRAME_DW_STATUS);
   localparam logic [FRAME_INDEX_W-1:0] FCSR_INDEX = FRAME_INDEX_W'(FRAME_DW_FCSR);
   localparam logic [14:0] LAST_BASE = 15'(DTCM_BYTES - FRAME_BYTES);
+
+  // Loads and stores of the handler issue from w+9, the write of DW8, so
+  // that their first request comes after the frame check cycle
+  localparam logic [FRAME_INDEX_W-1:0] MEM_WAIT_END = FRAME_INDEX_W'(FRAME_WORDS - 2);
 
   // Read in flight: requested last cycle, data this cycle
   typedef struct packed {
@@ -470,6 +475,7 @@ module ams_stack
   // Entry outputs
   assign save_o              = state_q == STACK_SAVE;
   assign frame_freeze_o      = save_last;
+  assign mem_wait_o          = save_o && (index_q < MEM_WAIT_END);
   assign entry_fault_o       = state_q == STACK_FAULT;
   assign entry_fault_tval_o  = fault_tval_q;
 

@@ -128,6 +128,7 @@ module ams_wb_ctrl
     output tcm_ecc_report_t                                 stack_dtcm_ecc_o,
     output logic                                            frame_freeze_o,
     output logic                                            stack_issue_hold_o,
+    output logic                                            stack_mem_hold_o,
     output logic                                            stack_wb_hold_o,
     output logic                                            redirect_fault_o
 );
@@ -614,6 +615,7 @@ module ams_wb_ctrl
       .fail_o             (stack_fail),
       .fail_pframe_o      (stack_fail_pframe),
       .save_o             (stack_save),
+      .mem_wait_o         (stack_mem_hold_o),
       .frame_freeze_o     (frame_freeze_o),
       .entry_fault_o      (stack_entry_fault),
       .entry_fault_tval_o (stack_entry_fault_tval),

@@ -1,5 +1,6 @@
 // Interrupt entry timing in the hart: the handler issues exactly seven cycles
-// after the take or chain, and no slot freezes a cycle of the entry
+// after the take or chain, and no slot freezes a cycle of the entry. After a
+// stacked take a load or store there waits for the frame instead.
 module ams_irq_entry_checker (
     input logic       clk_i,
     input logic       rst_ni,
@@ -9,6 +10,8 @@ module ams_irq_entry_checker (
     input logic       slot_hold_i,
     input logic       vector_done_i,
     input logic [1:0] issue_cnt_i,
+    // The first instruction is a load or store held for a stacked take's frame
+    input logic       mem_held_i,
     // Vector read through fetch, the induction helpers of the entry proof
     input logic       redirect_vector_i,
     input logic       redirect_valid_i,
@@ -28,7 +31,7 @@ module ams_irq_entry_checker (
   handler_issues_in_seventh_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     entry |=> (slot_hold_i && !freeze_i && issue_cnt_i == 2'd0) [* 6]
-              ##1 (slot_hold_i && !freeze_i && issue_cnt_i != 2'd0))
+              ##1 (slot_hold_i && !freeze_i && (issue_cnt_i != 2'd0 || mem_held_i)))
   else $error("handler did not issue seven cycles after the interrupt entry");
 
   vector_read_in_third_cycle :
