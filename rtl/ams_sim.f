@@ -22,6 +22,10 @@ rtl/core/ams_backend_checker.sv
 rtl/core/ams_backend_bind.sv
 rtl/core/ams_issue_checker.sv
 rtl/core/ams_issue_bind.sv
+rtl/core/ams_stack_checker.sv
+rtl/core/ams_stack_bind.sv
+rtl/top/ams_slot_counter_checker.sv
+rtl/top/ams_slot_counter_bind.sv
 rtl/debug/ams_debug_checker.sv
 rtl/debug/ams_debug_bind.sv
 rtl/irq/ams_irq_checker.sv

@@ -11,6 +11,9 @@ module ams_irq_checker
     input logic [IRQ_PRIO_W-1:0] req_prio_o,
     input logic                  take_i,
     input logic                  mret_i,
+    input logic                  restore_i,
+    input logic [IRQ_PRIO_W-1:0] restore_level_i,
+    input logic [IRQ_PRIO_W-1:0] restore_saved_i,
     input logic                  exception_i,
     input logic                  chain_o,
     input logic [  IRQ_ID_W-1:0] chain_id_o,
@@ -88,6 +91,17 @@ module ams_irq_checker
       saved_q
   ))
   else $error("tail chain did not keep the saved level");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    restore_i |-> !take_i && !mret_i && !exception_i && !chain_take_i)
+  else $error("frame restore beside a take, an mret or an exception");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restore_i |=> level_o == $past(
+      restore_level_i
+  ) && saved_q == $past(
+      restore_saved_i
+  ))
+  else $error("frame restore did not set both levels");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mret_i && !chain_take_i |=> level_o == $past(

@@ -143,6 +143,7 @@ module tb_csr;
     logic [63:0] counter[7];           // 0 mcycle, 2 minstret, 3 to 6 events
     logic [4:0]  fflags;
     logic [2:0]  frm;
+    logic [2:0]  mstack;               // PFRAME, FRAME, EN
   } model_t;
 
   model_t      model;
@@ -173,6 +174,7 @@ module tb_csr;
     for (int i = 0; i < 7; i++) model.counter[i] = 0;
     model.fflags = 0;
     model.frm = 0;
+    model.mstack = 0;
     started = 0;
   endtask
 
@@ -206,7 +208,7 @@ module tb_csr;
     if ((a >= 'hB02 && a <= 'hB1F) || (a >= 'hB82 && a <= 'hB9F)) return 1;
     if ((a >= 'hC02 && a <= 'hC1F) || (a >= 'hC82 && a <= 'hC9F)) return 1;
     if (a >= 'hF11 && a <= 'hF15) return 1;
-    if (a inside {'h7C0, 'h7C1, 'h7C8, 'h7D0, 'h7D1, 'h7D2, 'h7D3, 'hFC0}) return 1;
+    if (a inside {'h7C0, 'h7C1, 'h7C8, 'h7C9, 'h7D0, 'h7D1, 'h7D2, 'h7D3, 'hFC0}) return 1;
     return 0;
   endfunction
 
@@ -258,6 +260,7 @@ module tb_csr;
       'hF13: return 1;
       'hF14: return model.mhartid;
       'h7C8: return {31'd0, model.slot_mode};
+      'h7C9: return {29'd0, model.mstack};
       'h7D0: return capture_value(itcm_capture);
       'h7D1: return {24'd0, itcm_capture.syndrome};
       'h7D2: return capture_value(dtcm_capture);
@@ -321,6 +324,7 @@ module tb_csr;
       'h343:   model.mtval = value;
       'h7C0:   model.mbticsel = value[3:0];
       'h7C8:   model.slot_mode = value[0];
+      'h7C9:   model.mstack = value[2:0];
       default: ;
     endcase
     if (a >= 'h3A0 && a <= 'h3A3) begin
@@ -380,6 +384,7 @@ module tb_csr;
       12'h7C0,
       12'h7C1,
       12'h7C8,
+      12'h7C9,
       12'h7D0,
       12'h7D1,
       12'h7D2,
@@ -731,6 +736,10 @@ module tb_csr;
         model.mie    = 0;
         model.mpp    = old_priv;
         model.priv   = 3;
+        // An interrupt taken with the stacking enable set has a frame, every
+        // other trap moves FRAME into PFRAME
+        if (trap_interrupt && model.mstack[0]) model.mstack[2:1] = 2'b01;
+        else model.mstack[2:1] = {model.mstack[1], 1'b0};
         count_trap++;
       end else if (chain_applies) begin
         // As an mret followed at once by an entry: mepc stays
@@ -746,6 +755,7 @@ module tb_csr;
         model.mpie = 1;
         model.mpp  = 0;
         if (model.priv == 0) model.mprv = 0;
+        model.mstack[1] = model.mstack[2];
         count_mret++;
       end else if (fault_applies) begin
         model.mcause = 32'd1;
