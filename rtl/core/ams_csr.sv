@@ -2,9 +2,9 @@
 // A CSR instruction in WB reads through one flat address decode that also
 // yields the illegal and refetch flags in the same cycle, and its write is
 // applied at the end of that cycle together with any trap entry or mret.
-// mstack keeps the register stacking enable and the frame bits, and a
-// stacked mret restores mstatus, mepc and fcsr from its frame at its commit.
-// Counters, PMP registers and the float CSRs sit in their own submodules. The debug CSRs
+// A stacked mret restores mstatus, mepc and fcsr from its frame at its
+// commit. Counters, PMP registers, mstack and the float CSRs sit in their
+// own submodules. The debug CSRs
 // and the breakpoint comparators live in the debug unit, which says whether
 // an address exists and supplies its value, as the interrupt controller does.
 module ams_csr
@@ -157,9 +157,9 @@ module ams_csr
   logic  [   BticIndexW-1:0]       mbticsel_q;
   logic                            run_q;
   logic  [             31:0]       mhartid_q;
-  logic                            mstack_en_q;
-  logic                            mstack_frame_q;
-  logic                            mstack_pframe_q;
+  logic  [              2:0]       mstack_value;
+  logic                            mstack_written_frame;
+  logic                            mstack_written_pframe;
 
   logic  [             63:0]       mcycle;
   logic  [             63:0]       minstret;
@@ -236,11 +236,7 @@ module ams_csr
       CSR_MHARTID:                   read_value = mhartid_q;
       CSR_MCONFIGPTR:                read_value = '0;
       CSR_MTCMARB:                   read_value[0] = tcm_arb_slot_q;
-      CSR_MSTACK: begin
-        read_value[MSTACK_EN_BIT]     = mstack_en_q;
-        read_value[MSTACK_FRAME_BIT]  = mstack_frame_q;
-        read_value[MSTACK_PFRAME_BIT] = mstack_pframe_q;
-      end
+      CSR_MSTACK:                    read_value[2:0] = mstack_value;
       CSR_MBTICSEL:                  read_value = 32'(mbticsel_q);
       CSR_MBTICTAG:                  read_value = btic_tag_rdata_i;
       CSR_MITCMERR: begin
@@ -583,63 +579,6 @@ module ams_csr
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // mstack
-  // ---------------------------------------------------------------------------
-
-  // A write in the take cycle of an interrupt is applied before the take, as
-  // for mstatus, so the take sees the written enable and frame bits
-  logic written_en;
-  logic written_frame;
-  logic written_pframe;
-
-  always_comb begin
-    written_en     = mstack_en_q;
-    written_frame  = mstack_frame_q;
-    written_pframe = mstack_pframe_q;
-    if (we_mstack) begin
-      written_en     = wdata[MSTACK_EN_BIT];
-      written_frame  = wdata[MSTACK_FRAME_BIT];
-      written_pframe = wdata[MSTACK_PFRAME_BIT];
-    end
-  end
-
-  assign stack_take_o = trap_take && trap_interrupt_i && written_en;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mstack_en_q <= 1'b0;
-    end else if (we_mstack) begin
-      mstack_en_q <= written_en;
-    end
-  end
-
-  // Every trap that does not stack moves FRAME into PFRAME, a chain and a
-  // debug entry leave both alone
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mstack_frame_q  <= 1'b0;
-      mstack_pframe_q <= 1'b0;
-    end else if (stack_take_o) begin
-      mstack_frame_q  <= 1'b1;
-      mstack_pframe_q <= 1'b0;
-    end else if (trap_take) begin
-      mstack_frame_q  <= 1'b0;
-      mstack_pframe_q <= written_frame;
-    end else if (stack_fail_i) begin
-      mstack_frame_q  <= 1'b0;
-      mstack_pframe_q <= stack_fail_pframe_i;
-    end else if (mret_take && stack_restore_i) begin
-      mstack_frame_q  <= stack_restore_value_i.status.frame;
-      mstack_pframe_q <= stack_restore_value_i.status.pframe;
-    end else if (mret_take) begin
-      mstack_frame_q <= mstack_pframe_q;
-    end else if (we_mstack) begin
-      mstack_frame_q  <= written_frame;
-      mstack_pframe_q <= written_pframe;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tcm_arb_slot_q <= 1'b0;
@@ -705,6 +644,27 @@ module ams_csr
       .addr_o   (pmp_addr_o)
   );
 
+  ams_csr_stack u_stack (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .we_i            (we_mstack),
+      .wdata_i         (wdata[2:0]),
+      .trap_i          (trap_take),
+      .interrupt_i     (trap_interrupt_i),
+      .fail_i          (stack_fail_i),
+      .fail_pframe_i   (stack_fail_pframe_i),
+      .mret_i          (mret_take),
+      .restore_i       (stack_restore_i),
+      .restore_frame_i (stack_restore_value_i.status.frame),
+      .restore_pframe_i(stack_restore_value_i.status.pframe),
+      .rdata_o         (mstack_value),
+      .enable_o        (stack_enable_o),
+      .frame_o         (stack_frame_o),
+      .take_o          (stack_take_o),
+      .written_frame_o (mstack_written_frame),
+      .written_pframe_o(mstack_written_pframe)
+  );
+
   ams_csr_float u_float (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -728,12 +688,10 @@ module ams_csr
   assign mscratch_o     = mscratch_q;
   assign mstatus_mpie_o = mstatus_mpie_q;
   assign mstatus_mpp_o  = mstatus_mpp_q;
-  assign stack_enable_o = mstack_en_q;
-  assign stack_frame_o  = mstack_frame_q;
 
   always_comb begin
-    stack_before_o.frame  = written_frame;
-    stack_before_o.pframe = written_pframe;
+    stack_before_o.frame  = mstack_written_frame;
+    stack_before_o.pframe = mstack_written_pframe;
     stack_before_o.mpie   = written_mpie;
     stack_before_o.mpp    = written_mpp;
   end
