@@ -20,6 +20,7 @@ module tb_issue;
   logic               wb_redirect;
   logic         [1:0] dynamic_rm;
   logic               frm_write_busy;
+  logic               mem_hold;
   logic         [1:0] issue;
   logic               slot_a_pipe1;
   logic               frozen;
@@ -40,6 +41,7 @@ module tb_issue;
       .wb_redirect_i   (wb_redirect),
       .dynamic_rm_i    (dynamic_rm),
       .frm_write_busy_i(frm_write_busy),
+      .mem_hold_i      (mem_hold),
       .issue_o         (issue),
       .slot_a_pipe1_o  (slot_a_pipe1),
       .frozen_o        (frozen),
@@ -71,6 +73,7 @@ module tb_issue;
   int count_float_splits;
   int count_rm_holds;
   int count_rs3_stalls;
+  int count_mem_holds;
 
   function automatic decoded_t random_decode();
     decoded_t     result;
@@ -226,6 +229,10 @@ module tb_issue;
     // own, because the window itself is formed outside the issue unit.
     frm_write_busy = (cycle < frm_write_until) || ($urandom_range(0, 29) == 0);
     for (int slot = 0; slot < 2; slot++) dynamic_rm[slot] = is_dynamic(decoded[slot]);
+
+    // The frame of a stacked take holds loads and stores back for a few
+    // cycles, and the sequencer outside the issue unit forms that window
+    mem_hold = $urandom_range(0, 19) == 0;
   endtask
 
   // Expected issue of this cycle, then the model's state for the next one
@@ -257,7 +264,7 @@ module tb_issue;
     rm_hold_b = frm_write_busy && is_dynamic(decoded[1]);
     allowed = !redirect_valid && released_now && !frozen_cycle.exists(cycle) && !div_busy;
     expect_a = allowed && fetch_instr[0].valid && operands_ready(decoded[0]) &&
-        !(is_memory(decoded[0]) && store_last) && !rm_hold_a;
+        !(is_memory(decoded[0]) && (store_last || mem_hold)) && !rm_hold_a;
     ends_group = taken_transfer(decoded[0], fetch_instr[0]) ||
         (decoded[0].cls inside {CLASS_JALR, CLASS_DIV, CLASS_FPU_ITER});
     same_unit = (is_memory(decoded[0]) && is_memory(decoded[1])) ||
@@ -272,7 +279,7 @@ module tb_issue;
          (decoded[1].rd_en && (decoded[1].rd == decoded[0].rd)));
     expect_b = expect_a && fetch_instr[1].valid && !alone(decoded[0]) && !alone(decoded[1]) &&
         !ends_group && !same_unit && !dependent && operands_ready(decoded[1]) &&
-        !(is_memory(decoded[1]) && store_last) && !rm_hold_b;
+        !(is_memory(decoded[1]) && (store_last || mem_hold)) && !rm_hold_b;
 
     if (issue != {expect_b, expect_a}) begin
       errors++;
@@ -299,6 +306,7 @@ module tb_issue;
       else if (frozen_cycle.exists(cycle)) count_frozen++;
       else if (!operands_ready(decoded[0])) count_operand_stalls++;
       else if (is_memory(decoded[0]) && store_last) count_store_stalls++;
+      else if (is_memory(decoded[0]) && mem_hold) count_mem_holds++;
     end
 
     // Results
@@ -347,6 +355,7 @@ module tb_issue;
     count_float_splits   = 0;
     count_rm_holds       = 0;
     count_rs3_stalls     = 0;
+    count_mem_holds      = 0;
     frm_write_until      = 0;
     cycle                = 0;
     last_store           = -10;
@@ -370,12 +379,13 @@ module tb_issue;
         "pairs %0d singles %0d release waits %0d frozen %0d operand stalls %0d store stalls %0d holds %0d",
         count_pairs, count_singles, count_release_waits, count_frozen, count_operand_stalls,
         count_store_stalls, count_holds);
-    $display("float pairs %0d float splits %0d rm holds %0d rs3 stalls %0d", count_float_pairs,
-             count_float_splits, count_rm_holds, count_rs3_stalls);
+    $display("float pairs %0d float splits %0d rm holds %0d rs3 stalls %0d frame holds %0d",
+             count_float_pairs, count_float_splits, count_rm_holds, count_rs3_stalls,
+             count_mem_holds);
     if ((count_pairs == 0) || (count_singles == 0) || (count_release_waits == 0) ||
         (count_frozen == 0) || (count_operand_stalls == 0) || (count_store_stalls == 0) ||
         (count_holds == 0) || (count_float_pairs == 0) || (count_float_splits == 0) ||
-        (count_rm_holds == 0) || (count_rs3_stalls == 0)) begin
+        (count_rm_holds == 0) || (count_rs3_stalls == 0) || (count_mem_holds == 0)) begin
       $error("a stall or issue kind was never seen");
       errors++;
     end
