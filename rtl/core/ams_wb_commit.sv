@@ -355,15 +355,14 @@ module ams_wb_commit
   assign debug_resume_o = resume;
   assign store_refetch = pipe_retire[1] && wb_itcm_store_i;
 
-  // A divide in WB waits for the divider unless an older trap flushes it
+  // A divide in WB waits for the divider unless an older trap, or the frame
+  // fault of a stacked entry, flushes it
   always_comb begin
     div_wait_o  = 1'b0;
     div_flush_o = 1'b0;
     for (int unsigned pipe = 0; pipe < 2; pipe++) begin
-      if (entry_fault && wb_i[pipe].valid && is_div[pipe]) begin
-        div_flush_o = 1'b1;
-      end else if (!hold && wb_i[pipe].valid && is_div[pipe]) begin
-        if (take || debug_flush || refetch_after_i) begin
+      if ((!hold || entry_fault) && wb_i[pipe].valid && is_div[pipe]) begin
+        if (take || debug_flush || refetch_after_i || entry_fault) begin
           div_flush_o = 1'b1;
         end else if (store_older && pipe_retire[1] && wb_itcm_store_i && pipe == 0) begin
           div_flush_o = 1'b1;
