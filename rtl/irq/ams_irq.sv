@@ -5,7 +5,8 @@
 // overall winner in cycle 1, so req_o and chain_o come from flops in cycle 2
 // after comparing the winner with the current and the saved level. A take, an
 // mret, an exception entry or a write to any controller CSR empties the tree,
-// so a request computed from older state is never shown.
+// so a request computed from older state is never shown. A stacked mret sets
+// both levels from its frame and empties the tree as an mret does.
 module ams_irq
   import ams_pkg::*;
   import ams_irq_pkg::*;
