@@ -34,6 +34,7 @@ rtl/core/ams_lsu.sv
 rtl/core/ams_csr_counters.sv
 rtl/core/ams_csr_pmp_regs.sv
 rtl/core/ams_csr_float.sv
+rtl/core/ams_csr_stack.sv
 rtl/core/ams_csr.sv
 rtl/master/ams_master_pkg.sv
 rtl/lockstep/ams_lockstep_pkg.sv
@@ -63,6 +64,8 @@ rtl/debug/ams_debug.sv
 rtl/core/ams_id_stage.sv
 rtl/core/ams_ex_stage.sv
 rtl/core/ams_mem_wb.sv
+rtl/core/ams_stack_frame.sv
+rtl/core/ams_stack.sv
 rtl/core/ams_irq_entry.sv
 rtl/core/ams_wb_ctrl.sv
 rtl/core/ams_backend.sv

@@ -5,7 +5,8 @@
 // overall winner in cycle 1, so req_o and chain_o come from flops in cycle 2
 // after comparing the winner with the current and the saved level. A take, an
 // mret, an exception entry or a write to any controller CSR empties the tree,
-// so a request computed from older state is never shown.
+// so a request computed from older state is never shown. A stacked mret sets
+// both levels from its frame and empties the tree as an mret does.
 module ams_irq
   import ams_pkg::*;
   import ams_irq_pkg::*;
@@ -33,6 +34,11 @@ module ams_irq
     output logic [       31:0] req_vector_o,
     output logic [       31:0] chain_vector_o,
     output logic [        3:0] level_o,
+    output logic [        3:0] saved_o,
+    // A stacked mret puts both levels back from its frame
+    input  logic               restore_i = 1'b0,
+    input  logic [        3:0] restore_level_i = '0,
+    input  logic [        3:0] restore_saved_i = '0,
     output logic               wake_o
 );
 
@@ -237,6 +243,9 @@ module ams_irq
       saved_d = level_q;
     end else if (chain_take_i) begin
       level_d = req_prio_o;
+    end else if (restore_i) begin
+      level_d = restore_level_i;
+      saved_d = restore_saved_i;
     end else if (mret_i) begin
       level_d = saved_q;
     end else if (exception_i) begin
@@ -247,7 +256,7 @@ module ams_irq
     end
   end
 
-  assign level_en = entry || mret_i || exception_i || level_write;
+  assign level_en = entry || mret_i || restore_i || exception_i || level_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,7 +280,7 @@ module ams_irq
   assign edge_clear       = NUM_IRQ'(entry_clear_wide | csr_pend_clear_wide);
 
   // Everything that changes the level or the programming empties the tree
-  assign flush_c0         = entry || mret_i || exception_i || csr_write;
+  assign flush_c0         = entry || mret_i || restore_i || exception_i || csr_write;
 
   // ---------------------------------------------------------------------------
   // Priority tree, cycle 0: group winners
@@ -373,6 +382,7 @@ module ams_irq
   assign req_vector_o   = {vec_entry_q, 2'b00};
   assign chain_vector_o = {vec_entry_q, 2'b00};
   assign level_o        = level_q;
+  assign saved_o        = saved_q;
   assign wake_o         = wake_q;
 
 endmodule
