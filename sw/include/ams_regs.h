@@ -99,6 +99,7 @@
 #define CSR_MBTICSEL           0x7C0
 #define CSR_MBTICTAG           0x7C1
 #define CSR_MTCMARB            0x7C8
+#define CSR_MSTACK             0x7C9
 #define CSR_MITCMERR           0x7D0
 #define CSR_MITCMSYN           0x7D1
 #define CSR_MDTCMERR           0x7D2
@@ -203,6 +204,51 @@
 
 /* mtcmarb */
 #define MTCMARB_SLOT_MODE      (1u << 0)
+
+/* mstack */
+#define MSTACK_EN              (1u << 0)
+#define MSTACK_FRAME           (1u << 1)
+#define MSTACK_PFRAME          (1u << 2)
+
+/* Stacking frame: ten doublewords from the new x2, byte offsets */
+#define STACK_FRAME_BYTES      80u
+#define STACK_FRAME_ALIGN      16u
+#define STACK_FRAME_DW(k)      (8u * (k))
+#define STACK_FRAME_MEPC       0u
+#define STACK_FRAME_STATUS     4u
+#define STACK_FRAME_RA         8u
+#define STACK_FRAME_T0         12u
+#define STACK_FRAME_T1         16u
+#define STACK_FRAME_T2         20u
+#define STACK_FRAME_A0         24u
+#define STACK_FRAME_A1         28u
+#define STACK_FRAME_A2         32u
+#define STACK_FRAME_A3         36u
+#define STACK_FRAME_A4         40u
+#define STACK_FRAME_A5         44u
+#define STACK_FRAME_A6         48u
+#define STACK_FRAME_A7         52u
+#define STACK_FRAME_T3         56u
+#define STACK_FRAME_T4         60u
+#define STACK_FRAME_T5         64u
+#define STACK_FRAME_T6         68u
+#define STACK_FRAME_FCSR       72u
+#define STACK_FRAME_ZERO       76u
+
+/* Status word of the frame; fields not named here are written 0 */
+#define STACK_STATUS_MPIE      (1u << 7)
+#define STACK_STATUS_MPP_SHIFT 11
+#define STACK_STATUS_MPP_MASK  (3u << STACK_STATUS_MPP_SHIFT)
+#define STACK_STATUS_LEVEL_SHIFT 16
+#define STACK_STATUS_LEVEL_MASK (0xFu << STACK_STATUS_LEVEL_SHIFT)
+#define STACK_STATUS_SAVED_SHIFT 20
+#define STACK_STATUS_SAVED_MASK (0xFu << STACK_STATUS_SAVED_SHIFT)
+#define STACK_STATUS_FRAME     (1u << 24)
+#define STACK_STATUS_PFRAME    (1u << 25)
+#define STACK_STATUS_PMPIE     (1u << 27)
+#define STACK_STATUS_PMPP_SHIFT 28
+#define STACK_STATUS_PMPP_MASK (3u << STACK_STATUS_PMPP_SHIFT)
+#define STACK_FCSR_MASK        0x000000FFu
 
 /* mitcmerr and mdtcmerr */
 #define TCMERR_VALID           (1u << 31)
