@@ -381,6 +381,8 @@ load                          load access fault (``mcause`` 5, ``mtval`` the add
                               register written
 store (its read)              store access fault (``mcause`` 7, ``mtval`` the address),
                               nothing written
+frame read of a stacked       load access fault (``mcause`` 5, ``mtval`` the doubleword's
+``mret``                      address), see *Register stacking*
 slave port read or partial    SLVERR and nothing written
 write
 ============================  ===============================================================
@@ -388,7 +390,8 @@ write
 ``ecc_uncorrectable_o`` comes from a flop and pulses in the cycle after the
 fault is taken. A load or store that faults at WB in cycle ``w`` gives the
 pulse in ``w+1``. A bad vector table entry faults in ``w+3`` of a take in
-``w`` and gives the pulse in ``w+4``. A SLVERR on the slave port and a bad
+``w`` and gives the pulse in ``w+4``. A frame read of a stacked ``mret``
+gives the pulse in the cycle after its fault. A SLVERR on the slave port and a bad
 packet that is never executed give no pulse. Every error, corrected or not,
 is reported to the TCM's error capture, whether or not it leads to a trap.
 
@@ -441,6 +444,250 @@ full, and *Timing* the cost of every step. In short:
   It then commits, in cycle ``c+2`` for a source whose cycle 0 is ``c``. If
   the interrupt can be taken it is taken in that cycle, and otherwise the hart
   goes on at the next instruction. ``wfi`` is illegal in U-mode.
+* With ``mstack.EN`` set an entry also saves a frame of the interrupted
+  code's registers to DTCM, and an ``mret`` with a frame reads it back (see
+  *Register stacking*).
+
+Register stacking
+-----------------
+
+With stacking enabled, an interrupt entry saves the interrupted code's
+caller-saved registers, ``mepc``, a status word and ``fcsr`` to a frame in
+DTCM while it fetches the handler, and the handler's ``mret`` reads them
+back. A handler can then be a plain C function behind a call and an
+``mret``, and a nested handler needs no software save of ``mepc``,
+``mstatus`` or ``mirqlevel``. For example, this is the whole handler of a
+source whose work is done by the C function ``uart_isr``::
+
+    irq_uart:   call  uart_isr
+                mret
+
+Stacking is off after the hart reset, and with it off the hart behaves as
+the rest of this page and *Timing* describe, cycle for cycle.
+
+The stacking CSR
+~~~~~~~~~~~~~~~~
+
+``mstack`` (0x7C9) is a machine CSR, reset to 0 by the hart reset. Software
+may write all three fields, the debug register access port reaches it like
+any CSR, and a write refetches as for every custom CSR. Bits 31:3 read 0 and
+ignore writes.
+
+===  ======  ==============================================================
+bit  field   meaning
+===  ======  ==============================================================
+0    EN      an interrupt entry stacks
+1    FRAME   the trap being handled has a frame
+2    PFRAME  previous frame bit, which keeps FRAME the way MPIE keeps MIE
+===  ======  ==============================================================
+
+An interrupt entry stacks when EN is set in its take cycle. A tail chain is
+not an entry and never stacks. The frame bits change as follows.
+
+================================================  ===============================
+event                                             FRAME, PFRAME afterwards
+================================================  ===============================
+an interrupt entry that stacks                    1, 0
+every other trap (each exception, and an          0, the old FRAME
+interrupt entry with EN clear)
+``mret`` with FRAME set, whatever EN says         both from the frame's status
+                                                  word (the ``mret`` unstacks)
+``mret`` with FRAME clear                         the old PFRAME, unchanged
+tail chain, from a stacked or a plain ``mret``    unchanged
+debug entry and resume                            unchanged
+================================================  ===============================
+
+PFRAME is there for a handler that traps. When a stacked handler runs
+``ecall``, the exception moves FRAME into PFRAME, the exception handler's
+plain ``mret`` moves it back, and the interrupt handler's own ``mret`` still
+finds FRAME set and pops its frame. An interrupt taken with EN clear inside
+a stacked handler works the same way. A second trap that does not stack,
+taken inside the first, overwrites PFRAME, so its handler saves ``mstack``
+together with ``mepc`` and ``mstatus``, as for any nested trap.
+
+While EN is set, an ``mret`` with FRAME clear never tail-chains. It returns,
+and a source that still requests is then taken as a new entry, which
+stacks. A chained handler would otherwise run without a frame and overwrite
+the caller-saved registers of the code it returns to. With EN clear, tail
+chains follow *Interrupts* unchanged.
+
+The frame
+~~~~~~~~~
+
+The frame is 80 bytes, ten doublewords DW0 to DW9 upwards from its base,
+which becomes the new ``x2``. DW k lies at base + 8k, little-endian, with its
+low word at the lower address. Each doubleword is one whole DTCM word (64
+data bits and their 8 check bits), written and read whole.
+
+==  ======  ======================================  ==============================
+DW  offset  low word (base + 8k)                    high word (base + 8k + 4)
+==  ======  ======================================  ==============================
+0   0       ``mepc`` as the entry wrote it          status word
+1   8       ``ra`` (``x1``)                         ``t0`` (``x5``)
+2   16      ``t1`` (``x6``)                         ``t2`` (``x7``)
+3   24      ``a0`` (``x10``)                        ``a1`` (``x11``)
+4   32      ``a2`` (``x12``)                        ``a3`` (``x13``)
+5   40      ``a4`` (``x14``)                        ``a5`` (``x15``)
+6   48      ``a6`` (``x16``)                        ``a7`` (``x17``)
+7   56      ``t3`` (``x28``)                        ``t4`` (``x29``)
+8   64      ``t5`` (``x30``)                        ``t6`` (``x31``)
+9   72      ``fcsr`` in bits 7:0, bits 31:8 zero    zero
+==  ======  ======================================  ==============================
+
+The registers are those of the interrupted code, as the instructions that
+commit in the take cycle leave them. The status word holds what an ``mret``
+needs to return exactly, nested returns included. The entry writes the
+fields below and zero in every other bit, and the ``mret`` ignores the other
+bits.
+
+=====  ======  ===============================================  =======================
+bits   field   written by the entry                             restored by ``mret``
+=====  ======  ===============================================  =======================
+7      MPIE    ``mstatus.MPIE`` as the entry leaves it, which   ``mstatus.MIE``
+               is the interrupted code's MIE
+12:11  MPP     ``mstatus.MPP`` as the entry leaves it, which    the privilege
+               is the interrupted privilege
+19:16  LEVEL   the saved level as the entry leaves it, which    the current level
+               is the interrupted code's current level
+23:20  SAVED   the saved level before the entry                 the saved level
+24     FRAME   ``mstack.FRAME`` before the entry                ``mstack.FRAME``
+25     PFRAME  ``mstack.PFRAME`` before the entry               ``mstack.PFRAME``
+27     PMPIE   ``mstatus.MPIE`` before the entry                ``mstatus.MPIE``
+29:28  PMPP    ``mstatus.MPP`` before the entry                 ``mstatus.MPP``
+=====  ======  ===============================================  =======================
+
+SAVED, PMPIE and PMPP matter when one stacked handler preempts another. The
+inner handler's ``mret`` then gives the outer handler back its own
+``mstatus``, ``mirqlevel`` and ``mstack``, so the outer handler's ``mret``,
+and its tail-chain decision, work on the outer handler's state. Software
+that writes a frame itself (for a new task, say) keeps MPP and PMPP at 00
+or 11.
+
+Stack pointer
+~~~~~~~~~~~~~
+
+The frame goes below the stack pointer of machine mode. An entry from
+M-mode uses ``x2`` as it is. An entry from U-mode first exchanges ``x2``
+with ``mscratch``, which holds the machine stack pointer while user code
+runs, so the frame goes below the old ``mscratch`` and ``mscratch`` keeps
+the user's ``x2``. Calling that stack pointer ``sp0``, the frame's base is
+``sp0 - 80`` and ``x2`` becomes the base.
+
+The base is good when ``sp0`` is 16-byte aligned and the whole frame, base
+to base + 79, lies in DTCM. Each frame write is also checked by the PMP as a
+machine-mode store (``mstatus.MPRV`` does not apply), so only a locked entry
+can refuse it. ``x2`` and ``mscratch`` change only when the base is good and
+all ten writes were allowed. An entry whose frame fails leaves both as they
+were before it, and takes the fault given under *Stacking errors* below.
+
+For example, with ``x2`` = 0x8010_7F00 in M-mode the frame fills
+0x8010_7EB0 to 0x8010_7EFF, ``mepc`` lands at 0x8010_7EB0 and ``a0`` at
+0x8010_7EC8, and the handler starts with ``x2`` = 0x8010_7EB0. From U-mode
+with ``x2`` = 0x8010_2000 and ``mscratch`` = 0x8010_7F00, the frame is the
+same and ``mscratch`` becomes 0x8010_2000.
+
+Stacked mret
+~~~~~~~~~~~~
+
+An ``mret`` with FRAME set reads the frame at the ``x2`` it finds, which
+need not be the frame its entry wrote. A handler that moves ``x2`` to
+another task's frame therefore returns into that task. The ``mret`` holds WB
+while it reads DW0 to DW9 in order, each read checked by the PMP as a
+machine-mode load, and writes ``ra``, ``t0`` to ``t6`` and ``a0`` to ``a7``
+as their doublewords arrive. When the last doubleword is in, the ``mret``
+commits and sets, all in its commit cycle:
+
+* ``mepc`` to the frame's ``mepc``, and the status word's fields as its
+  table gives. ``mstatus.MPRV`` is cleared when the new privilege is U, and
+  the controller's tree is emptied as at every ``mret``;
+* ``fcsr`` to bits 7:0 of DW9;
+* ``x2`` to ``x2 + 80``, and then, when the frame's MPP is U, ``x2`` and
+  ``mscratch`` are exchanged, so user code gets its own ``x2`` back and
+  ``mscratch`` holds the machine stack pointer again.
+
+No CSR changes before the commit. The hart goes on at the frame's ``mepc``.
+The return stream is fetched, checked by the PMP and looked up in the BTIC
+with the frame's MPP as its privilege from the moment the frame's ``mepc``
+arrives, never with the handler's M-mode. A return into code that the PMP
+denies to U-mode execute thus faults as that code would in U-mode.
+
+A stacked ``mret`` tail-chains under the condition of *Interrupts*, decided
+on the CSRs as they stand, which the reads do not change. It does so in its
+first WB cycle, before anything is read, and in any later cycle of its
+reads. A chain reads and writes nothing more, leaves ``x2``, ``mscratch``,
+FRAME and the frame in memory as they were, and changes the CSRs only as
+any chain does. Registers restored before the chain stay restored. They are
+caller-saved, so the chained handler may overwrite them, and its own
+``mret`` reads the whole frame again.
+
+Stacking errors
+~~~~~~~~~~~~~~~
+
+An entry's frame can fail on its base or on a refused write, and a stacked
+``mret`` on its base, a refused read or an uncorrectable error in a read.
+A bad vector table entry during a stacked entry ends the frame as well. Each
+case ends in an exception through ``mtvec``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 18 14 16 16
+
+   * - case
+     - ``mcause``
+     - ``mtval``
+     - ``mepc``
+     - ``x2``, ``mscratch``
+     - FRAME, PFRAME
+   * - entry, bad base (misaligned ``sp0`` or frame outside DTCM)
+     - 7
+     - the base
+     - the interrupted pc
+     - as before the entry
+     - 0, FRAME before the entry
+   * - entry, a frame write refused by the PMP
+     - 7
+     - address of the refused doubleword
+     - the interrupted pc
+     - as before the entry
+     - 0, FRAME before the entry
+   * - entry, vector table entry with an uncorrectable error or outside
+       ITCM
+     - 1
+     - the vector table entry's address
+     - the interrupted pc
+     - as before the entry
+     - 0, FRAME before the entry
+   * - ``mret``, bad base (misaligned ``x2`` or frame outside DTCM)
+     - 5
+     - ``x2``
+     - the ``mret``'s pc
+     - unchanged
+     - 0, 1
+   * - ``mret``, DW k refused by the PMP or with an uncorrectable error
+     - 5
+     - base + 8k
+     - the ``mret``'s pc
+     - unchanged
+     - 0, 1
+
+A failed entry keeps what its take did to ``mstatus``, the level,
+``mirqid`` and the pending bit, as a bad vector table entry always has.
+Nothing is written for a bad base. A refused write is not made and no write
+follows it, and a bad vector table entry stops the frame after DW2. The
+doublewords written before the failure stay in DTCM below ``x2``, where
+nothing reads them. The fault handler's plain ``mret`` then puts FRAME back
+as it was before the entry and returns to the interrupted code with ``x2``
+and ``mscratch`` intact.
+
+A failed stacked ``mret`` is an exception like any other for ``mstatus``
+and the level. The registers of the doublewords before the failing one stay
+restored, and no later one is written. Its handler's plain ``mret`` sets
+FRAME again from PFRAME and returns to the stacked ``mret``, which then
+reads the whole frame again. An uncorrectable error also pulses
+``ecc_uncorrectable_o``, as a load's does. A corrected error in a frame
+read costs nothing and is captured, counted in ``mhpmcounter5`` and
+scrubbed, as for a load. Frame writes are whole words and read nothing, so
+they meet no ECC error.
 
 CSRs
 ----
@@ -655,6 +902,11 @@ Every write to a CSR from 0x7C0 to 0x7FF or from 0xBC0 to 0xBFF refetches.
      - 0x7C8
      - bit 0: slot mode (1) or strict core priority (0)
      - 0
+   * - ``mstack``
+     - 0x7C9
+     - register stacking: EN bit 0, FRAME bit 1, PFRAME bit 2 (see
+       *Register stacking*)
+     - 0
    * - ``mitcmerr``
      - 0x7D0
      - ITCM error capture. Valid bit 31, uncorrectable bit 30, overflow bit
@@ -694,9 +946,10 @@ slave port on both TCMs, whether the port uses it or not, and the whole hart
 holds its state in it. Nothing issues, moves down the pipeline or commits, but
 ``mcycle`` still counts, so every later event of the hart comes one cycle
 later. The release rule of *Timing* does not count a slot cycle as an
-unfrozen cycle. A slot that falls from the take cycle ``w`` of an interrupt
-entry or tail chain to ``w+7`` is held off and happens in ``w+8``, while the
-count runs on. A write to ``mtcmarb`` in WB cycle ``w`` changes the mode from
+unfrozen cycle. A slot that falls inside an interrupt entry, a tail chain, a
+stacked entry or a stacked ``mret`` is held off and owed, while the count
+runs on, and owed slots are taken one a cycle once no entry holds them
+(*Timing*, section *Owed slots*). A write to ``mtcmarb`` in WB cycle ``w`` changes the mode from
 cycle ``w+1`` on.
 
 Interrupt controller CSRs
@@ -777,7 +1030,9 @@ continues at its handler.
 ``mret`` sets the privilege to MPP, MIE to MPIE, MPIE to 1 and MPP to U (00).
 It also clears MPRV when the new privilege is U. Execution continues at
 ``mepc``, unless the ``mret`` chains into an interrupt handler. ``mret`` is
-illegal in U-mode.
+illegal in U-mode. With ``mstack.FRAME`` set it takes these values from its
+frame instead, and every trap updates the frame bits (see *Register
+stacking*).
 
 Loads and stores use MPP as their privilege when MPRV is set and the hart is
 in M-mode, and the current privilege otherwise. This data privilege is what
@@ -883,10 +1138,11 @@ rules. The ones seen at the ports are these:
   privilege, and the hart runs in M-mode. ``mepc``, ``mcause`` and
   ``mstatus`` stay.
 * A halt is held back by a slot cycle, by the cycle in which a slave write
-  into ITCM refetches, by an ``mret`` in WB and by an interrupt entry or tail
-  chain up to the handler's issue, and taken in the first cycle after them. A
-  halt request wins over an interrupt, which stays pending until after the
-  resume.
+  into ITCM refetches, by an ``mret`` in WB, a stacked ``mret`` through all
+  its reads included, by an interrupt entry or tail chain up to the handler's
+  issue, and by a stacked entry until its frame is checked, and taken in the
+  first cycle after them. A halt request wins over an interrupt, which stays
+  pending until after the resume.
 * While halted nothing issues and no interrupt is taken. The counters run on,
   and ``minstret`` stands still because nothing retires.
 * ``dbg_resume_req_i`` seen in cycle ``q`` while the hart is halted and no
@@ -1231,6 +1487,9 @@ outcomes that matter at the ports are:
    * - slave slot and interrupt entry
      - A slot that falls inside an interrupt entry or a tail chain is taken in
        the first cycle after the handler issues, so entry stays at 10 cycles.
+       With stacking, a slot inside a stacked entry or a stacked ``mret`` is
+       owed and taken after it, and two owed slots are taken in consecutive
+       cycles (*Timing*, section *Owed slots*).
        A slot in cycle 0 or 1 of a request freezes the hart as usual, and
        the take still comes in cycle 2. When the slot in cycle 1 writes ITCM,
        the take wins over its refetch and WB commits as at any take. The timing model counts the slot where
@@ -1244,7 +1503,10 @@ outcomes that matter at the ports are:
    * - debug halt request and an interrupt
      - The halt wins. The interrupt stays pending and is taken after the
        resume, unless its entry had begun, in which case the halt waits for
-       the handler's issue and ``dpc`` is the handler's address. A source
+       the handler's issue and ``dpc`` is the handler's address. After a
+       stacked entry the halt waits until the frame is checked. The
+       handler's first instructions are in WB by then and commit in the halt
+       cycle, so ``dpc`` is the pc after them. A source
        that still requests is taken at the earliest in the cycle after the
        resume cycle ``r``, so its handler issues in ``r+8``.
    * - debug halt and a ``wfi`` waiting in WB
@@ -1272,6 +1534,34 @@ outcomes that matter at the ports are:
    * - core reset and a master transfer
      - The transfer completes on the bus and its response is dropped. The
        restarted hart's first access waits until it has finished.
+   * - slave write and a frame write on one DTCM word
+     - The frame's writes go through the hart's data access, which the
+       arbiter grants in the cycle of each write, so a slave write to a
+       frame word lands after the frame's write and wins.
+   * - scrub of a frame word
+     - The scrub is dropped, because the frame writes the word before the
+       scrub runs.
+   * - a handler's DTCM access and the frame's writes
+     - The frame owns the hart's DTCM request during its writes, and the
+       handler's loads and stores wait a fixed number of cycles for it
+       (*Timing*, section *Stacked entry*).
+   * - the fault of a failed frame and a slave write's refetch or a debug
+       halt in one cycle
+     - The fault is taken and replaces the refetch. The halt is taken in the
+       next cycle, with ``dpc`` at the fault handler.
+   * - interrupt and the reads of a stacked ``mret``
+     - The ``mret`` chains in the first cycle in which the chain condition
+       holds, and a chain wins over a read fault due in the same cycle.
+   * - debug register write while halted and the frame
+     - Halts are held back while a frame is written and while a stacked
+       ``mret`` reads, so a register access never meets them. A write of
+       ``x2`` or ``mscratch`` while halted is an ordinary write, and it moves
+       the frame that the next stacked ``mret`` reads.
+   * - core reset during a frame's writes or a stacked ``mret``'s reads
+     - Stacking stops with the hart's reset. Frame words already written stay
+       in DTCM and nothing more is written. The arbiter and DTCM run on.
+   * - system reset during a frame's writes or reads
+     - Everything is reset and the initializer runs, as for any system reset.
 
 Rules of the second review
 --------------------------
@@ -1347,8 +1637,11 @@ bit  group       always compared                           compared when
      file                                                  port when its ``regfile_we_o``
 ===  ==========  ========================================  ==================================================
 
-The commit trace is not compared. It is a simulation model, and the
-register-file write ports carry what it would add.
+The frame writes and reads of register stacking are requests on
+``dtcm_data_req_o``, and an ``mret`` restores its registers through the
+register-file write ports, so both are compared in their groups. The commit
+trace is not compared. It is a simulation model, and the register-file write
+ports carry what it would add.
 
 Detection
 ~~~~~~~~~
