@@ -96,7 +96,9 @@ register moves, no instruction issues or commits, and only ``mcycle`` and the
 event counters count. A slot cycle is a frozen cycle for the release rule.
 Slots are the cycles in which the slot counter reads 15, in slot mode, and in
 strict mode while the slave port holds an ITCM write or the read of a partial
-ITCM beat.
+ITCM beat, and the owed slots of section *Owed slots*. The frame check cycle
+of a stacked entry freezes the whole hart in the same way (section *Stacked
+entry*).
 
 The stage offsets on this page count only the cycles in which the hart moves.
 A slot cycle, or a cycle in which a peripheral access holds the hart, leaves
@@ -284,7 +286,8 @@ instruction issues in cycle 9 and is in EX in cycle 10. Counted from the take
 cycle ``w``, the handler issues in ``w+7``, with no frozen cycles in between.
 A slot that falls in cycles ``w`` to ``w+7`` of an entry or a chain is held
 and happens in cycle ``w+8`` instead, and the slot counter counts on
-undisturbed. Slots in cycles 0 and 1 of an entry freeze the hart as usual,
+undisturbed. Section *Owed slots* gives the rule for the longer windows of
+register stacking. Slots in cycles 0 and 1 of an entry freeze the hart as usual,
 and the take still happens in cycle 2.
 
 ``wfi`` issues alone and no younger instruction issues while it is in EX,
@@ -304,6 +307,175 @@ enabled, chains straight into that handler: the ``mret`` commits in WB cycle
 ``w+7``. The source chosen is the one the controller requests in cycle ``w``.
 An ``mret`` run by a single step never chains, because interrupts stay
 disabled from the step's resume until the hart halts again.
+
+Register stacking
+-----------------
+
+This section gives the cycles of register stacking. The frame, the
+``mstack`` bits and the outcome of every fault are specified in *Interface
+specification*, section *Register stacking*. While ``mstack.EN`` is clear
+and no ``mret`` finds FRAME set, nothing on this page changes. Cycles count
+from the take cycle ``w`` of a stacked entry and from the first WB cycle
+``m`` of an ``mret`` with FRAME set, and, as everywhere on this page, they
+count only cycles in which the hart moves.
+
+Stacked entry
+~~~~~~~~~~~~~
+
+A take with EN set is the take of *Interrupts*, and the handler still issues
+in ``w+7`` and is in EX in ``w+8``, so the entry stays at 10 cycles. The
+frame is written beside the vector read, one doubleword a cycle, from the
+registers as the commits of ``w`` left them.
+
+=========  =================================================================
+cycle      what happens
+=========  =================================================================
+w          take at WB
+w+1        the base is checked
+w+1+k      DW k is written (k = 0 to 9), each with its own PMP check
+w+7        the handler's first instruction issues, but no load or store
+w+8        the handler's first instruction is in EX, still no load or store
+w+9        loads and stores issue again
+w+10       frame check cycle: DW9 is written and the hart is frozen
+w+11       the earliest cycle for the handler's first commit, its first
+           DTCM request and a fault of the frame
+=========  =================================================================
+
+The frame check cycle ``w+10`` belongs to every stacked take. It freezes
+the hart like a slot cycle: nothing issues, moves or commits, ``mcycle`` and
+the event counters count, and the release rule does not count it as an
+unfrozen cycle. The handler's first instruction therefore reaches WB in
+``w+10`` and commits in ``w+11`` at the earliest, when every check of the
+frame is known from flops.
+
+No load or store issues in ``w+7`` or ``w+8``, whatever its address, because
+ID cannot tell DTCM from the other regions (the address is formed in EX).
+One that issues in ``w+9`` is in EX in ``w+10``, which is frozen, and in
+``w+11``, so its DTCM request is made in ``w+11`` at the earliest. A
+peripheral access that issues in ``w+9`` reaches the bus in ``w+13``.
+
+For example, the two-instruction handler of the interface page starts with
+a ``jal`` to the C function, which issues in ``w+7``. On a BTIC hit the
+function's first instruction issues in ``w+8``. On a miss it needs two
+unfrozen cycles after ``w+7``, which are ``w+8`` and ``w+9``, but ``w+10``
+is frozen, so it issues in ``w+11``. If that instruction were a store it
+would have waited for ``w+9`` in either case.
+
+A bad base or a refused frame write is taken as a store access fault at WB
+in the first cycle in which the hart moves after ``w+10``, normally
+``w+11``. It replaces the commit of whatever is in WB, so no instruction of
+the handler commits, and it wins over a slave write's refetch and a debug
+halt due in that cycle. The fault is a WB redirect (K = 3), so the ``mtvec``
+handler issues four moving cycles later, normally in ``w+15``.
+
+A bad vector table entry during a stacked entry is found in ``w+3`` and
+taken there, as without stacking, and the exception handler issues in
+``w+7``. DW0 to DW2 are written in ``w+1`` to ``w+3`` and nothing after, and
+no frame fault follows. The frame check cycle ``w+10`` and the wait of loads
+and stores apply all the same, because they are fixed for every stacked
+take.
+
+Stacked mret
+~~~~~~~~~~~~
+
+An ``mret`` with FRAME set that does not chain in ``m`` flushes everything
+younger in ``m`` (a store in MEM does not write) and reads the frame from
+``x2`` as it stands in ``m``, base first:
+
+==========  ================================================================
+cycle       what happens
+==========  ================================================================
+m           the ``mret`` is in WB and the base is checked
+m+k         DW k is requested (k = 0 to 9), with its PMP check
+m+1+k       DW k's data returns, is corrected and registered
+m+2         DW0 is in, the redirect to the frame's ``mepc`` is registered
+m+3         IF1 of the return stream
+m+2+k       the registers of DW k are written (DW1 to DW8, two a cycle)
+m+11        DW9 is applied and the ``mret`` commits
+m+12        the first returning instruction issues
+==========  ================================================================
+
+The ``mret`` holds WB from ``m`` to ``m+11``, and nothing else can freeze the
+hart in those cycles, so its cost is 12 cycles from ``m`` to the first
+returning instruction's issue, where a plain ``mret`` takes 4. Owed slots
+are taken from ``m+12`` on and delay that issue by one cycle each. The
+return stream's fetch uses the frame's MPP from ``m+2`` until the ``mret``
+commits or chains. An ``mret`` with FRAME clear costs what a plain ``mret``
+costs.
+
+A read fault replaces the commit. A bad base makes no read and faults in
+``m+2``. A refused read of DW k (refused at its request in ``m+k``) and an
+uncorrectable error in DW k (data in ``m+1+k``) fault in ``m+2+k``. After a
+refusal nothing more is read. After an uncorrectable error the read of
+DW k+1, already requested in ``m+1+k``, is still made and reports its
+corrected errors, and nothing later is read. An uncorrectable error pulses
+``ecc_uncorrectable_o`` in ``m+3+k``. The fault is a WB redirect (K = 3), so
+the ``mtvec`` handler issues four moving cycles after it. A corrected error
+costs no cycle.
+
+Chains with a frame
+~~~~~~~~~~~~~~~~~~~
+
+An ``mret`` with FRAME set that chains in ``m`` reads and writes nothing,
+and the chained handler issues in ``m+7`` as after any chain. The chain
+condition is checked again in every WB cycle ``c`` from ``m`` to ``m+11``,
+on the CSRs, which do not change during the reads. When it holds, the
+``mret`` chains in ``c``: the reads end, no register is written in ``c``,
+and the handler issues in ``c+7``. A source whose cycle 0 falls in ``m`` to
+``m+9`` is requested by ``m+11`` at the latest, so it still enters in 10
+cycles. A chain in ``c`` wins over a read fault due in ``c``.
+
+While EN is set, an ``mret`` with FRAME clear never chains. It returns in
+the cost of a plain ``mret``, and a waiting source is taken as a stacked
+entry once the controller requests it again.
+
+Owed slots
+~~~~~~~~~~
+
+A slot that falls inside a hold window is held off and owed. This applies
+to the slot counter's 15 in slot mode and to a waiting slave write into ITCM
+in strict mode. The windows are:
+
+===========================  ==================================================
+window                       cycles
+===========================  ==================================================
+entry or tail chain          ``w`` to ``w+7``, counted from the take or the
+                             chain cycle
+stacked entry                ``w`` to ``w+10``
+stacked ``mret``             ``m`` to its commit (``m+11``), its fault or its
+                             chain cycle, and a chain then opens its own window
+===========================  ==================================================
+
+The slot counter keeps a count of owed slots, 0 to 2, which it takes one a
+cycle in consecutive cycles from the first cycle that no window holds. An
+owed slot is a slot cycle in every other respect. A slot that falls due
+while owed slots are being taken adds one to the count, so slots are never
+merged or lost. ``mslotcnt`` reads the free-running counter, which the owed
+slots do not disturb.
+
+The largest count is 2. Two windows follow one another without a free cycle
+only when a stacked ``mret``'s reads end in a chain. The two then cover
+``m`` to ``m+18`` at most, 19 cycles, which hold at most two slots, 16
+cycles apart. Any other window is followed by a free cycle,
+because a preemption needs a handler instruction to commit first. For
+example, a stacked ``mret`` that chains in ``m+11`` holds the hart from
+``m`` to ``m+18``. With slots due in ``m+1`` and ``m+17``, both are owed
+and taken in ``m+19`` and ``m+20``, so the chained handler's first
+instruction, issued in ``m+18``, reaches EX in ``m+21``.
+
+While EN is clear and no ``mret`` finds FRAME set, only the first window
+exists, at most one slot is owed, and it is taken in ``w+8`` as section
+*Interrupts* gives.
+
+Debug over stacking
+~~~~~~~~~~~~~~~~~~~
+
+A halt request is held back from ``w`` to ``w+10`` of a stacked entry and
+taken in the first cycle after, which is ``w+12`` when a frame fault is taken
+in ``w+11``. A stacked ``mret`` holds a halt back until it commits, faults or
+chains, as any ``mret`` in WB does. A single step over a stacked ``mret``
+reads the frame, commits in ``m+11`` and halts in ``m+12``, and a step never
+chains.
 
 Float instructions
 ------------------
