@@ -151,7 +151,10 @@ until its device drops the line, which the handler must arrange before its
 mret.
 
 ``mret_i`` copies the saved level back into the current level and leaves the
-saved field as it is. ``level_o`` shows the current level.
+saved field as it is. An ``mret`` that unstacks a frame sets both levels
+instead, the current level from the frame's LEVEL field and the saved level
+from its SAVED field (see *Register stacking*). ``level_o`` shows the current
+level.
 
 Exceptions save the level too. ``exception_i`` is raised in the cycle an
 exception is taken at WB, and it copies the current level into the saved
@@ -196,6 +199,13 @@ source B has priority 9:
 
 Without the restore, A's mret would leave the level at 5 and the thread would
 block every source up to priority 5.
+
+With register stacking enabled (``mstack.EN``) the hardware does this save.
+The frame of each entry holds ``mepc``, the ``mstatus`` bits and both
+levels as the entry found them, and each handler's ``mret`` puts them back,
+so A needs only to set MIE. The same holds for an exception inside a
+stacked handler, whose plain ``mret`` returns to the handler with its frame
+still to be popped.
 
 An exception inside an interrupt handler (an ``ecall`` there, say) is
 handled the same way. Its entry saves the handler's level, so the exception
@@ -286,7 +296,9 @@ interrupts enabled (MPIE set, or MPP is U), ``chain_o`` is high and
 mret followed by an entry leaves it: MIE clear, MPIE and MPP as they were in
 the handler, and MPRV cleared when MPP is U. ``mcause`` is 0x8000_000B,
 ``mtval`` 0, and the vector read follows as for an entry, so the new handler
-issues in ``w+7``.
+issues in ``w+7``. With ``mstack.EN`` set, an ``mret`` with ``mstack.FRAME``
+clear never chains, and an ``mret`` that unstacks a frame can chain in any
+cycle of its reads (*Timing*, section *Chains with a frame*).
 
 ``wfi`` issues alone, and nothing younger issues while it is in EX, MEM or WB.
 It waits in WB while ``wake_o`` is low, with ``sleep_o`` high, and commits in
@@ -303,7 +315,9 @@ while the slave port holds an ITCM write. A slot that falls in the take cycle
 ``w`` or in any of ``w+1`` to ``w+7`` is held off: the count runs on,
 ``mslotcnt`` reads it unchanged, and the slot happens in ``w+8``, the first
 cycle after the handler's issue. The same holds for a chain, counted from the
-mret's WB cycle. Eight cycles hold at most one slot. A slot in cycle 0 or 1 of
+mret's WB cycle. Eight cycles hold at most one slot. Register stacking
+holds slots over longer windows and can owe two of them, which are then
+taken in consecutive cycles (*Timing*, section *Owed slots*). A slot in cycle 0 or 1 of
 the entry is not held. It freezes the pipeline, but the controller runs on and
 the take still comes in cycle 2.
 
