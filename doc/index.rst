@@ -21,6 +21,7 @@ pages describe the units to their designers and verifiers.
    fpu
    pmp
    irq
+   stacking
    debug
    lockstep
    master
