@@ -538,7 +538,8 @@ The registers are those of the interrupted code, as the instructions that
 commit in the take cycle leave them. The status word holds what an ``mret``
 needs to return exactly, nested returns included. The entry writes the
 fields below and zero in every other bit, and the ``mret`` ignores the other
-bits.
+bits. A value *before the entry* includes a CSR write that commits in the
+take cycle, because that write is applied first.
 
 =====  ======  ===============================================  =======================
 bits   field   written by the entry                             restored by ``mret``
