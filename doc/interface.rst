@@ -492,7 +492,7 @@ every other trap (each exception, and an          0, the old FRAME
 interrupt entry with EN clear)
 ``mret`` with FRAME set, whatever EN says         both from the frame's status
                                                   word (the ``mret`` unstacks)
-``mret`` with FRAME clear                         the old PFRAME, unchanged
+``mret`` with FRAME clear                         the old PFRAME, PFRAME unchanged
 tail chain, from a stacked or a plain ``mret``    unchanged
 debug entry and resume                            unchanged
 ================================================  ===============================
@@ -675,8 +675,8 @@ A failed entry keeps what its take did to ``mstatus``, the level,
 ``mirqid`` and the pending bit, as a bad vector table entry always has.
 Nothing is written for a bad base. A refused write is not made and no write
 follows it, and a bad vector table entry stops the frame after DW2. The
-doublewords written before the failure stay in DTCM below ``x2``, where
-nothing reads them. The fault handler's plain ``mret`` then puts FRAME back
+doublewords written before the failure stay in DTCM, in the free space below
+the machine stack pointer. The fault handler's plain ``mret`` then puts FRAME back
 as it was before the entry and returns to the interrupted code with ``x2``
 and ``mscratch`` intact.
 
