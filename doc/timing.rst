@@ -358,8 +358,8 @@ For example, the two-instruction handler of the interface page starts with
 a ``jal`` to the C function, which issues in ``w+7``. On a BTIC hit the
 function's first instruction issues in ``w+8``. On a miss it needs two
 unfrozen cycles after ``w+7``, which are ``w+8`` and ``w+9``, but ``w+10``
-is frozen, so it issues in ``w+11``. If that instruction were a store it
-would have waited for ``w+9`` in either case.
+is frozen, so it issues in ``w+11``. Were that instruction a store, a hit
+would have it wait until ``w+9``.
 
 A bad base or a refused frame write is taken as a store access fault at WB
 in the first cycle in which the hart moves after ``w+10``, normally
