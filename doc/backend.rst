@@ -23,13 +23,20 @@ module               contents
 ``ams_ex_bypass``    operand select for one source register in EX
 ``ams_mem_wb``       load data and access faults in MEM, WB registers,
                      peripheral access and its wait
-``ams_wb_ctrl``      commit, CSR file, debug and interrupt entry, and the debug
-                     register port's use of the CSR port and write port 0
+``ams_wb_ctrl``      commit, CSR file, debug and interrupt entry, the stacking
+                     sequencer, and the debug register port's use of the CSR
+                     port and write port 0
 ``ams_wb_commit``    commit order, exceptions, interrupt take and tail chain,
                      ``wfi``, trap and WB redirect, register write, counters,
                      BTIC notices and commit trace
-``ams_irq_entry``    bad vector table entry as a trap, slot hold from the take
-                     to the handler's issue
+``ams_irq_entry``    bad vector table entry and failed frame as traps, slot hold
+                     from the take to the handler's issue, or to the frame
+                     check cycle of a stacked entry
+``ams_stack``        stacking sequencer: frame base and its checks, the
+                     frame's own PMP check, frame writes and reads, ``x2`` and
+                     ``mscratch``, restore writes and the return redirect
+``ams_stack_frame``  doubleword select and SECDED encoder of the frame writes,
+                     decoder of the frame reads
 ``ams_backend_pkg``  stage register types
 ``ams_debug``        halt, resume and step state, debug CSRs, register access
                      port and breakpoint comparators (``rtl/debug``, see
@@ -312,6 +319,39 @@ low, computes the new value from the operation as for any CSR, and passes the
 committed access on. ``mip.MEIP`` reads ``req_o``. The controller also gets
 ``mret_i`` for every mret and ``exception_i`` for every exception taken at
 WB.
+
+Register stacking
+-----------------
+
+``ams_stack`` sits in ``ams_wb_ctrl`` beside the CSR file. Its operation is
+described in *Register stacking*, and this section says how the back end
+connects it.
+
+* The register file hands the sequencer its flops (``regs_o``), so the frame
+  select uses no read port.
+* The back end passes the sequencer's DTCM request to ``dtcm_req_o`` when it
+  is valid and the load-store unit's otherwise, and the same for the error
+  reports. The two never meet, because no load or store is in EX or MEM
+  while the sequencer uses DTCM.
+* The sequencer writes ``x2`` and the restored registers through the two
+  write ports, which WB leaves free while it is empty or holds the ``mret``.
+* The frame check cycle (``frame_freeze_o``) is added to ``freeze_i`` for
+  the stage registers, the scoreboard and the release count, and
+  ``ams_core`` adds it for fetch and the FPU. The sequencer itself runs on
+  the hart's own freeze, so it makes the last write in that cycle.
+* A stacked ``mret`` stays in WB through ``wb_hold_i`` of ``ams_mem_wb``,
+  which also holds a waiting ``wfi``, and issue is blocked behind it like
+  behind a divide. Once DW0 is in, fetch gets the redirect to the frame's
+  ``mepc`` and, in place of the hart's privilege, the frame's MPP until the
+  ``mret`` commits or chains.
+* At the commit the CSR file takes ``mepc``, the status word and ``fcsr``
+  from the sequencer (``stack_restore_i``), and the controller takes both
+  levels (``irq_restore_o`` with ``irq_restore_level_o`` and
+  ``irq_restore_saved_o``). ``irq_saved_level_i`` gives the sequencer the
+  saved level for the status word.
+* ``ams_irq_entry`` takes a failed frame through the CSR file's trap inputs
+  as a store access fault. That redirect is taken even in a cycle in which
+  a slave write's refetch is due.
 
 Debug
 -----
