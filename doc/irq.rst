@@ -151,10 +151,12 @@ until its device drops the line, which the handler must arrange before its
 mret.
 
 ``mret_i`` copies the saved level back into the current level and leaves the
-saved field as it is. An ``mret`` that unstacks a frame sets both levels
-instead, the current level from the frame's LEVEL field and the saved level
+saved field as it is. An ``mret`` that unstacks a frame raises
+``restore_i`` instead of ``mret_i`` at its commit, and the controller then
+loads the current level from the frame's LEVEL field and the saved level
 from its SAVED field (see *Register stacking*). ``level_o`` shows the current
-level.
+level and ``saved_o`` the saved one, which a stacked entry writes into its
+frame.
 
 Exceptions save the level too. ``exception_i`` is raised in the cycle an
 exception is taken at WB, and it copies the current level into the saved
@@ -338,8 +340,11 @@ Rules for the back end
   Such a write redirects from WB anyway, and taking a request in the same cycle
   could enter a source that the write has just disabled or masked.
 * ``exception_i`` is never high together with ``take_i`` or ``mret_i``. A
-  bad vector table entry is not reported on it, because its entry has
-  already saved the level.
+  bad vector table entry and a failed frame are not reported on it, because
+  their entry has already saved the level.
+* ``restore_i`` is raised only for the commit of an ``mret`` that unstacks
+  a frame, and alone. A chain of such an ``mret`` raises ``mret_i`` and
+  ``chain_take_i`` as any chain does.
 * ``wake_o`` is high when any enabled source is pending, whatever its priority,
   the threshold and the levels, two cycles after the pending bit shows, which
   is the latency of ``req_o``. A ``wfi`` leaves on it, and the entry then
@@ -353,30 +358,34 @@ cycles.
 Ports
 -----
 
-==================  ======  =====  ===============================================
-port                dir     width  meaning
-==================  ======  =====  ===============================================
-``irq_i``           in      N      interrupt lines, synchronized in ``ams_top``
-``csr_valid_i``     in      1      a CSR instruction in WB accesses 0xBC0 to 0xBDF
-``csr_addr_i``      in      12     its CSR number
-``csr_write_i``     in      1      it writes
-``csr_wdata_i``     in      32     the whole new value
-``csr_rdata_o``     out     32     read data for ``csr_addr_i``, combinational
-``csr_hit_o``       out     1      ``csr_addr_i`` is a controller CSR
-``req_o``           out     1      a request is offered
-``req_id_o``        out     6      its source
-``req_prio_o``      out     4      its priority
-``req_vector_o``    out     32     address of its vector table entry
-``take_i``          in      1      the back end takes the request at WB
-``mret_i``          in      1      an mret commits
-``exception_i``     in      1      an exception is taken at WB
-``chain_o``         out     1      a tail chain is possible
-``chain_id_o``      out     6      its source
-``chain_vector_o``  out     32     address of its vector table entry
-``chain_take_i``    in      1      the mret chains into ``chain_id_o``
-``level_o``         out     4      current level
-``wake_o``          out     1      an enabled source is pending
-==================  ======  =====  ===============================================
+=====================  ======  =====  ===============================================
+port                   dir     width  meaning
+=====================  ======  =====  ===============================================
+``irq_i``              in      N      interrupt lines, synchronized in ``ams_top``
+``csr_valid_i``        in      1      a CSR instruction in WB accesses 0xBC0 to 0xBDF
+``csr_addr_i``         in      12     its CSR number
+``csr_write_i``        in      1      it writes
+``csr_wdata_i``        in      32     the whole new value
+``csr_rdata_o``        out     32     read data for ``csr_addr_i``, combinational
+``csr_hit_o``          out     1      ``csr_addr_i`` is a controller CSR
+``req_o``              out     1      a request is offered
+``req_id_o``           out     6      its source
+``req_prio_o``         out     4      its priority
+``req_vector_o``       out     32     address of its vector table entry
+``take_i``             in      1      the back end takes the request at WB
+``mret_i``             in      1      an mret commits without a frame, or chains
+``exception_i``        in      1      an exception is taken at WB
+``chain_o``            out     1      a tail chain is possible
+``chain_id_o``         out     6      its source
+``chain_vector_o``     out     32     address of its vector table entry
+``chain_take_i``       in      1      the mret chains into ``chain_id_o``
+``level_o``            out     4      current level
+``saved_o``            out     4      saved level
+``restore_i``          in      1      a stacked ``mret`` commits, load both levels
+``restore_level_i``    in      4      the current level to load
+``restore_saved_i``    in      4      the saved level to load
+``wake_o``             out     1      an enabled source is pending
+=====================  ======  =====  ===============================================
 
 Verification
 ------------
