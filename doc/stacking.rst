@@ -1,7 +1,8 @@
 Register stacking
 =================
 
-The stacking sequencer sits beside the trap logic in the back end. When an
+The stacking sequencer ``ams_stack`` sits beside the trap logic in the back
+end, in ``ams_wb_ctrl``. When an
 interrupt is taken with ``mstack.EN`` set, it writes a frame of the
 interrupted code's caller-saved registers, ``mepc``, a status word and
 ``fcsr`` to DTCM, one whole word a cycle, while fetch reads the vector table
@@ -36,20 +37,21 @@ is empty, and ``mscratch`` through the CSR write path for an entry from
 U-mode. The handler's first instruction then reads the new ``x2`` like any
 other register.
 
-From ``w+1`` to ``w+10`` the sequencer writes DW0 to DW9, one a cycle. The
-register file is flops, so a fixed select picks the two registers of each
-doubleword without an issue read port, and a 64-bit SECDED encoder adds the
-check bits, so each write is a whole DTCM word with no read before it. The
+From ``w+1`` to ``w+10`` the sequencer writes DW0 to DW9, one a cycle. Its
+data path, ``ams_stack_frame``, holds the select and the code. The register
+file is flops, so a fixed select picks the two registers of each doubleword
+without an issue read port, and a 64-bit SECDED encoder adds the check bits,
+so each write is a whole DTCM word with no read before it. The
 write goes out on the hart's own DTCM data request, which the arbiter grants
 ahead of the slave port outside its slot and ahead of the scrubber, and
 slots are held, so every write is made in its cycle. The registers cannot
 change under the select, because no handler instruction commits before
 ``w+11``.
 
-Each write is checked by a second PMP checker, fed with the same
-``pmpcfg`` and ``pmpaddr`` registers as the data side's, as a machine-mode
-store. A checker of its own keeps the frame's addresses off the load-store
-unit's path. A refusal gates the
+Each write is checked as a machine-mode store by the sequencer's own PMP
+checkers, one for each word of the doubleword, fed with the same ``pmpcfg``
+and ``pmpaddr`` registers as the data side's. Checkers of its own keep the
+frame's addresses off the load-store unit's path. A refusal gates the
 write in its own cycle and is kept in a flop, and the sequencer makes no
 further write.
 
@@ -111,10 +113,12 @@ Unstacking
 An ``mret`` with FRAME set that does not chain in its first WB cycle ``m``
 flushes everything younger, and the sequencer holds it in WB. The base is
 ``x2`` as it stands in ``m``, checked as on entry. Then the sequencer
-requests DW0 to DW9 in ``m`` to ``m+9``, each checked by the second PMP
-checker as a machine-mode load. The load path corrects each word in the
-cycle it returns and registers it, so a corrected error costs nothing and
-is captured, counted and queued for a scrub as a load's would be.
+requests DW0 to DW9 in ``m`` to ``m+9``, each checked by its PMP checkers
+as a machine-mode load. The SECDED decoder of ``ams_stack_frame`` corrects
+each word in the cycle it returns, and the sequencer registers it and
+reports an error on the DTCM error report as the load-store unit does. A
+corrected error thus costs nothing and is captured, counted and queued for
+a scrub like a load's.
 
 DW0 is in its register in ``m+2``. Its ``mepc`` goes to fetch as a redirect
 at once, so the return stream is fetched while the other words arrive. The
