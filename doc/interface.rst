@@ -577,7 +577,7 @@ the user's ``x2``. Calling that stack pointer ``sp0``, the frame's base is
 The base is good when ``sp0`` is 16-byte aligned and the whole frame, base
 to base + 79, lies in DTCM. Each frame write is also checked by the PMP as a
 machine-mode store (``mstatus.MPRV`` does not apply), so only a locked entry
-can refuse it. ``x2`` and ``mscratch`` change only when the base is good and
+can refuse it. Both words of the doubleword must be allowed. ``x2`` and ``mscratch`` change only when the base is good and
 all ten writes were allowed. An entry whose frame fails leaves both as they
 were before it, and takes the fault given under *Stacking errors* below.
 
