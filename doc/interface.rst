@@ -594,7 +594,7 @@ An ``mret`` with FRAME set reads the frame at the ``x2`` it finds, which
 need not be the frame its entry wrote. A handler that moves ``x2`` to
 another task's frame therefore returns into that task. The ``mret`` holds WB
 while it reads DW0 to DW9 in order, each read checked by the PMP as a
-machine-mode load, and writes ``ra``, ``t0`` to ``t6`` and ``a0`` to ``a7``
+machine-mode load of both words, and writes ``ra``, ``t0`` to ``t6`` and ``a0`` to ``a7``
 as their doublewords arrive. When the last doubleword is in, the ``mret``
 commits and sets, all in its commit cycle:
 
