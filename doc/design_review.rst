@@ -565,3 +565,153 @@ the addition.
      - ``fpu_sign_injection.S`` on the hart and on QEMU (``make qemu-check``),
        the sign-injection cases of ``make test-softfloat`` and the FPU unit
        test (``make test-fpu``)
+
+Hardware register stacking
+--------------------------
+
+Register stacking was reviewed before its design started by a reviewer who
+had only the requirements and the plan, and who looked for faults in
+ordinary operation, at limits, in errors and mode changes, and against the
+budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - HS-1
+     - A stacked handler traps without stacking, by ``ecall``, ``ebreak``,
+       a breakpoint or an access that software emulates, or an interrupt
+       taken with the enable clear preempts it. The trap clears the frame
+       bit and nothing remembers it, so after the trap handler returns, the
+       stacked handler's ``mret`` is a plain one. It goes to whatever MPP
+       holds (U-mode under an M-mode thread), never pops the frame, and
+       leaves ``x2`` 80 bytes down.
+     - high
+     - A previous-frame bit, kept like MPIE. Every trap that does not stack
+       moves the frame bit into it and clears the frame bit, and an
+       ``mret`` without a frame moves it back. The frame's status word
+       keeps both bits of the interrupted code.
+     - ``dv/tests/cases/stack/stack_hs1_exceptions.S`` (an ``ecall``, an
+       ``ebreak`` and a breakpoint exception inside a stacked handler, each
+       returning through both ``mret``, then a preemption with the enable
+       cleared). No program emulates a misaligned access, which is an
+       exception like the three that run.
+   * - HS-2
+     - U-mode code jumps into a region whose unlocked PMP entry denies it
+       execute, and an interrupt is taken on the first instruction there,
+       so ``mepc`` points into the region with MPP at U. The stacked
+       ``mret`` fetches the return stream while the hart is still in
+       M-mode, which unlocked entries leave alone, and the denied code runs
+       in U-mode after the commit.
+     - high
+     - The return stream is fetched, PMP-checked and looked up in the BTIC
+       with the frame's MPP, which comes in the same doubleword as
+       ``mepc``.
+     - ``stack_hs2_return_fault.S`` (returns from U-mode entries into
+       code denied to U, directly and through a jump that the BTIC learned
+       in M-mode)
+   * - HS-3
+     - In slot mode, a slot held during a frame's writes moves to the cycle
+       after them. A preemption taken right after the frame, or a chain
+       during an ``mret``'s reads, opens the next window at once, and the
+       next slot falls inside it too. Two slots are then due in one cycle,
+       and one is lost or they land in an order the model cannot know.
+     - medium
+     - The slot counter counts owed slots and takes them in consecutive
+       cycles once no window holds them. The timing page gives the windows
+       and the largest count, and the model follows them.
+     - ``stack_hs3_slots.S`` (slot mode, a preemption as early as the frame
+       check allows and chains during the reads, at every slot phase on
+       four seeds)
+   * - HS-4
+     - The tenth frame write is checked by the PMP in ``w+10``, when a
+       handler's peripheral store would be checked in MEM by the same
+       checker, and its refusal would only be known in the cycle in which
+       the handler's first instruction commits. The commit and the AXI
+       valid would then wait on a PMP compare of the same cycle.
+     - medium
+     - The frame has a PMP checker of its own, and every refusal is held in
+       a flop. Nothing commits or goes on the bus before every check of the
+       frame is in a flop (HS-6 gives the fixed cycle).
+     - ``stack_hs4_pmp_frame.S`` (a locked region refuses each of the ten
+       writes in turn, and the handler's first instruction is a peripheral
+       store that must never reach the bus)
+   * - HS-5
+     - A U-mode task is interrupted with stacking on, and the vector table
+       word has a double error. ``x2`` and ``mscratch`` have already been
+       exchanged and ``x2`` lowered when the entry turns into an
+       instruction access fault, so the fault handler's plain ``mret``
+       returns to the task with ``x2`` inside the machine stack and the
+       task's own stack pointer left in ``mscratch``.
+     - medium
+     - ``x2`` and ``mscratch`` change only for a complete and good frame.
+       An entry that turns into an exception for any reason stops the
+       frame's writes, leaves both as they were before the entry and sets
+       no frame bit, so a plain ``mret`` returns intact.
+     - ``stack_hs5_vector_double.S`` (the thread in M-mode, a stacked
+       handler, and a U-mode task, each returning with a plain ``mret``)
+
+The specification added five rules beyond the plan, where the plan left a
+choice open or could not be built as written. Each is listed with its
+reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 36 20
+
+   * - id
+     - rule
+     - reason
+     - covered by
+   * - HS-6
+     - The cycle ``w+10`` of every stacked take freezes the hart while the
+       frame's last write is made, so the handler's first instruction
+       commits in ``w+11`` at the earliest.
+     - The last write's PMP check is made in ``w+10``. The plan let the
+       handler's first instruction wait in WB only when it had to, which
+       makes a commit depend on a compare of the same cycle and the cost
+       depend on the program. A fixed frozen cycle gives one cost for every
+       take and a flop for every check.
+     - ``stack_hs4_pmp_frame.S``, ``stack_handler_access.S``, and the
+       commit cycles of every stacking program against the reference
+       model
+   * - HS-7
+     - No load or store of the handler issues in ``w+7`` or ``w+8``, whatever
+       its address.
+     - The plan delayed only DTCM accesses, but the address is formed in
+       EX, so ID cannot tell a DTCM access from the others when it issues.
+     - ``stack_handler_access.S`` (loads and stores to DTCM, ITCM and a
+       peripheral, each as a handler's first instruction)
+   * - HS-8
+     - The status word also holds the saved level before the entry, and
+       ``mstatus.MPIE`` and MPP before the entry (SAVED, PMPIE and PMPP).
+     - With only the plan's fields, the ``mret`` of a stacked handler that
+       preempted another could not give the outer handler back its own
+       ``mstatus`` and saved level, so the outer handler's chain decision
+       and its return would work on the inner handler's values.
+     - ``stack_nested_c.c`` (C handlers nested three deep by priority),
+       ``stack_entry.S`` (every status field away from its reset value) and
+       ``stack_hs3_slots.S``
+   * - HS-9
+     - While the enable is set, an ``mret`` with the frame bit clear never
+       tail-chains. It returns, and the waiting source is taken as a new
+       stacked entry.
+     - A chained handler has no frame of its own, so it would overwrite the
+       caller-saved registers of the code that the ``mret`` returns to.
+     - ``stack_chain.S`` (an ``ecall`` handler's ``mret`` that returns
+       with the enable set, and chains as before with it clear)
+   * - HS-10
+     - During a stacked ``mret``'s reads the chain condition is decided in
+       every cycle on the CSRs, which the reads do not change before the
+       commit.
+     - The plan let an interrupt that arrives during the reads chain, but
+       not on which state. The CSRs hold the handler's state until the
+       commit, so the decision waits on no frame word and matches the
+       condition of the ``mret``'s first cycle.
+     - ``stack_mret_sweep.S`` (an interrupt arriving in every cycle of the
+       reads) and ``stack_chain_arrival.S``
