@@ -2,16 +2,15 @@ Register stacking
 =================
 
 The stacking sequencer ``ams_stack`` sits beside the trap logic in the back
-end, in ``ams_wb_ctrl``. When an
-interrupt is taken with ``mstack.EN`` set, it writes a frame of the
-interrupted code's caller-saved registers, ``mepc``, a status word and
-``fcsr`` to DTCM, one whole word a cycle, while fetch reads the vector table
-and the handler. When an ``mret`` finds ``mstack.FRAME`` set, the sequencer
-holds it in WB, reads the frame back and writes the registers as the words
-arrive, and the ``mret`` commits once the last word is in. The frame and the
-rules that software sees are specified in *Interface specification*,
-section *Register stacking*, and every cycle in *Timing*, section *Register
-stacking*.
+end, in ``ams_wb_ctrl``. When an interrupt is taken with ``mstack.EN`` set,
+it writes a frame of the interrupted code's caller-saved registers,
+``mepc``, a status word and ``fcsr`` to DTCM, one whole word a cycle, while
+fetch reads the vector table and the handler. When an ``mret`` finds
+``mstack.FRAME`` set, the sequencer holds it in WB, reads the frame back and
+writes the registers as the words arrive, and the ``mret`` commits once the
+last word is in. The frame and the rules that software sees are specified in
+*Interface specification*, section *Register stacking*, and every cycle in
+*Timing*, section *Register stacking*.
 
 Both harts hold a sequencer, so the checker hart stacks in step, and the
 frame's accesses and restore writes are compared in the lockstep groups like
@@ -24,46 +23,45 @@ In the take cycle ``w`` the sequencer latches the part of the status word
 that only exists before the take: the saved level, FRAME, PFRAME, MPIE and
 MPP. Everything else it needs is read later, from state that the take has
 already updated. Everything younger than WB is flushed in ``w``, so WB stays
-empty until the handler's first instruction gets there, and the DTCM
-request of the hart is free from ``w+1`` on.
+empty until the handler's first instruction gets there, and the DTCM request
+of the hart is free from ``w+1`` on.
 
 In ``w+1`` the base adder forms ``sp0 - 80`` from ``x2``, or from
 ``mscratch`` for an entry from U-mode, as the commits of ``w`` left them.
 The checks are short. ``sp0`` must have its low four bits clear, and the
-whole frame must lie in DTCM. A bad base stops
-the sequencer at once, with nothing written. Otherwise it writes ``x2``
-through write port 0 of the register file, which nothing else uses while WB
-is empty, and ``mscratch`` through the CSR write path for an entry from
-U-mode. The handler's first instruction then reads the new ``x2`` like any
-other register.
+whole frame must lie in DTCM. A bad base stops the sequencer at once, with
+nothing written. Otherwise it writes ``x2`` through write port 0 of the
+register file, which nothing else uses while WB is empty, and ``mscratch``
+through the CSR write path for an entry from U-mode. The handler's first
+instruction then reads the new ``x2`` like any other register.
 
 From ``w+1`` to ``w+10`` the sequencer writes DW0 to DW9, one a cycle. Its
 data path, ``ams_stack_frame``, holds the select and the code. The register
 file is flops, so a fixed select picks the two registers of each doubleword
 without an issue read port, and a 64-bit SECDED encoder adds the check bits,
-so each write is a whole DTCM word with no read before it. The
-write goes out on the hart's own DTCM data request, which the arbiter grants
-ahead of the slave port outside its slot and ahead of the scrubber, and
-slots are held, so every write is made in its cycle. The registers cannot
-change under the select, because no handler instruction commits before
-``w+11``.
+so each write is a whole DTCM word with no read before it. The write goes
+out on the hart's own DTCM data request, which the arbiter grants ahead of
+the slave port outside its slot and ahead of the scrubber, and slots are
+held, so every write is made in its cycle. The registers cannot change under
+the select, because no handler instruction commits before ``w+11``.
 
 Each write is checked as a machine-mode store by the sequencer's own PMP
 checkers, one for each word of the doubleword, fed with the same ``pmpcfg``
 and ``pmpaddr`` registers as the data side's. Checkers of its own keep the
-frame's addresses off the load-store unit's path. A refusal gates the
-write in its own cycle and is kept in a flop, and the sequencer makes no
-further write.
+frame's addresses off the load-store unit's path. A refusal gates the write
+in its own cycle and is kept in a flop, and the sequencer makes no further
+write.
 
 The frame check cycle
 ~~~~~~~~~~~~~~~~~~~~~
 
 The last write, DW9, is checked in ``w+10``. If the handler's first
 instruction could commit there, the commit and the AXI master's valid would
-wait on a PMP compare made in the same cycle. We freeze the hart in
-``w+10`` instead, for every stacked take, as a slot would, while the
-sequencer itself goes on and makes the write. By ``w+11`` every check is in a flop, and the commit logic only has
-to look at the flops of a bad base and of a refused write.
+wait on a PMP compare made in the same cycle. We freeze the hart in ``w+10``
+instead, for every stacked take, as a slot would, while the sequencer itself
+goes on and makes the write. By ``w+11`` every check is in a flop, and the
+commit logic only has to look at the flops of a bad base and of a refused
+write.
 
 The handler's loads and stores wait for the frame too, because the frame
 owns the hart's DTCM request until ``w+10``. ID cannot tell DTCM from the
@@ -113,12 +111,12 @@ Unstacking
 An ``mret`` with FRAME set that does not chain in its first WB cycle ``m``
 flushes everything younger, and the sequencer holds it in WB. The base is
 ``x2`` as it stands in ``m``, checked as on entry. Then the sequencer
-requests DW0 to DW9 in ``m`` to ``m+9``, each checked by its PMP checkers
-as a machine-mode load. The SECDED decoder of ``ams_stack_frame`` corrects
-each word in the cycle it returns, and the sequencer registers it and
-reports an error on the DTCM error report as the load-store unit does. A
-corrected error thus costs nothing and is captured, counted and queued for
-a scrub like a load's.
+requests DW0 to DW9 in ``m`` to ``m+9``, each checked by its PMP checkers as
+a machine-mode load. The SECDED decoder of ``ams_stack_frame`` corrects each
+word in the cycle it returns, and the sequencer registers it and reports an
+error on the DTCM error report as the load-store unit does. A corrected
+error thus costs nothing and is captured, counted and queued for a scrub
+like a load's.
 
 DW0 is in its register in ``m+2``. Its ``mepc`` goes to fetch as a redirect
 at once, so the return stream is fetched while the other words arrive. The
@@ -134,8 +132,8 @@ privilege, both levels of the interrupt controller, ``mstack``, ``fcsr``,
 
 The chain condition is evaluated in every cycle that the ``mret`` holds WB.
 It depends only on CSRs that the reads leave alone and on the controller's
-``chain_o``, so a source that arrives during the reads chains as soon as
-the controller offers it. The sequencer then stops, writes nothing in that
+``chain_o``, so a source that arrives during the reads chains as soon as the
+controller offers it. The sequencer then stops, writes nothing in that
 cycle, and the chain proceeds as from a plain ``mret``. A chain wins over a
 read fault due in the same cycle.
 
@@ -147,7 +145,7 @@ cycle       sequencer                                             rest of the ha
 ==========  ====================================================  ======================
 m           base check, DW0 requested                             younger stages flushed
 m+1         DW1 requested, DW0 corrected and registered
-m+2         DW2 requested, DW0 applied: ``mepc`` and MPP to       redirect registered
+m+2         DW2 requested, DW0 sends ``mepc`` and MPP to          redirect registered
             fetch
 m+3         DW3 requested, ``ra`` and ``t0`` written              IF1 of the return
 m+4 to m+9  DW4 to DW9 requested, two registers written a cycle   return stream fetched
@@ -158,10 +156,10 @@ m+12                                                              first returnin
 ==========  ====================================================  ======================
 
 A refused read is not made and stops the requests. After an uncorrectable
-error the request already made for the next word still completes and
-reports its corrected errors, and nothing later is requested. Either way,
-no register of the failing word or a later one is written, and WB takes a
-load access fault in the cycle the word would have been written. ``x2``,
+error the request already made for the next word still completes and reports
+its corrected errors, and nothing later is requested. Either way, no
+register of the failing word or a later one is written, and WB takes a load
+access fault in the cycle the word would have been written. ``x2``,
 ``mscratch`` and the frame stay as they are, and the fault handler's plain
 ``mret`` returns to the stacked ``mret``, which then reads the frame again.
 
@@ -171,12 +169,12 @@ Slots and windows
 A slave slot cannot fall inside an entry or a stacked ``mret`` without
 moving a cycle that the timing rules fix, so the slot counter holds every
 slot due inside a window and owes it. Without stacking a window holds at
-most one slot, which happens in the cycle after it. A stacked ``mret``'s reads that
-end in a chain hold the hart for up to 19 cycles, enough for two slots, so
-the counter keeps a count of owed slots and takes them one a cycle, in
-consecutive cycles, once no window holds. A slot due while owed ones are
-taken adds to the count. The rule and the largest count are in *Timing*,
-section *Owed slots*.
+most one slot, which happens in the cycle after it. A stacked ``mret``'s
+reads that end in a chain hold the hart for up to 19 cycles, enough for two
+slots, so the counter keeps a count of owed slots and takes them one a
+cycle, in consecutive cycles, once no window holds. A slot due while owed
+ones are taken adds to the count. The rule and the largest count are in
+*Timing*, section *Owed slots*.
 
 Debug and resets
 ----------------
