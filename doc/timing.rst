@@ -18,8 +18,9 @@ inhibits it.
 An instruction that *issues* in cycle ``c`` is in EX in ``c+1``, in MEM in
 ``c+2`` and in WB in ``c+3``, where it commits. Nothing below ID stalls for
 TCM code, so these offsets hold for every instruction except the divide,
-``fdiv.s`` and ``fsqrt.s`` (which commit in ``c+18``) and peripheral accesses (see *Peripheral
-accesses*). Traps are taken in WB.
+``fdiv.s`` and ``fsqrt.s`` (which commit in ``c+18``), peripheral accesses (see *Peripheral
+accesses*) and an ``mret`` that reads a frame (see *Stacked mret*). Traps
+are taken in WB.
 
 Issue groups
 ------------
@@ -197,6 +198,9 @@ CSRs: ``mstatus``, ``mstatush``, ``mie``, ``pmpcfg0`` to ``pmpcfg3``,
 ``pmpaddr0`` to ``pmpaddr15``, and every custom CSR in the ranges
 ``0x7C0`` to ``0x7FF`` and ``0xBC0`` to ``0xBFF``. The new stream starts at the
 trap vector, at ``mepc`` for ``mret``, and at the next instruction otherwise.
+An ``mret`` that reads a frame starts its stream at the frame's ``mepc``
+instead, and its first instruction issues in the cycle that section
+*Stacked mret* gives.
 
 Peripheral accesses
 -------------------
