@@ -335,6 +335,10 @@ connects it.
   while the sequencer uses DTCM.
 * The sequencer writes ``x2`` and the restored registers through the two
   write ports, which WB leaves free while it is empty or holds the ``mret``.
+* Until the frame's first eight doublewords are written, up to ``w+8``,
+  ``mem_hold_i`` of ``ams_issue`` keeps every load and store from issuing,
+  so the first DTCM request of the handler comes after the frame check
+  cycle.
 * The frame check cycle (``frame_freeze_o``) is added to ``freeze_i`` for
   the stage registers, the scoreboard and the release count, and
   ``ams_core`` adds it for fetch and the FPU. The sequencer itself runs on
@@ -505,7 +509,13 @@ branch or an instruction that issues alone, and that ``pred_taken`` from
 fetch follows the static rule. It also asserts that from the release on,
 until the next redirect, slot 0 holds an instruction in every cycle in which
 issue is not held by a frozen cycle or a divide. ``ams_issue_checker`` adds
-the invariants of the issue control itself. Both are listed in
+the invariants of the issue control itself. ``ams_stack_checker`` asserts
+the sequencer's rules: ten frame writes at consecutive addresses from
+``w+1`` unless a fault stops them, the frame check cycle in ``w+10``, no
+DTCM request, bus access or commit of the handler while the frame is
+written or its fault is pending, ``x2`` and ``mscratch`` put back after a
+failed frame, and an ``mret``'s reads in order and complete before its
+commit unless a chain or a fault ends them. All three are listed in
 ``rtl/core/backend_checkers.f``.
 
 The unit test in ``dv/unit/issue`` (``make test-issue``) drives ``ams_issue``
