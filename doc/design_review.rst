@@ -627,7 +627,9 @@ budgets.
        and the largest count, and the model follows them.
      - ``stack_hs3_slots.S`` (slot mode, a preemption as early as the frame
        check allows and chains during the reads, at every slot phase on
-       four seeds)
+       four seeds) and ``ams_slot_counter_checker`` in every simulation (at
+       most two owed slots, none taken during a hold, and each taken in the
+       first cycle without one)
    * - HS-4
      - The tenth frame write is checked by the PMP in ``w+10``, when a
        handler's peripheral store would be checked in MEM by the same
@@ -640,7 +642,9 @@ budgets.
        frame is in a flop (HS-6 gives the fixed cycle).
      - ``stack_hs4_pmp_frame.S`` (a locked region refuses each of the ten
        writes in turn, and the handler's first instruction is a peripheral
-       store that must never reach the bus)
+       store that must never reach the bus) and ``ams_stack_checker`` in
+       every simulation (no DTCM request, bus access or commit of the
+       handler before the frame's checks are known)
    * - HS-5
      - A U-mode task is interrupted with stacking on, and the vector table
        word has a double error. ``x2`` and ``mscratch`` have already been
@@ -654,7 +658,9 @@ budgets.
        frame's writes, leaves both as they were before the entry and sets
        no frame bit, so a plain ``mret`` returns intact.
      - ``stack_hs5_vector_double.S`` (the thread in M-mode, a stacked
-       handler, and a U-mode task, each returning with a plain ``mret``)
+       handler, and a U-mode task, each returning with a plain ``mret``),
+       ``stack_bad_base.S`` and the assertion of ``ams_stack_checker`` that
+       a failed frame leaves ``x2`` and ``mscratch`` as the take found them
 
 The specification added five rules beyond the plan, where the plan left a
 choice open or could not be built as written. Each is listed with its
@@ -677,16 +683,19 @@ reason.
        makes a commit depend on a compare of the same cycle and the cost
        depend on the program. A fixed frozen cycle gives one cost for every
        take and a flop for every check.
-     - ``stack_hs4_pmp_frame.S``, ``stack_handler_access.S``, and the
-       commit cycles of every stacking program against the reference
-       model
+     - ``stack_hs4_pmp_frame.S``, ``stack_handler_access.S``, the commit
+       cycles of every stacking program against the reference model, and
+       ``ams_stack_checker`` (the frozen cycle ten cycles after each
+       stacked take)
    * - HS-7
      - No load or store of the handler issues in ``w+7`` or ``w+8``, whatever
        its address.
      - The plan delayed only DTCM accesses, but the address is formed in
        EX, so ID cannot tell a DTCM access from the others when it issues.
      - ``stack_handler_access.S`` (loads and stores to DTCM, ITCM and a
-       peripheral, each as a handler's first instruction)
+       peripheral, each as a handler's first instruction) and
+       ``ams_stack_checker`` (no DTCM request of the load-store unit while
+       the frame is written)
    * - HS-8
      - The status word also holds the saved level before the entry, and
        ``mstatus.MPIE`` and MPP before the entry (SAVED, PMPIE and PMPP).
