@@ -189,7 +189,10 @@ run on. A system reset runs the initializer as always.
 Verification
 ------------
 
-The reference model carries every cycle of *Timing*, section *Register
+``ams_stack_checker`` is bound into ``ams_backend`` in every simulation
+and asserts the sequencer's rules, as *Back end*, section *Checks*, lists
+them, and ``ams_slot_counter_checker`` keeps the owed count in range. The
+reference model carries every cycle of *Timing*, section *Register
 stacking*, and the top-level testbench compares every commit and its cycle
 with it. The directed programs in ``dv/tests/cases/stack``
 check the frame's contents and the restored state against values worked
