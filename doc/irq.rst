@@ -406,6 +406,9 @@ in both places.
 
 In the hart, ``ams_irq_entry_checker`` (bound into ``ams_core`` for
 simulation) asserts that the handler issues exactly seven cycles after every
-take and chain, that none of these cycles is frozen, and that the vector read
-ends in the third cycle. The interrupt programs in ``dv/tests/cases/irq`` run
-on the top-level testbench against the reference model.
+take and chain, unless its first instruction is a load or store that waits
+for a stacked take's frame, that none of these cycles is frozen, and that the
+vector read ends in the third cycle. The interrupt programs in
+``dv/tests/cases/irq`` run on the top-level testbench against the reference
+model, and so do the stacking programs in ``dv/tests/cases/stack``, which
+also check the levels that each stacked ``mret`` restores.
