@@ -340,7 +340,8 @@ w+1+k      DW k is written (k = 0 to 9), each with its own PMP check
 w+7        the handler's first instruction issues, but no load or store
 w+8        the handler's first instruction is in EX, still no load or store
 w+9        loads and stores issue again
-w+10       frame check cycle: DW9 is written and the hart is frozen
+w+10       the frame check cycle, in which DW9 is written and the hart is
+           frozen
 w+11       the earliest cycle for the handler's first commit, its first
            DTCM request and a fault of the frame
 =========  =================================================================
