@@ -461,10 +461,10 @@ slots do not disturb.
 The largest count is 2. Two windows follow one another without a free cycle
 only when a stacked ``mret``'s reads end in a chain. The two then cover
 ``m`` to ``m+18`` at most, 19 cycles, which hold at most two slots, 16
-cycles apart. Any other window is followed by a free cycle,
-because a preemption needs a handler instruction to commit first. For
-example, a stacked ``mret`` that chains in ``m+11`` holds the hart from
-``m`` to ``m+18``. With slots due in ``m+1`` and ``m+17``, both are owed
+cycles apart. Any other window is followed by a free cycle, because a
+preemption needs a handler instruction to commit first. For example, the
+windows of a stacked ``mret`` that chains in ``m+11`` run from ``m`` to
+``m+18``. With slots due in ``m+1`` and ``m+17``, both are owed
 and taken in ``m+19`` and ``m+20``, so the chained handler's first
 instruction, issued in ``m+18``, reaches EX in ``m+21``.
 
