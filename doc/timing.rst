@@ -458,15 +458,19 @@ while owed slots are being taken adds one to the count, so slots are never
 merged or lost. ``mslotcnt`` reads the free-running counter, which the owed
 slots do not disturb.
 
-The largest count is 2. Two windows follow one another without a free cycle
-only when a stacked ``mret``'s reads end in a chain. The two then cover
-``m`` to ``m+18`` at most, 19 cycles, which hold at most two slots, 16
-cycles apart. Any other window is followed by a free cycle, because a
-preemption needs a handler instruction to commit first. For example, the
-windows of a stacked ``mret`` that chains in ``m+11`` run from ``m`` to
-``m+18``. With slots due in ``m+1`` and ``m+17``, both are owed
-and taken in ``m+19`` and ``m+20``, so the chained handler's first
-instruction, issued in ``m+18``, reaches EX in ``m+21``.
+The largest count is 2. A window is followed by a free cycle, except in
+two cases. A stacked ``mret``'s reads can end in a chain, which opens the
+chain's window in the same cycle, and a stacked handler whose first
+instruction is its ``mret`` has that ``mret`` in WB in ``w+11``, right after
+the entry's window. Both together give the longest run of windows, from
+``w`` to ``w+29`` (30 cycles), which holds at most two slots, 16 cycles
+apart. Everywhere else a free cycle follows, because a chained handler
+reaches WB three cycles after it issues and a preemption needs a handler
+instruction to commit first. For example, the windows of a stacked ``mret``
+that chains in ``m+11`` run from ``m`` to ``m+18``. With slots due in
+``m+1`` and ``m+17``, both are owed and taken in ``m+19`` and ``m+20``, so
+the chained handler's first instruction, issued in ``m+18``, reaches EX in
+``m+21``.
 
 While EN is clear and no ``mret`` finds FRAME set, only the first window
 exists, at most one slot is owed, and it is taken in ``w+8`` as section
