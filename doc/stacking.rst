@@ -169,12 +169,13 @@ Slots and windows
 A slave slot cannot fall inside an entry or a stacked ``mret`` without
 moving a cycle that the timing rules fix, so the slot counter holds every
 slot due inside a window and owes it. Without stacking a window holds at
-most one slot, which happens in the cycle after it. A stacked ``mret``'s
-reads that end in a chain hold the hart for up to 19 cycles, enough for two
-slots, so the counter keeps a count of owed slots and takes them one a
-cycle, in consecutive cycles, once no window holds. A slot due while owed
-ones are taken adds to the count. The rule and the largest count are in
-*Timing*, section *Owed slots*.
+most one slot, which happens in the cycle after it. With stacking, windows
+can follow one another without a free cycle, as when a stacked ``mret``'s
+reads end in a chain, and such a run can hold two slots. The counter
+therefore keeps a count of owed slots and takes them one a cycle, in
+consecutive cycles, once no window holds. A slot due while owed ones are
+taken adds to the count. The rule, the runs of windows and the largest
+count are in *Timing*, section *Owed slots*.
 
 Debug and resets
 ----------------
