@@ -632,10 +632,11 @@ budgets.
        first cycle without one)
    * - HS-4
      - The tenth frame write is checked by the PMP in ``w+10``, when a
-       handler's peripheral store would be checked in MEM by the same
-       checker, and its refusal would only be known in the cycle in which
-       the handler's first instruction commits. The commit and the AXI
-       valid would then wait on a PMP compare of the same cycle.
+       handler's store to a peripheral can be in MEM, where the data side's
+       checker runs, so one checker would need two addresses at once. A
+       refusal of that write would also be known only in the cycle in which
+       the handler's first instruction commits, so the commit and the AXI
+       valid would wait on a PMP compare of the same cycle.
      - medium
      - The frame has a PMP checker of its own, and every refusal is held in
        a flop. Nothing commits or goes on the bus before every check of the
@@ -701,8 +702,8 @@ reason.
        ``mstatus.MPIE`` and MPP before the entry (SAVED, PMPIE and PMPP).
      - With only the plan's fields, the ``mret`` of a stacked handler that
        preempted another could not give the outer handler back its own
-       ``mstatus`` and saved level, so the outer handler's chain decision
-       and its return would work on the inner handler's values.
+       MPIE, MPP and saved level. The outer handler's chain decision, and
+       any read of those CSRs, would then see what the inner return left.
      - ``stack_nested_c.c`` (C handlers nested three deep by priority),
        ``stack_entry.S`` (every status field away from its reset value) and
        ``stack_hs3_slots.S``
