@@ -451,6 +451,10 @@ stacked ``mret``             ``m`` to its commit (``m+11``), its fault or its
                              chain cycle, and a chain then opens its own window
 ===========================  ==================================================
 
+A window's first cycle is held like the take cycle of an entry. A slot due
+in the first cycle in which a stacked ``mret`` is in WB is therefore owed,
+and that cycle is ``m``.
+
 The slot counter keeps a count of owed slots, 0 to 2, which it takes one a
 cycle in consecutive cycles from the first cycle that no window holds. An
 owed slot is a slot cycle in every other respect. A slot that falls due
