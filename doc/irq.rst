@@ -151,7 +151,12 @@ until its device drops the line, which the handler must arrange before its
 mret.
 
 ``mret_i`` copies the saved level back into the current level and leaves the
-saved field as it is. ``level_o`` shows the current level.
+saved field as it is. An ``mret`` that unstacks a frame raises
+``restore_i`` instead of ``mret_i`` at its commit, and the controller then
+loads the current level from the frame's LEVEL field and the saved level
+from its SAVED field (see *Register stacking*). ``level_o`` shows the current
+level and ``saved_o`` the saved one, which a stacked entry writes into its
+frame.
 
 Exceptions save the level too. ``exception_i`` is raised in the cycle an
 exception is taken at WB, and it copies the current level into the saved
@@ -196,6 +201,13 @@ source B has priority 9:
 
 Without the restore, A's mret would leave the level at 5 and the thread would
 block every source up to priority 5.
+
+With register stacking enabled (``mstack.EN``) the hardware does this save.
+The frame of each entry holds ``mepc``, the ``mstatus`` bits and both
+levels as the entry found them, and each handler's ``mret`` puts them back,
+so A needs only to set MIE. The same holds for an exception inside a
+stacked handler, whose plain ``mret`` returns to the handler with its frame
+still to be popped.
 
 An exception inside an interrupt handler (an ``ecall`` there, say) is
 handled the same way. Its entry saves the handler's level, so the exception
@@ -286,7 +298,9 @@ interrupts enabled (MPIE set, or MPP is U), ``chain_o`` is high and
 mret followed by an entry leaves it: MIE clear, MPIE and MPP as they were in
 the handler, and MPRV cleared when MPP is U. ``mcause`` is 0x8000_000B,
 ``mtval`` 0, and the vector read follows as for an entry, so the new handler
-issues in ``w+7``.
+issues in ``w+7``. With ``mstack.EN`` set, an ``mret`` with ``mstack.FRAME``
+clear never chains, and an ``mret`` that unstacks a frame can chain in any
+cycle of its reads (*Timing*, section *Chains with a frame*).
 
 ``wfi`` issues alone, and nothing younger issues while it is in EX, MEM or WB.
 It waits in WB while ``wake_o`` is low, with ``sleep_o`` high, and commits in
@@ -303,7 +317,9 @@ while the slave port holds an ITCM write. A slot that falls in the take cycle
 ``w`` or in any of ``w+1`` to ``w+7`` is held off: the count runs on,
 ``mslotcnt`` reads it unchanged, and the slot happens in ``w+8``, the first
 cycle after the handler's issue. The same holds for a chain, counted from the
-mret's WB cycle. Eight cycles hold at most one slot. A slot in cycle 0 or 1 of
+mret's WB cycle. Eight cycles hold at most one slot. Register stacking
+holds slots over longer windows and can owe two of them, which are then
+taken in consecutive cycles (*Timing*, section *Owed slots*). A slot in cycle 0 or 1 of
 the entry is not held. It freezes the pipeline, but the controller runs on and
 the take still comes in cycle 2.
 
@@ -324,8 +340,11 @@ Rules for the back end
   Such a write redirects from WB anyway, and taking a request in the same cycle
   could enter a source that the write has just disabled or masked.
 * ``exception_i`` is never high together with ``take_i`` or ``mret_i``. A
-  bad vector table entry is not reported on it, because its entry has
-  already saved the level.
+  bad vector table entry and a failed frame are not reported on it, because
+  their entry has already saved the level.
+* ``restore_i`` is raised only for the commit of an ``mret`` that unstacks
+  a frame, and alone. A chain of such an ``mret`` raises ``mret_i`` and
+  ``chain_take_i`` as any chain does.
 * ``wake_o`` is high when any enabled source is pending, whatever its priority,
   the threshold and the levels, two cycles after the pending bit shows, which
   is the latency of ``req_o``. A ``wfi`` leaves on it, and the entry then
@@ -339,30 +358,34 @@ cycles.
 Ports
 -----
 
-==================  ======  =====  ===============================================
-port                dir     width  meaning
-==================  ======  =====  ===============================================
-``irq_i``           in      N      interrupt lines, synchronized in ``ams_top``
-``csr_valid_i``     in      1      a CSR instruction in WB accesses 0xBC0 to 0xBDF
-``csr_addr_i``      in      12     its CSR number
-``csr_write_i``     in      1      it writes
-``csr_wdata_i``     in      32     the whole new value
-``csr_rdata_o``     out     32     read data for ``csr_addr_i``, combinational
-``csr_hit_o``       out     1      ``csr_addr_i`` is a controller CSR
-``req_o``           out     1      a request is offered
-``req_id_o``        out     6      its source
-``req_prio_o``      out     4      its priority
-``req_vector_o``    out     32     address of its vector table entry
-``take_i``          in      1      the back end takes the request at WB
-``mret_i``          in      1      an mret commits
-``exception_i``     in      1      an exception is taken at WB
-``chain_o``         out     1      a tail chain is possible
-``chain_id_o``      out     6      its source
-``chain_vector_o``  out     32     address of its vector table entry
-``chain_take_i``    in      1      the mret chains into ``chain_id_o``
-``level_o``         out     4      current level
-``wake_o``          out     1      an enabled source is pending
-==================  ======  =====  ===============================================
+=====================  ======  =====  ===============================================
+port                   dir     width  meaning
+=====================  ======  =====  ===============================================
+``irq_i``              in      N      interrupt lines, synchronized in ``ams_top``
+``csr_valid_i``        in      1      a CSR instruction in WB accesses 0xBC0 to 0xBDF
+``csr_addr_i``         in      12     its CSR number
+``csr_write_i``        in      1      it writes
+``csr_wdata_i``        in      32     the whole new value
+``csr_rdata_o``        out     32     read data for ``csr_addr_i``, combinational
+``csr_hit_o``          out     1      ``csr_addr_i`` is a controller CSR
+``req_o``              out     1      a request is offered
+``req_id_o``           out     6      its source
+``req_prio_o``         out     4      its priority
+``req_vector_o``       out     32     address of its vector table entry
+``take_i``             in      1      the back end takes the request at WB
+``mret_i``             in      1      an mret commits without a frame, or chains
+``exception_i``        in      1      an exception is taken at WB
+``chain_o``            out     1      a tail chain is possible
+``chain_id_o``         out     6      its source
+``chain_vector_o``     out     32     address of its vector table entry
+``chain_take_i``       in      1      the mret chains into ``chain_id_o``
+``level_o``            out     4      current level
+``saved_o``            out     4      saved level
+``restore_i``          in      1      a stacked ``mret`` commits, load both levels
+``restore_level_i``    in      4      the current level to load
+``restore_saved_i``    in      4      the saved level to load
+``wake_o``             out     1      an enabled source is pending
+=====================  ======  =====  ===============================================
 
 Verification
 ------------
@@ -383,6 +406,9 @@ in both places.
 
 In the hart, ``ams_irq_entry_checker`` (bound into ``ams_core`` for
 simulation) asserts that the handler issues exactly seven cycles after every
-take and chain, that none of these cycles is frozen, and that the vector read
-ends in the third cycle. The interrupt programs in ``dv/tests/cases/irq`` run
-on the top-level testbench against the reference model.
+take and chain, unless its first instruction is a load or store that waits
+for a stacked take's frame, that none of these cycles is frozen, and that the
+vector read ends in the third cycle. The interrupt programs in
+``dv/tests/cases/irq`` run on the top-level testbench against the reference
+model, and so do the stacking programs in ``dv/tests/cases/stack``, which
+also check the levels that each stacked ``mret`` restores.
