@@ -9,7 +9,7 @@ TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 # Extra plusargs for every run (for example +trace)
 TB_PLUSARGS ?=
 
-TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep fpu
+TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep fpu stack
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
 
 # Fault runs whose site is not in the testbench yet
