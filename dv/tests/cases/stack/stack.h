@@ -2,8 +2,6 @@
 #ifndef STACK_H
 #define STACK_H
 
-#include "../irq/irq.h"
-
 #define MSTACK 0x7C9
 #define MSTACK_EN 0x1
 #define MSTACK_FRAME 0x2
@@ -58,6 +56,8 @@
 #define PATTERN(seed, n) ((seed) + 0x01010101 * (n))
 
 #ifdef __ASSEMBLER__
+
+#include "../irq/irq.h"
 
 // Known mstatus: M-mode previous privilege, MPIE and MIE clear
 .macro MSTATUS_KNOWN
