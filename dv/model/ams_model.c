@@ -46,6 +46,7 @@
 #define CSR_MBTICSEL 0x7C0u
 #define CSR_MBTICTAG 0x7C1u
 #define CSR_MTCMARB 0x7C8u
+#define CSR_MSTACK 0x7C9u
 #define CSR_MSLOTCNT 0xFC0u
 
 /* Debug CSRs and breakpoint comparators */
@@ -153,6 +154,21 @@
 /* Pulses of ecc_uncorrectable_o not yet taken by the testbench */
 #define ECC_PULSE_QUEUE 64
 
+/* Register stacking: mstack bits, the frame and the cycles of a stacked
+   take in w and a stacked mret in m */
+#define MSTACK_EN 1u
+#define MSTACK_FRAME 2u
+#define MSTACK_PFRAME 4u
+#define MSTACK_MASK 7u
+#define FRAME_WORDS 10
+#define FRAME_BYTES 80u
+#define FRAME_ALIGN 16u
+#define FRAME_CHECK 10      /* w+10 is frozen while the tenth write is made */
+#define FRAME_MEM_WAIT 7    /* no load or store issues in w+7 and w+8 */
+#define FRAME_VECTOR_WRITES 3 /* DW0 to DW2 are written before a vector fault */
+#define FRAME_COMMIT 11     /* a stacked mret commits in m+11 */
+#define FRAME_QUEUE 4096
+
 /* Slave-port writes into ITCM, one 8-byte beat each */
 #define SLAVE_WRITE_MAX 1024
 #define HELD_SLOT_RING 16
@@ -244,6 +260,14 @@ typedef struct {
   int64_t response; /* the cycle in which the response is taken */
 } bus_access_t;
 
+/* One frame doubleword written by a stacked take or read by a stacked mret */
+typedef struct {
+  int write;
+  uint32_t addr;
+  uint64_t data;
+  int64_t cycle;
+} frame_access_t;
+
 /* Controller registers as they stand in one cycle */
 typedef struct {
   uint64_t enable, trigger, edge_pending;
@@ -287,6 +311,7 @@ typedef struct {
   uint32_t mbpaddr[BP_COMPARATORS];
   uint32_t mbpctrl;
   uint32_t fflags, frm;
+  uint32_t mstack;
 
   /* Debug. dcsr keeps ebreakm, ebreaku, cause, step and prv; xdebugver is
      added on reads. Cycles are real cycles. */
@@ -383,6 +408,13 @@ typedef struct {
   int64_t held_slot[HELD_SLOT_RING];
   int held_slots;
 
+  /* Register stacking. The frame of a take is decided at the take, since
+     nothing of the handler commits before its checks are known. */
+  int64_t frame_mem_wait;   /* hart cycle of w+7 of the last stacked take */
+  int64_t hold_from;        /* a stacked mret's hold window, which a chain extends */
+  frame_access_t frame_queue[FRAME_QUEUE];
+  int frame_head, frame_count, frame_dropped;
+
   /* Run control */
   int inited;
   int finished;
@@ -391,6 +423,18 @@ typedef struct {
 
 static model_t *m;
 static model_t *m_backup;
+
+typedef enum { RETURN_COMMIT, RETURN_CHAIN, RETURN_FAULT } return_kind_t;
+
+/* The stacked mret in WB, from its first WB cycle to the cycle it ends in */
+static struct {
+  return_kind_t kind;
+  int64_t first, end;
+  uint32_t tval;
+  int ecc;
+  uint32_t word[FRAME_WORDS][2];
+  uint8_t taint[FRAME_WORDS][2];
+} frame_return;
 
 /* TCM errors, scrubs and the event counters, in ams_model_ecc.inc. We
    look this many younger instructions ahead for reads that a redirect
@@ -406,6 +450,16 @@ static void ecc_counter_write(int index, int high, int64_t cycle);
 static int ecc_counter_unknown(int index);
 static uint32_t ecc_capture_read(uint32_t csr, int *unknown);
 static void ecc_capture_clear(uint32_t csr);
+static void ecc_frame_read(uint32_t addr, int64_t read, int64_t report);
+static void ecc_frame_write(uint32_t addr, int64_t cycle);
+
+/* Register stacking, in ams_model_stack.inc */
+static uint32_t mstack_after_trap(uint32_t before);
+static int stack_enter(int64_t n, uint32_t saved_before, uint32_t mstack_before,
+                       uint32_t mstatus_before, uint32_t priv_before, int vector_fault,
+                       uint32_t *tval);
+static int64_t stack_return(int64_t first, int chain_enabled, int *source);
+static void stack_return_levels(void);
 
 static void model_error(const char *format, ...) {
   va_list args;
@@ -1075,29 +1129,37 @@ static int64_t slave_slot(void) {
   return -1;
 }
 
-/* A take or chain in real cycle n holds off the slots of n to n + 7: those
-   eight cycles are all hart cycles, and a slot among them happens in n + 8.
-   Segments that later commits left behind n's hart cycle are dropped first. */
-static void slot_hold(int64_t n) {
-  if (!m->slot_phase_known) return;
-  int64_t hart = hart_at(n);
+/* Hold windows: a take or chain in real cycle n holds off the slots of n to
+   n + 7, a stacked take those of n to n + 10 and a stacked mret those of its
+   WB cycles. Hart cycle `hart` runs in real cycle n, and the slots of
+   `first` to `last` are owed. The counter takes them one a cycle from
+   last + 1 on, a slot due meanwhile adding one, and hart cycle `resume`
+   runs after them. Segments that later commits left behind `hart` are
+   dropped first. */
+static void slot_hold_window(int64_t hart, int64_t n, int64_t first, int64_t last, int64_t resume) {
+  int moved = resume - hart != last + 1 - n;
+  if (!m->slot_phase_known && !moved) return;
   while (m->segments > 1 && m->segment[(m->segments - 1) % SEGMENT_RING].hart > hart)
     m->segments--;
-  int held = 0;
-  for (int64_t r = n; r < n + IRQ_SLOT_HOLD; r++) held |= slot_count(r) == SLOT_CYCLE;
-  held &= m->mtcmarb != 0;
+  int owed = 0;
+  if (m->slot_phase_known && m->mtcmarb)
+    for (int64_t r = first; r <= last; r++) owed += slot_count(r) == SLOT_CYCLE;
 
   /* In strict mode only a waiting ITCM write makes a slot */
-  int64_t write_slot = m->mtcmarb ? -1 : slave_slot();
-  int write_held = write_slot >= n && write_slot < n + IRQ_SLOT_HOLD;
-  if (write_held) {
-    held = 1;
-    m->slave_write[m->slave_next].slot = n + IRQ_SLOT_HOLD;
+  int64_t write_slot = m->slot_phase_known && !m->mtcmarb ? slave_slot() : -1;
+  if (write_slot >= first && write_slot <= last) {
+    owed++;
+    m->slave_write[m->slave_next].slot = last + 1;
     m->slave_write[m->slave_next].frozen = 1;
   }
-  if (held) m->held_slot[m->held_slots++ % HELD_SLOT_RING] = n + IRQ_SLOT_HOLD;
+
+  int64_t real = last + 1;
+  for (; owed > 0; owed--, real++) {
+    if (m->mtcmarb && slot_count(real) == SLOT_CYCLE) owed++;
+    m->held_slot[m->held_slots++ % HELD_SLOT_RING] = real;
+  }
   segment_start(hart, n, 0);
-  segment_start(hart + IRQ_SLOT_HOLD, n + IRQ_SLOT_HOLD + held, (int)m->mtcmarb);
+  segment_start(resume, real, m->slot_phase_known && m->mtcmarb);
 }
 
 /* The hart stands still from real cycle `start`, in which hart cycle `hart`
@@ -1482,10 +1544,24 @@ static void irq_csr_write(uint32_t csr, uint32_t value, int64_t cycle) {
    handler. */
 static void irq_enter(int64_t n, int source, int chained) {
   int64_t hart = hart_at(n);
+  int stacked = !chained && (m->mstack & MSTACK_EN);
   if (!chained) ecc_wrong_path(m->pc, WRONG_PATH_INSNS);
-  slot_hold(n);
+
+  /* A chain that ends a stacked mret's reads continues its hold window */
+  if (stacked)
+    slot_hold_window(hart, n, n, n + FRAME_CHECK, hart + FRAME_CHECK);
+  else
+    slot_hold_window(hart, n, chained && m->hold_from >= 0 ? m->hold_from : n,
+                     n + IRQ_SLOT_HOLD - 1, hart + IRQ_SLOT_HOLD);
+  m->hold_from = -1;
   m->fill_pending = 0;
   m->refetch_after_partner = 0;
+
+  /* What the frame keeps from before the take */
+  uint32_t saved_before = m->irq_next.saved;
+  uint32_t mstack_before = m->mstack;
+  uint32_t mstatus_before = m->mstatus;
+  uint32_t priv_before = m->priv;
 
   if (!chained) m->irq_next.saved = m->irq_now.level;
   m->irq_next.level = m->irq_now.priority[source];
@@ -1504,7 +1580,8 @@ static void irq_enter(int64_t n, int source, int chained) {
 
   /* A bad vector entry gives an instruction access fault instead */
   uint32_t entry = m->irq_now.vector + 4u * (uint32_t)source;
-  if (!in_itcm(entry) || word_bad(entry)) {
+  int vector_fault = !in_itcm(entry) || word_bad(entry);
+  if (vector_fault) {
     if (in_itcm(entry)) ecc_pulse_record(n + IRQ_VECTOR_ECC_PULSE);
     m->mcause = CAUSE_FETCH_ACCESS;
     m->mtval = entry;
@@ -1516,18 +1593,44 @@ static void irq_enter(int64_t n, int source, int chained) {
   }
   ecc_fetch_reach(entry);
 
+  /* Frame bits: a chain keeps them, a take without a frame is a trap */
+  uint32_t frame_tval = 0;
+  int frame_fault = 0;
+  if (stacked)
+    frame_fault = stack_enter(n, saved_before, mstack_before, mstatus_before, priv_before,
+                              vector_fault, &frame_tval);
+  else if (!chained)
+    m->mstack = mstack_after_trap(m->mstack);
+
   /* Everything younger is flushed: its freezes, a running divide */
   for (int i = 0; i < FREEZE_RING; i++)
     if (m->freeze_cycle[i] > hart) m->freeze_cycle[i] = -1;
   m->div_block_until = -1;
   m->prev_valid = 1;
   m->prev_issue = hart + IRQ_HANDLER_ISSUE - 1;
-  m->debug_hold_until = n + IRQ_HANDLER_ISSUE;
+  m->debug_hold_until = n + (stacked ? FRAME_CHECK : IRQ_HANDLER_ISSUE);
   m->prev_pairable = 0;
   m->slot_b = 0;
   m->new_stream = 1;
   m->stream_anchor = hart + IRQ_HANDLER_ISSUE - 1;
   m->stream_k = 0;
+  if (stacked) m->frame_mem_wait = hart + FRAME_MEM_WAIT;
+
+  /* A frame fault is taken in WB in the first cycle the hart moves after
+     the frame check cycle, ahead of the handler's first commit. It is known
+     here already, because nothing the handler does can change it. Its
+     mepc, mstatus and levels are the take's. */
+  if (frame_fault) {
+    int64_t fault = hart + FRAME_CHECK;
+    ecc_wrong_path(m->pc, WRONG_PATH_INSNS);
+    m->mcause = CAUSE_STORE_ACCESS;
+    m->mtval = frame_tval;
+    m->pc = m->mtvec & ~3u;
+    m->prev_issue = fault;
+    m->stream_anchor = fault;
+    m->stream_k = K_WB_REDIRECT;
+    m->debug_hold_until = real_cycle(fault);
+  }
 }
 
 /* ------------------------------------------------------------------------ */
@@ -1562,7 +1665,7 @@ static int csr_exists(uint32_t csr) {
   switch (csr) {
     case 0x300: case 0x301: case 0x304: case 0x305: case 0x306: case 0x310: case 0x320:
     case 0x340: case 0x341: case 0x342: case 0x343: case 0x344:
-    case 0x7C0: case 0x7C1: case 0x7C8: case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3:
+    case 0x7C0: case 0x7C1: case 0x7C8: case 0x7C9: case 0x7D0: case 0x7D1: case 0x7D2: case 0x7D3:
     case 0xB00: case 0xB02: case 0xB80: case 0xB82:
     case 0xC00: case 0xC02: case 0xC80: case 0xC82:
     case 0xF11: case 0xF12: case 0xF13: case 0xF14: case 0xF15: case 0xFC0:
@@ -1649,6 +1752,7 @@ static uint32_t csr_read(uint32_t csr, int64_t cycle, int *unknown, int *taint) 
       return (entry->tag & ~3u) | (uint32_t)entry->valid << 1 | (uint32_t)entry->lock;
     }
     case CSR_MTCMARB: return m->mtcmarb;
+    case CSR_MSTACK: return m->mstack;
     case CSR_MBPCTRL: return m->mbpctrl;
     case CSR_DCSR: return DCSR_XDEBUGVER | m->dcsr;
     case CSR_DPC: return m->dpc;
@@ -1770,6 +1874,7 @@ static void csr_write(uint32_t csr, uint32_t value, int64_t cycle, int *counted_
       entry->valid = 0;
       break;
     }
+    case CSR_MSTACK: m->mstack = value & MSTACK_MASK; break;
     case CSR_MTCMARB:
       value &= 1u;
       if (value == m->mtcmarb) break;
@@ -1844,7 +1949,9 @@ static int frm_rule_ok(const insn_t *in, int64_t cycle) {
   return in->rm != RM_DYNAMIC || cycle > m->frm_write_issue + FRM_WRITE_SHADOW;
 }
 
+/* Also no load or store in w+7 and w+8 of a stacked take */
 static int store_rule_ok(const insn_t *in, int64_t cycle) {
+  if (is_mem(in) && cycle >= m->frame_mem_wait && cycle <= m->frame_mem_wait + 1) return 0;
   return !(is_mem(in) && m->last_store_issue == cycle - 1);
 }
 
@@ -2252,6 +2359,7 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
         if (mpp == PRIV_U) next &= ~MSTATUS_MPRV;
         m->mstatus = next;
         m->priv = mpp;
+        if (m->mstack & MSTACK_PFRAME) m->mstack |= MSTACK_FRAME;
         out->next_pc = m->mepc;
         out->redirect = REDIRECT_WB;
       } else if (m->priv == PRIV_U) { /* wfi */
@@ -2288,8 +2396,19 @@ static void execute(const insn_t *in, int64_t wb, outcome_t *out) {
   }
 }
 
+static void stack_return_commit(outcome_t *out);
+
 static int is_wfi(const insn_t *in) { return in->cls == CLASS_SYSTEM && in->expanded == WFI_BITS; }
 static int is_mret(const insn_t *in) { return in->cls == CLASS_SYSTEM && in->expanded == MRET_BITS; }
+
+/* The hart's side of the chain condition for an mret in WB: it would return
+   with interrupts enabled and mie.MEIE is set. With EN set, an mret without
+   a frame never chains, since the handler would run without one. */
+static int mret_may_chain(void) {
+  uint32_t mpp = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
+  if ((m->mstack & MSTACK_EN) && !(m->mstack & MSTACK_FRAME)) return 0;
+  return ((m->mstatus & MSTATUS_MPIE) || mpp == PRIV_U) && (m->mie & MIE_MEIE);
+}
 
 /* WB holds an mret or a write to a controller CSR: the take is decided from
    the stage registers, before the CSR file's legality check */
@@ -2310,6 +2429,7 @@ static void take_trap(outcome_t *out) {
   m->mcause = out->cause;
   m->mtval = out->tval;
   m->priv = PRIV_M;
+  m->mstack = mstack_after_trap(m->mstack);
   out->next_pc = m->mtvec & ~3u;
   out->redirect = REDIRECT_WB;
 
@@ -2511,6 +2631,8 @@ int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   m->halt_request = -1;
   m->debug_hold_until = -1;
   m->decided = -1;
+  m->frame_mem_wait = -10;
+  m->hold_from = -1;
   m->inited = 1;
   ecc_reset();
   return 0;
@@ -2767,6 +2889,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
   insn_t in;
   int64_t issue, wb, wb_first, wb_real;
   int stalled, counter_inhibit, slave_deferred = 0;
+  int stacked_return = 0;
+  uint32_t mstack_before = 0;
   outcome_t out;
   for (;;) {
     /* A single step halts in the cycle after its instruction left WB, unless
@@ -2894,8 +3018,7 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       if (wfi) {
         take_now = wb_real <= take_last && irq_take_at(wb_real, &source);
       } else if (is_mret(&in) && m->priv == PRIV_M) {
-        uint32_t mpp = (m->mstatus & MSTATUS_MPP) >> MSTATUS_MPP_SHIFT;
-        int enabled = ((m->mstatus & MSTATUS_MPIE) || mpp == PRIV_U) && (m->mie & MIE_MEIE);
+        int enabled = mret_may_chain();
         for (int64_t n = wb_first; enabled && n < wb_real && n <= take_last; n++) {
           if (irq_offered(n, 1, &source)) {
             wb_real = n;
@@ -2917,14 +3040,20 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       irq_advance(wb_real);
     }
 
+    /* An mret with a frame that does not chain in its first moving WB cycle
+       reads the frame, and holds off the slots from that cycle on */
+    stacked_return = is_mret(&in) && m->priv == PRIV_M && (m->mstack & MSTACK_FRAME) &&
+                     !(m->irq_present && !m->stepping && mret_may_chain() &&
+                       irq_offered(wb_real, 1, &source));
+
     /* A slave write in a slot while the instruction waits in WB, or a
        strict-mode slot in its commit cycle, flushes it unless a take in
        that cycle holds the slot or a younger partner goes out on the bus */
     if (!stalled && slave_at >= wb_first && partner_goes_out(&in, issue)) slave_at = -1;
     if (!stalled && slave_at >= 0 &&
         (slave_at < wb_real ||
-         (slave_at == wb_real && !take_now && !m->slave_write[m->slave_next].frozen &&
-          !m->mtcmarb))) {
+         (slave_at == wb_real && !take_now && !stacked_return &&
+          !m->slave_write[m->slave_next].frozen && !m->mtcmarb))) {
       /* A take in the first unfrozen cycle after the slot wins over the
          refetch. WB then commits in that cycle, while the write and the
          flush stay, so the fill of an older miss is not undone. */
@@ -2960,6 +3089,23 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
                          mem_wdata, trap, cause, tval);
     }
 
+    /* A stacked mret holds WB until it commits, chains or faults, and a
+       halt waits for the end of it. Its cycles in WB are one hart cycle. */
+    if (stacked_return) {
+      int64_t first = wb_real;
+      int chain_enabled = m->irq_present && !m->stepping && mret_may_chain();
+      wb_real = stack_return(first, chain_enabled, &source);
+      if (m->debug_hold_until < wb_real) m->debug_hold_until = wb_real;
+      segment_start(wb, wb_real, 0);
+      if (frame_return.kind == RETURN_CHAIN) {
+        m->hold_from = first;
+        take_now = slave_at == wb_real;
+      } else {
+        slot_hold_window(wb, wb_real, first, wb_real, wb + 1);
+      }
+      if (m->irq_present) irq_advance(wb_real);
+    }
+
     /* A halt in this instruction's WB cycle lets it commit, unless it carries
        an exception, which then neither commits nor traps. An mret holds the
        halt off by a cycle. */
@@ -2984,7 +3130,16 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     counter_inhibit = m->mcountinhibit;
     /* A CSR write that starts a slot-mode segment needs this WB cycle */
     m->wb_hart = wb;
-    execute(&in, wb_real, &out);
+    mstack_before = m->mstack;
+    if (stacked_return && frame_return.kind == RETURN_FAULT) {
+      memset(&out, 0, sizeof(out));
+      out.next_pc = m->pc + (uint32_t)in.length;
+      raise_trap(&out, CAUSE_LOAD_ACCESS, frame_return.tval);
+      out.ecc_fault = frame_return.ecc;
+    } else {
+      execute(&in, wb_real, &out);
+      if (stacked_return && frame_return.kind == RETURN_COMMIT) stack_return_commit(&out);
+    }
     if (halt_now && out.trap) {
       memcpy(m, m_backup, sizeof(*m));
       if (out.bus) bus_record(&out.bus_access, wb_first, wb_first + m->bus_latency);
@@ -3108,6 +3263,10 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     m->stream_k = K_WB_REDIRECT;
   }
 
+  /* The return fetch of a stacked mret starts at DW0, so the first
+     returning instruction issues right after the commit */
+  if (stacked_return && frame_return.kind == RETURN_COMMIT) m->stream_k = 0;
+
   /* The refetch that waited for a peripheral access leaves after its
      younger partner, which commits with it. A divide partner is still in
      flight then, so it is abandoned and issued again after the refetch. */
@@ -3158,10 +3317,15 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     int source;
     m->irq_block = wb_real;
     if (!m->stepping && out.mret_enabled && (m->mie & MIE_MEIE) &&
+        !(stacked_return && frame_return.kind == RETURN_COMMIT) &&
+        !((mstack_before & MSTACK_EN) && !(mstack_before & MSTACK_FRAME)) &&
         irq_offered(wb_real, 1, &source)) {
+      /* A chain leaves the frame bits alone */
+      m->mstack = mstack_before;
       irq_enter(wb_real, source, 1);
     } else {
-      m->irq_next.level = m->irq_now.saved;
+      if (stacked_return) stack_return_levels();
+      else m->irq_next.level = m->irq_now.saved;
       irq_mark_event();
     }
   }
@@ -3169,3 +3333,4 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
 }
 
 #include "ams_model_ecc.inc"
+#include "ams_model_stack.inc"

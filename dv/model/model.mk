@@ -5,7 +5,8 @@ HOST_CC ?= cc
 PYTHON ?= python3
 MODEL_BUILD = $(BUILD_DIR)/model
 MODEL_BIN = $(MODEL_BUILD)/ams_model
-MODEL_SOURCES = dv/model/ams_model.c dv/model/ams_model_ecc.inc dv/model/ams_model_main.c dv/model/ams_model.h \
+MODEL_SOURCES = dv/model/ams_model.c dv/model/ams_model_ecc.inc dv/model/ams_model_stack.inc \
+                dv/model/ams_model_main.c dv/model/ams_model.h \
                 dv/model/ams_model_fpu.c dv/model/ams_model_fpu.h
 
 RUN_MODEL = $(PYTHON) dv/scripts/run_model.py --model $(MODEL_BIN) --nm $(RISCV_PREFIX)nm
