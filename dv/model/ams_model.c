@@ -3265,7 +3265,10 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
 
   /* The return fetch of a stacked mret starts at DW0, so the first
      returning instruction issues right after the commit */
-  if (stacked_return && frame_return.kind == RETURN_COMMIT) m->stream_k = 0;
+  if (stacked_return && frame_return.kind == RETURN_COMMIT) {
+    m->prev_issue = wb;
+    m->stream_k = 0;
+  }
 
   /* The refetch that waited for a peripheral access leaves after its
      younger partner, which commits with it. A divide partner is still in

@@ -94,6 +94,13 @@ int ams_model_bus_next(int *write, unsigned *addr, int *size, int *prot, int *st
    when there is none. */
 int ams_model_ecc_pulse_next(unsigned *cycle);
 
+/* Oldest frame doubleword that a stacked take wrote or a stacked mret read
+   and the testbench has not taken yet. Returns 0 when there is none. low
+   and high are the words at addr and addr + 4 (the data written, or the
+   corrected data read), cycle the cycle of the DTCM request. */
+int ams_model_frame_next(int *write, unsigned *addr, unsigned *low, unsigned *high,
+                         unsigned *cycle);
+
 /* Next instruction in program order that retires or traps. Returns 0
    normally, 1 for the store to tohost, negative on a model error. cycle is
    the predicted WB cycle. For an instruction access fault, instr is 0 when

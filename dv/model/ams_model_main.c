@@ -12,7 +12,7 @@ static void usage(const char *name) {
           "       [--slot-mode] [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--bus-latency N]\n"
           "       [--bus-mem BASE:LAST] [--bus-slverr BASE:LAST] [--bus-decerr BASE:LAST]\n"
           "       [--bus-off] [--bus-trace] [--bus-write ADDR:WORD]...\n"
-          "       [--slave-write CYCLE:ADDR:SOURCE:WORDS[:STRB]]... [--quiet]\n",
+          "       [--slave-write CYCLE:ADDR:SOURCE:WORDS[:STRB]]... [--frame-trace] [--quiet]\n",
           name);
 }
 
@@ -31,6 +31,7 @@ int main(int argc, char **argv) {
   int irq_count = 0, irq_on = 0;
   /* The testbench's responder without options: DECERR everywhere */
   int bus_on = 1, bus_trace = 0, bus_latency = 2;
+  int frame_trace = 0;
   unsigned bus_range[3][2] = {{1, 0}, {1, 0}, {1, 0}};
   unsigned bus_poke[64][2];
   int bus_pokes = 0;
@@ -98,6 +99,8 @@ int main(int argc, char **argv) {
       bus_on = 0;
     } else if (!strcmp(argv[i], "--bus-trace")) {
       bus_trace = 1;
+    } else if (!strcmp(argv[i], "--frame-trace")) {
+      frame_trace = 1;
     } else if (!strcmp(argv[i], "--quiet")) {
       quiet = 1;
     } else if (argv[i][0] != '-' && !hex) {
@@ -156,6 +159,12 @@ int main(int argc, char **argv) {
       if (bus_trace && !quiet)
         printf("%8u bus %s %08x size %d prot %d strb %x data %08x resp %d response %u\n",
                out_cycle, write ? "write" : "read ", addr, size, prot, strb, wdata, resp, response);
+    }
+    unsigned frame_low, frame_high, frame_cycle;
+    while (ams_model_frame_next(&write, &addr, &frame_low, &frame_high, &frame_cycle)) {
+      if (frame_trace && !quiet)
+        printf("%8u frame %s %08x %08x %08x\n", frame_cycle, write ? "write" : "read ", addr,
+               frame_low, frame_high);
     }
     int unknown, taint, diverge;
     ams_model_last_flags(&unknown, &taint, &diverge);

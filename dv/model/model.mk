@@ -223,3 +223,23 @@ model-periph: $(MODEL_BIN) $(PERIPH_HEX)
 
 TOP_TESTS += model-irq model-pmp model-periph
 
+
+# The model's own stacking programs, checked on the model alone
+MODEL_STACK_SOURCES = $(wildcard dv/model/programs/*.S)
+MODEL_STACK_PROGRAMS = $(sort $(basename $(notdir $(MODEL_STACK_SOURCES))))
+MODEL_STACK_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(MODEL_STACK_PROGRAMS)))
+
+$(SW_BUILD)/model_stack_%.elf: dv/model/programs/model_stack_%.S dv/model/programs/stack.h \
+                               dv/tests/cases/irq/irq.h $(SW_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(SW_CFLAGS) -o $@ dv/sw/crt0.S $<
+
+.PHONY: model-stack
+model-stack: $(MODEL_BIN) $(MODEL_STACK_HEX)
+	@status=0; for program in $(MODEL_STACK_PROGRAMS); do \
+	  if $(RUN_MODEL) $(SW_BUILD)/$$program.hex --quiet 2>$(MODEL_BUILD)/$$program.model.txt; then \
+	    echo "PASS $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; \
+	  else \
+	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
+	  fi; \
+	done; exit $$status

@@ -21,6 +21,7 @@ import sys
 
 def find_source(name, hexfile):
     candidates = glob.glob(f"dv/tests/cases/*/{name}.S") + glob.glob(f"dv/tests/cases/*/{name}.c")
+    candidates += glob.glob(f"dv/model/programs/{name}.S")
     candidates.append(os.path.join(os.path.dirname(hexfile), "gen", f"{name}.S"))
     for candidate in candidates:
         if os.path.isfile(candidate):
