@@ -646,6 +646,16 @@ module ams_tb #(
     return "core_rst_ni";
   endfunction
 
+  // Frame writes of stacked takes that the DMA master's copy has yet to take
+  typedef struct {
+    logic [31:0] addr;
+    logic [63:0] data;
+    int          cycle;
+  } frame_write_t;
+
+  frame_write_t frame_writes[$];
+  int unsigned  frame_writes_taken;
+
   function automatic void model_start();
     // Accesses of the run that ends are compared as far as both sides got
     check_bus(1'b0);
@@ -655,8 +665,10 @@ module ams_tb #(
     end
     u_irq.tell_model();
     u_dma.tell_model();
-    if (dma_traffic || dma_early || dma_hold > 0 || $test$plusargs("dma_itcm_write_running"))
+    if (dma_traffic || dma_early || dma_hold > 0 || $test$plusargs("dma_itcm_write_running") ||
+        $test$plusargs("dma_dtcm_write"))
       ams_model_slave_traffic();
+    frame_writes.delete();
     u_debug.tell_model();
     if (!periph_off) u_periph.tell_model();
     have_pending = 1'b0;
@@ -816,6 +828,30 @@ module ams_tb #(
       end
     end
     have_pending = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame writes: stacked takes write DTCM without a commit, so the DMA
+  // master's copy takes each doubleword from the model once the cycle of its
+  // request has passed. A core reset then drops the writes it cut off, and a
+  // slave write that lands later replaces the word, as in the design.
+  // ---------------------------------------------------------------------------
+
+  function automatic void take_frame_writes(int design_cycle);
+    int          write;
+    int unsigned addr;
+    int unsigned low;
+    int unsigned high;
+    int unsigned cycle;
+
+    while (ams_model_frame_next(write, addr, low, high, cycle) != 0) begin
+      if (write != 0) frame_writes.push_back('{addr, {high, low}, int'(cycle)});
+    end
+    while (frame_writes.size() > 0 && frame_writes[0].cycle < design_cycle) begin
+      u_dma.ref_set_word(frame_writes[0].addr, frame_writes[0].data);
+      frame_writes_taken++;
+      void'(frame_writes.pop_front());
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1360,6 +1396,8 @@ module ams_tb #(
       dma_readback_ranges();
       u_dma.report();
     end
+    if (frame_writes_taken > 0)
+      $display("ams_tb: %0d frame doublewords written by stacked takes", frame_writes_taken);
     // Queued scrubs take the first cycles the TCMs are left free
     if (check_memory && !model_stopped) begin
       if (flip_addr.size() > 0) repeat (16) @(negedge clk);
@@ -1395,6 +1433,7 @@ module ams_tb #(
     commit_count = 0;
     error_count = 0;
     total_cycles = 0;
+    frame_writes_taken = 0;
     restarts = 0;
     bus_checked = 0;
 
@@ -1437,7 +1476,7 @@ module ams_tb #(
     dma_readback = "";
     void'($value$plusargs("dma_readback=%s", dma_readback));
     dma_used = dma_boot || dma_traffic || dma_early || dma_hold > 0 || dma_readback != "" ||
-        $test$plusargs("dma_itcm_write");
+        $test$plusargs("dma_itcm_write") || $test$plusargs("dma_dtcm_write");
     check_memory = !$test$plusargs("no_check_memory");
     periph_off = $test$plusargs("periph_off");
     begin
@@ -1472,6 +1511,7 @@ module ams_tb #(
         offset_known = 1'b1;
         cycle_offset = HART_START_OFFSET;
       end
+      if (offset_known && !in_reset) take_frame_writes(run_cycle - cycle_offset);
       check_cycle();
       if (offset_known && !in_reset) u_debug.check_cycle(run_cycle - cycle_offset);
       if (preload_active) begin

@@ -74,6 +74,13 @@ package ams_tb_pkg;
     output int unsigned cycle,
     output int unsigned response
   );
+  import "DPI-C" function int ams_model_frame_next(
+    output int          write,
+    output int unsigned addr,
+    output int unsigned low,
+    output int unsigned high,
+    output int unsigned cycle
+  );
 
   localparam int unsigned BUS_DEFAULT_LATENCY = 2;
   localparam logic [1:0] BUS_RESP_OKAY = 2'b00;
