@@ -1140,6 +1140,7 @@ module ams_tb_dma #(
     int unsigned        words;
     logic        [7:0]  strb;
     int                 response;
+    bit                 dtcm;
   } itcm_write_t;
 
   itcm_write_t itcm_writes[$];
@@ -1149,15 +1150,12 @@ module ams_tb_dma #(
   // that each write is pending this many cycles later than it is
   int unsigned itcm_write_model_delay;
 
-  initial begin
-    string text;
-    int    start;
+  // +dma_dtcm_write takes the same items for DTCM, where the hart never
+  // waits for the slave, so the model is not told of them. A program must
+  // not load the bytes they write.
+  function automatic void parse_writes(string text, bit dtcm);
+    int start;
 
-    itcm_write_next = 0;
-    itcm_write_model_delay = 0;
-    void'($value$plusargs("dma_itcm_model_delay=%d", itcm_write_model_delay));
-    text = "";
-    void'($value$plusargs("dma_itcm_write=%s", text));
     start = 0;
     for (int i = 0; i <= text.len(); i++) begin
       if (i == text.len() || text[i] == ",") begin
@@ -1166,6 +1164,7 @@ module ams_tb_dma #(
           string       word;
           int          fields;
           int          colons;
+          bit          in_range;
 
           word = text.substr(start, i - 1);
 
@@ -1182,28 +1181,43 @@ module ams_tb_dma #(
             fields = $sscanf(word, "%d:%h:%h:%d:%h", item.cycle, item.dst, item.src, item.words,
                              item.strb);
           end
+          in_range = dtcm ? ams_pkg::in_dtcm(item.dst) && ams_pkg::in_dtcm(item.dst + 8 * item.words - 1)
+                        : ams_pkg::in_itcm(item.dst) && ams_pkg::in_itcm(item.dst + 8 * item.words - 1);
           if (fields != colons + 1 || colons < 3 || colons > 4 ||
               item.strb == 8'h00 || item.words == 0 || item.words > 256 ||
-              item.dst[2:0] != 3'd0 ||
-              item.src[2:0] != 3'd0 || !ams_pkg::in_itcm(item.dst) ||
-              !ams_pkg::in_itcm(item.dst + 8 * item.words - 1) ||
+              item.dst[2:0] != 3'd0 || item.src[2:0] != 3'd0 || !in_range ||
               item.dst / PAGE_BYTES != (item.dst + 8 * item.words - 1) / PAGE_BYTES) begin
-            $fatal(1, "ams_tb_dma: bad +dma_itcm_write item '%s'", word);
+            $fatal(1, "ams_tb_dma: bad +dma_%s_write item '%s'", dtcm ? "dtcm" : "itcm", word);
           end
           if (item.cycle < ITCM_WRITE_FIRST_CYCLE) begin
-            $fatal(1, "ams_tb_dma: +dma_itcm_write item '%s' lies before cycle %0d", word,
-                   ITCM_WRITE_FIRST_CYCLE);
+            $fatal(1, "ams_tb_dma: +dma_%s_write item '%s' lies before cycle %0d",
+                   dtcm ? "dtcm" : "itcm", word, ITCM_WRITE_FIRST_CYCLE);
           end
           item.response = -1;
+          item.dtcm = dtcm;
           itcm_writes.push_back(item);
         end
         start = i + 1;
       end
     end
+  endfunction
+
+  initial begin
+    string text;
+
+    itcm_write_next = 0;
+    itcm_write_model_delay = 0;
+    void'($value$plusargs("dma_itcm_model_delay=%d", itcm_write_model_delay));
+    text = "";
+    void'($value$plusargs("dma_itcm_write=%s", text));
+    parse_writes(text, 1'b0);
+    text = "";
+    void'($value$plusargs("dma_dtcm_write=%s", text));
+    parse_writes(text, 1'b1);
     itcm_writes.sort(item) with (item.cycle);
     itcm_schedule_on = itcm_writes.size() > 0;
     if (itcm_schedule_on) begin
-      $display("ams_tb_dma: %0d ITCM writes scheduled while the hart runs", itcm_writes.size());
+      $display("ams_tb_dma: %0d slave writes scheduled while the hart runs", itcm_writes.size());
     end
   end
 
@@ -1211,6 +1225,7 @@ module ams_tb_dma #(
   function automatic void tell_model();
     itcm_write_next = 0;
     foreach (itcm_writes[i]) begin
+      if (itcm_writes[i].dtcm) continue;
       for (int unsigned word = 0; word < itcm_writes[i].words; word++) begin
         int unsigned low;
         int unsigned high;
@@ -1283,6 +1298,11 @@ module ams_tb_dma #(
 
     beat = 0;
     foreach (itcm_writes[i]) begin
+      if (itcm_writes[i].dtcm) begin
+        if (itcm_writes[i].response < 0)
+          fail($sformatf("no response to the DTCM write of cycle %0d", itcm_writes[i].cycle));
+        continue;
+      end
       beat += itcm_writes[i].words;
       slot = ams_model_slave_write_slot(beat - 1);
       if (itcm_writes[i].response < 0) begin
