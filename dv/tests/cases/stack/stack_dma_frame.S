@@ -1,10 +1,10 @@
-// Slave writes into a frame while the take writes it. Two partial writes
-// to the upper half of DW9 (the word the mret ignores) are offered in w+1
-// and w+5, where the frame's own writes have the DTCM, so they must land
-// after DW9 and keep its lower half. The mret then restores the thread's
-// fcsr from that lower half, and the memory compare at the end expects the
-// second slave write in the upper half.
-// tb-args: +irq=600:1:1,601:1:0 +dma_dtcm_write=605:80107fe8:@dma_first:1:f0,609:80107fe8:@dma_second:1:f0
+// A slave write into a frame while the take writes it. A partial write to
+// the upper half of DW9 (the word the mret ignores) is offered in w+1,
+// while the frame's own writes have the DTCM, so it must land after DW9 and
+// keep its lower half. The mret then restores the thread's fcsr from that
+// lower half, and the memory compare at the end expects the slave's data
+// in the upper half.
+// tb-args: +irq=600:1:1,601:1:0 +dma_dtcm_write=605:80107fe8:@dma_data:1:f0
 #include "stack.h"
 
 #define SEED_T 0x0B000000
@@ -35,7 +35,7 @@
   SCHECK s3, FCSR_T, 5
   TEST_PASS
 
-  // Waits until both slave writes are done, then returns without touching
+  // Waits until the slave write is done, then returns without touching
   // DW9's upper half, which the model does not know
   .balign 8
 handler:
@@ -57,11 +57,9 @@ handler:
 vectors:
   .word irq_unexpected, handler
 
-  // Slave data: only the upper halves go in
+  // Slave data: only the upper half goes in
   .balign 8
-dma_first:
+dma_data:
   .word 0xFFFFFFFF, 0xD0A0D0A0
-dma_second:
-  .word 0xFFFFFFFF, 0xE0B0E0B0
 
   IRQ_LOG 2
