@@ -4,7 +4,7 @@
 // aligned and outside DTCM read nothing and take a load access fault with
 // mtval x2, after which the fault handler puts x2 back and sets FRAME, and
 // its own mret unstacks the thread.
-// tb-args: +irq=700:1:1,701:1:0,1000:1:1,1001:1:0,1300:1:1,1301:1:0,1600:2:1,1601:2:0,1900:2:1,1901:2:0
+// tb-args: +irq=700:1:1,701:1:0,1300:1:1,1301:1:0,1900:1:1,1901:1:0,2500:2:1,2501:2:0,3100:2:1,3101:2:0
 #include "stack.h"
 
 #define SEED_T 0x05000000
@@ -121,9 +121,9 @@ bad_mret:
 
   .balign 4
 fault_handler:
-  lw s3, LOG_PHASE(s2)
+  lw s0, LOG_PHASE(s2)
   li s10, ENTRY_PHASES
-  bgeu s3, s10, mret_fault
+  bgeu s0, s10, mret_fault
 
   // Entry fault: nothing changed but FRAME, x2 as before
   csrr s10, mcause
@@ -148,8 +148,8 @@ fault_handler:
   li s11, AMS_MSTATUS_MPP | AMS_MSTATUS_MPIE | AMS_MSTATUS_MIE
   and s10, s10, s11
   SCHECK s10, AMS_MSTATUS_MPP | AMS_MSTATUS_MPIE, 26
-  addi s3, s3, 1
-  sw s3, LOG_PHASE(s2)
+  addi s0, s0, 1
+  sw s0, LOG_PHASE(s2)
   mret
 
   // Mret fault: nothing read, FRAME moved to PFRAME, x2 still bad
@@ -168,7 +168,7 @@ mret_fault:
   SCHECK s10, 0x66, 35
   addi s10, s1, 8 - FRAME_BYTES
   li s11, ENTRY_PHASES
-  beq s3, s11, 9f
+  beq s0, s11, 9f
   li s10, 0x80000000
 9:
   CHECK_REG sp, s10, 36
@@ -176,8 +176,8 @@ mret_fault:
   // The thread's frame is still there: unstack it by hand
   addi sp, s1, -FRAME_BYTES
   csrsi MSTACK, MSTACK_FRAME
-  addi s3, s3, 1
-  sw s3, LOG_PHASE(s2)
+  addi s0, s0, 1
+  sw s0, LOG_PHASE(s2)
   mret
 
   IRQ_UNEXPECTED

@@ -4,13 +4,13 @@
 // (FRAME clear) never chains: it returns, and C enters with a new frame.
 // With the enable clear, D's plain mret chains into E as today and the
 // chain leaves FRAME and PFRAME alone.
-// tb-args: +irq=600:1:1,601:1:0,620:2:1,621:2:0,1100:3:1,1101:3:0,1500:4:1,1501:4:0,1520:5:1,1521:5:0
+// tb-args: +irq=600:1:1,601:1:0,620:2:1,621:2:0,1400:3:1,1401:3:0,1800:4:1,1801:4:0,1820:5:1,1821:5:0
 #include "stack.h"
 
 // Sources 1 (A) 5, 2 (B) 3, 3 (C) 4, 4 (D) 5 and 5 (E) 3
 #define SEED_T 0x0D000000
 #define SEED_A 0x0A000000
-#define ECALL_AT 1000
+#define ECALL_AT 1200
 
 #define LOG_DONE_B 0
 #define LOG_SP_A 4

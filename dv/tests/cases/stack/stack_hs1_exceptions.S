@@ -63,9 +63,10 @@
   mv s1, sp
   csrsi mstatus, AMS_MSTATUS_MIE
   FILL_FRAME_REGS SEED_T
-1:
+spin:
   lw s3, LOG_DONE(s2)
-  beqz s3, 1b
+  beqz s3, spin
+spin_end:
 
   CHECK_FRAME_REGS SEED_T, 2
   CHECK_REG sp, s1, 3
@@ -108,8 +109,15 @@ at_breakpoint:
   CHECK_AFTER 35
   .option pop
 
-  // The frame is as the take wrote it
-  CHECK_FRAME_MEPC sp, 40
+  // The frame is as the take wrote it, though mepc has moved on
+  lw t0, FR_MEPC(sp)
+  la t1, spin
+  bltu t0, t1, 3f
+  la t1, spin_end
+  bltu t0, t1, 4f
+3:
+  TEST_FAIL 40
+4:
   CHECK_WORD sp, FR_STATUS, STATUS_WORD(1, PRIV_M, 0, 0, 0, 0, 0, PRIV_M), 41
   CHECK_FRAME_WORDS sp, SEED_T, 42
 

@@ -5,7 +5,7 @@
 // the frame fault flushes the handler. The fault handler checks the cause,
 // the denied address, the state the take left, x2, the doublewords written
 // before the denial and those never written after it.
-// tb-args: +periph_mem=40000000:40000fff +irq=800:1:1,801:1:0,1100:1:1,1101:1:0,1400:1:1,1401:1:0,1700:1:1,1701:1:0,2000:1:1,2001:1:0,2300:1:1,2301:1:0,2600:1:1,2601:1:0,2900:1:1,2901:1:0,3200:1:1,3201:1:0,3500:1:1,3501:1:0
+// tb-args: +periph_mem=40000000:40000fff +irq=800:1:1,801:1:0,1400:1:1,1401:1:0,2000:1:1,2001:1:0,2600:1:1,2601:1:0,3200:1:1,3201:1:0,3800:1:1,3801:1:0,4400:1:1,4401:1:0,5000:1:1,5001:1:0,5600:1:1,5601:1:0,6200:1:1,6201:1:0
 #include "stack.h"
 #include "../pmp/pmp.h"
 

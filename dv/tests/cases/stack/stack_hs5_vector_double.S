@@ -3,7 +3,7 @@
 // doublewords are written and with x2, mscratch and FRAME put back, and a
 // plain mret returns. From the thread in M-mode, from inside a stacked
 // handler (so PFRAME takes FRAME), and from U-mode with the exchange undone.
-// tb-args: +double=@bad_entries +irq=700:2:1,701:2:0,1000:1:1,1001:1:0,1100:2:1,1101:2:0,1600:2:1,1601:2:0
+// tb-args: +double=@bad_entries +irq=700:2:1,701:2:0,1400:1:1,1401:1:0,1500:2:1,1501:2:0,2200:2:1,2201:2:0
 #include "stack.h"
 #include "../pmp/pmp.h"
 
