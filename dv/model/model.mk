@@ -229,6 +229,7 @@ MODEL_STACK_SOURCES = $(wildcard dv/model/programs/*.S)
 MODEL_STACK_PROGRAMS = $(sort $(basename $(notdir $(MODEL_STACK_SOURCES))))
 MODEL_STACK_HEX = $(addprefix $(SW_BUILD)/,$(addsuffix .hex,$(MODEL_STACK_PROGRAMS)))
 
+.PRECIOUS: $(SW_BUILD)/model_stack_%.elf
 $(SW_BUILD)/model_stack_%.elf: dv/model/programs/model_stack_%.S dv/model/programs/stack.h \
                                dv/tests/cases/irq/irq.h $(SW_COMMON)
 	@mkdir -p $(@D)
