@@ -1137,21 +1137,27 @@ static int64_t slave_slot(void) {
    runs after them. Segments that later commits left behind `hart` are
    dropped first. */
 static void slot_hold_window(int64_t hart, int64_t n, int64_t first, int64_t last, int64_t resume) {
-  int moved = resume - hart != last + 1 - n;
-  if (!m->slot_phase_known && !moved) return;
-  while (m->segments > 1 && m->segment[(m->segments - 1) % SEGMENT_RING].hart > hart)
-    m->segments--;
-  int owed = 0;
-  if (m->slot_phase_known && m->mtcmarb)
-    for (int64_t r = first; r <= last; r++) owed += slot_count(r) == SLOT_CYCLE;
+  if (!m->slot_phase_known) {
+    if (resume - hart != last + 1 - n || real_cycle(hart) != n) {
+      segment_start(hart, n, 0);
+      segment_start(resume, last + 1, 0);
+    }
+    return;
+  }
 
-  /* In strict mode only a waiting ITCM write makes a slot */
-  int64_t write_slot = m->slot_phase_known && !m->mtcmarb ? slave_slot() : -1;
+  /* A slave write due in the window takes the first owed slot. In strict
+     mode only such a write makes a slot. */
+  int owed = 0;
+  int64_t write_slot = slave_slot();
   if (write_slot >= first && write_slot <= last) {
-    owed++;
+    owed += !m->mtcmarb;
     m->slave_write[m->slave_next].slot = last + 1;
     m->slave_write[m->slave_next].frozen = 1;
   }
+  while (m->segments > 1 && m->segment[(m->segments - 1) % SEGMENT_RING].hart > hart)
+    m->segments--;
+  if (m->mtcmarb)
+    for (int64_t r = first; r <= last; r++) owed += slot_count(r) == SLOT_CYCLE;
 
   int64_t real = last + 1;
   for (; owed > 0; owed--, real++) {
@@ -3040,17 +3046,18 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
       irq_advance(wb_real);
     }
 
-    /* An mret with a frame that does not chain in its first moving WB cycle
-       reads the frame, and holds off the slots from that cycle on */
+    /* An mret with a frame that does not chain in its first WB cycle reads
+       the frame, and holds off the slots from that cycle on, a slot cycle
+       included */
     stacked_return = is_mret(&in) && m->priv == PRIV_M && (m->mstack & MSTACK_FRAME) &&
                      !(m->irq_present && !m->stepping && mret_may_chain() &&
-                       irq_offered(wb_real, 1, &source));
+                       irq_offered(wb_first, 1, &source));
 
     /* A slave write in a slot while the instruction waits in WB, or a
        strict-mode slot in its commit cycle, flushes it unless a take in
        that cycle holds the slot or a younger partner goes out on the bus */
     if (!stalled && slave_at >= wb_first && partner_goes_out(&in, issue)) slave_at = -1;
-    if (!stalled && slave_at >= 0 &&
+    if (!stalled && slave_at >= 0 && !(stacked_return && slave_at >= wb_first) &&
         (slave_at < wb_real ||
          (slave_at == wb_real && !take_now && !stacked_return &&
           !m->slave_write[m->slave_next].frozen && !m->mtcmarb))) {
@@ -3092,14 +3099,13 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     /* A stacked mret holds WB until it commits, chains or faults, and a
        halt waits for the end of it. Its cycles in WB are one hart cycle. */
     if (stacked_return) {
-      int64_t first = wb_real;
+      int64_t first = wb_first;
       int chain_enabled = m->irq_present && !m->stepping && mret_may_chain();
       wb_real = stack_return(first, chain_enabled, &source);
       if (m->debug_hold_until < wb_real) m->debug_hold_until = wb_real;
-      segment_start(wb, wb_real, 0);
       if (frame_return.kind == RETURN_CHAIN) {
+        segment_start(wb, wb_real, 0);
         m->hold_from = first;
-        take_now = slave_at == wb_real;
       } else {
         slot_hold_window(wb, wb_real, first, wb_real, wb + 1);
       }
