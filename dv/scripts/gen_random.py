@@ -82,6 +82,19 @@ DEBUG_READS = ["dpc", "dcsr", "mstatus", "mepc", "mcause", "mtval", "mscratch", 
 # fflags, frm and fcsr by number
 DEBUG_FLOAT_READS = ["1", "2", "3"]
 
+# Register stacking: every interrupt entry writes a frame of 80 bytes below
+# x2 (or below mscratch from U-mode), which the mret reads back. Handlers
+# that lean on the frame clobber every register it holds and may rewrite
+# the slots of t0 to t2 and a0 to a7, which the thread treats as data.
+MSTACK = 0x7C9
+STACK_FRAME_BYTES = 80
+STACK_TEMPS = [1, 5, 6, 7, 10, 11, 12, 13, 14, 15, 16, 17, 28, 29, 30, 31]
+STACK_DATA_SLOTS = [12] + list(range(16, 56, 4))
+# Stack of the handlers entered from U-mode, whose top mscratch holds. The
+# thread moves mscratch between two tops now and then.
+MACHINE_STACK_BYTES = 1536
+MACHINE_STACK_TOPS = [0, 192]
+
 
 class Source:
     def __init__(self, number, edge, priority, kind):
@@ -96,9 +109,10 @@ class TrafficPlan:
     """What runs beside one random program: interrupt lines, DMA, the
     peripheral responder and the debug module, all drawn from the seed."""
 
-    def __init__(self, seed, mixed=False, float_ops=False):
+    def __init__(self, seed, mixed=False, float_ops=False, stack=False):
         rng = random.Random(seed * 7919 + 17)
         self.float_ops = float_ops
+        self.stack = stack
         self.rng = rng
         self.slot_mode = seed % 2 == 1
         self.slot_phase = rng.randrange(16)
@@ -190,12 +204,17 @@ class TrafficPlan:
         while True:
             work = []
             reads = DEBUG_READS + (DEBUG_FLOAT_READS if self.float_ops else [])
+            if self.stack:
+                reads = reads + [f"{MSTACK:x}"]
             for _ in range(rng.randint(1, 5)):
                 name = rng.choice(reads + [f"x{r}" for r in range(1, 32)])
                 work.append(f"r:{name}")
             for _ in range(rng.randint(0, 2)):
                 target = rng.choice(["mscratch", "dscratch0"] +
                                     [f"x{r}" for r in DEBUG_WRITABLE])
+                # mscratch holds a stack pointer while stacking is on
+                if self.stack and target == "mscratch":
+                    target = "dscratch0"
                 work.append(f"w:{target}:{rng.getrandbits(32):x}")
             rng.shuffle(work)
             steps = rng.randint(1, 4) if rng.random() < 0.4 else 0
@@ -307,6 +326,7 @@ class Generator:
         self.in_outer = False
         self.in_critical = False
         self.mixed = bool(traffic and traffic.mixed)
+        self.stack = bool(traffic and traffic.stack)
         self.breaks = 0
 
     def emit(self, text):
@@ -463,7 +483,12 @@ class Generator:
 
     def gen_csr(self):
         if self.rng.random() < 0.25:
-            self.emit(f"csrw mscratch, {self.reg()}")
+            if self.stack:
+                self.emit(f"la x28, random_machine_stack_top - "
+                          f"{self.rng.choice(MACHINE_STACK_TOPS)}")
+                self.emit("csrw mscratch, x28")
+            else:
+                self.emit(f"csrw mscratch, {self.reg()}")
         else:
             self.emit(f"csrr x{self.rng.choice(SINKS)}, {self.rng.choice(CSR_READS)}")
 
@@ -477,6 +502,9 @@ class Generator:
             forms.remove("csrw mie, zero")
             if self.traffic.slot_mode:
                 forms += ["csrwi 0x7c8, 0", "csrwi 0x7c8, 1", "csrwi 0x7c8, 1"]
+            if self.stack:
+                # the enable stays set, FRAME and PFRAME are written back as read
+                forms += [f"csrsi 0x{MSTACK:x}, 1", f"csrr x28, 0x{MSTACK:x}"]
         if self.faults:
             size = self.rng.choice([2, 4])
             load = "lh" if size == 2 else "lw"
@@ -790,10 +818,102 @@ class Generator:
         self.emit(f"addi sp, sp, {HANDLER_FRAME}")
         self.emit("mret")
 
+    # One instruction of a handler that leans on the frame: any register the
+    # frame holds, the frame itself above the handler's own area, and float
+    # work in the float programs, whose fcsr the frame brings back
+    def stacked_handler_instruction(self, kind, area):
+        rng = self.rng
+        temp = lambda: f"x{rng.choice(STACK_TEMPS)}"
+        kinds = ["alu", "alu_imm", "mul", "data_load", "code_load", "frame_load", "frame_store",
+                 "data_store", "csr", "float", "last"]
+        weights = [25, 12, 8, 8, 4, 12, 5, 5, 10, 20 if self.float_ops else 0, 4]
+        if area:
+            kinds.append("scratch_store")
+            weights.append(5)
+        choice = rng.choices(kinds, weights)[0]
+        if choice == "alu":
+            self.emit(f"{rng.choice(ALU_RR)} {temp()}, {temp()}, {temp()}")
+        elif choice == "alu_imm":
+            self.emit(f"{rng.choice(ALU_RI)} {temp()}, {temp()}, {rng.randint(-2048, 2047)}")
+        elif choice == "mul":
+            self.emit(f"{rng.choice(MUL + DIV)} {temp()}, {temp()}, {temp()}")
+        elif choice == "data_load":
+            self.emit(f"lw {temp()}, {rng.randrange(0, DTCM_BYTES, 4) - DTCM_BYTES // 2}(s0)")
+        elif choice == "code_load":
+            self.emit(f"lw {temp()}, {rng.randrange(0, ITCM_BYTES, 4)}(s1)")
+        elif choice == "frame_load":
+            self.emit(f"lw {temp()}, {area + rng.randrange(0, STACK_FRAME_BYTES, 4)}(sp)")
+        elif choice == "frame_store":
+            self.emit(f"sw {temp()}, {area + rng.choice(STACK_DATA_SLOTS)}(sp)")
+        elif choice == "data_store":
+            self.emit(f"sw {temp()}, {rng.randrange(0, DTCM_BYTES, 4) - DTCM_BYTES // 2}(s0)")
+        elif choice == "scratch_store":
+            self.emit(f"sw {temp()}, {rng.randrange(HANDLER_SCRATCH // 2, area, 4)}(sp)")
+        elif choice == "csr":
+            self.emit(f"csrr {temp()}, "
+                      f"{rng.choice(['mcycle', '0xbc9', '0xbc7', 'minstret', '0x7c9', 'mscratch'])}")
+        elif choice == "float":
+            self.stacked_handler_float(temp)
+        elif kind == "ecall":
+            self.emit("ecall")
+        else:
+            self.emit(f"divu {temp()}, {temp()}, {temp()}")
+
+    # Rounding modes and flags of the handler's own, which the frame's fcsr
+    # undoes on the return
+    def stacked_handler_float(self, temp):
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.45:
+            self.emit(f"{rng.choice(FLOAT_RR)} {temp()}, {temp()}, {temp()}, "
+                      f"{rng.choice(ROUNDING)}")
+        elif choice < 0.6:
+            self.emit(f"{rng.choice(FLOAT_CONVERT)} {temp()}, {temp()}, {rng.choice(ROUNDING)}")
+        elif choice < 0.8:
+            self.emit(f"fsrmi {temp()}, {rng.randint(0, 4)}")
+        else:
+            self.emit(f"fsflags {temp()}, {temp()}")
+
+    # With stacking on, a handler keeps no register of the thread itself. A
+    # nesting one only lets higher priorities in, since the frame's status
+    # word brings mstatus and the levels back. An ecall one still keeps
+    # mstatus and mirqlevel, because its own trap overwrites them and the
+    # chain check of the mret reads them.
+    def stacked_handler(self, source):
+        kind = source.kind
+        rng = self.rng
+        area = HANDLER_SCRATCH if kind == "ecall" or rng.random() < 0.4 else 0
+        self.lines.append("  .align 2")
+        self.lines.append(f"random_irq_{source.number}:")
+        if area:
+            self.emit(f"addi sp, sp, -{area}")
+        if kind == "ecall":
+            for offset, csr in ((0, "mepc"), (4, "mstatus"), (8, f"0x{MIRQLEVEL:x}")):
+                self.emit(f"csrr x5, {csr}")
+                self.emit(f"sw x5, {offset}(sp)")
+        if kind == "nest":
+            self.emit("csrsi mstatus, 8")
+        for _ in range(rng.randint(2, 12)):
+            self.stacked_handler_instruction(kind, area)
+        if kind == "ecall" and rng.random() < 0.7:
+            self.emit("ecall")
+        if kind != "plain":
+            self.emit("csrci mstatus, 8")
+        if kind == "ecall":
+            for offset, csr in ((8, f"0x{MIRQLEVEL:x}"), (4, "mstatus"), (0, "mepc")):
+                self.emit(f"lw x5, {offset}(sp)")
+                self.emit(f"csrw {csr}, x5")
+        if area:
+            self.emit(f"addi sp, sp, {area}")
+        self.emit("mret")
+
     def handlers(self):
         plan = self.traffic
         for source in plan.sources:
-            self.handler(source)
+            if self.stack:
+                self.stacked_handler(source)
+            else:
+                self.handler(source)
 
         # A source with no handler of its own reports 0x200 plus its number
         self.lines.append("  .align 2")
@@ -829,6 +949,10 @@ class Generator:
         self.emit("csrw pmpaddr0, x28")
         self.emit("li x28, 0x1f")
         self.emit("csrw pmpcfg0, x28")
+        if self.stack:
+            self.emit("la x28, random_machine_stack_top")
+            self.emit("csrw mscratch, x28")
+            self.emit(f"csrwi 0x{MSTACK:x}, 1")
         if self.traffic:
             self.controller_setup()
         if self.float_ops:
@@ -876,6 +1000,11 @@ class Generator:
         self.lines.append("random_dtcm:")
         for _ in range(DTCM_BYTES // 4):
             self.emit(f".word 0x{self.value():08x}")
+        if self.stack:
+            self.lines.append("  .balign 16")
+            self.lines.append("random_machine_stack:")
+            self.emit(f".space {MACHINE_STACK_BYTES}")
+            self.lines.append("random_machine_stack_top:")
         if self.traffic:
             # Written last, since the ITCM writes name labels of the body
             out.insert(1, f"# tb-args: {self.traffic.tb_args()}")
@@ -896,6 +1025,9 @@ def main():
     parser.add_argument("--mixed", action="store_true",
                         help="with --traffic, also controller writes from the thread, breakpoint "
                              "comparators and partial, multi-word and data ITCM writes")
+    parser.add_argument("--stack", action="store_true",
+                        help="with --traffic, turn register stacking on, with handlers that keep "
+                             "no register themselves and entries from U-mode on their own stack")
     parser.add_argument("--float", dest="float_ops", action="store_true",
                         help="add Zfinx float instructions on random and special operands in "
                              "every rounding mode")
@@ -903,8 +1035,10 @@ def main():
     args = parser.parse_args()
     if args.mixed and not args.traffic:
         parser.error("--mixed needs --traffic")
+    if args.stack and not args.traffic:
+        parser.error("--stack needs --traffic")
     if args.traffic:
-        plan = TrafficPlan(args.seed, args.mixed, args.float_ops)
+        plan = TrafficPlan(args.seed, args.mixed, args.float_ops, args.stack)
         generator = Generator(args.seed, args.blocks, plan.faults, plan.periph_latency, plan,
                               args.float_ops)
     else:
