@@ -85,6 +85,18 @@ $(SW_BUILD)/foc.elf: $(FOC_BUILD)/crt0.o $(FOC_TARGET_SOURCES) $(FOC_DIR)/foc.h 
 
 TOP_RESULTS += $(TB_BUILD)/run/foc.result
 
+# The same step in the current-loop interrupt handler, with register stacking
+# on. Only the CSR accesses of its setup and measurement need Zicsr.
+FOC_STACK_CFLAGS = $(subst -march=rv32imc ,-march=rv32imc_zicsr ,$(FOC_CFLAGS))
+FOC_STACK_TARGET_SOURCES = $(FOC_DIR)/foc_stack.c $(FOC_DIR)/foc_step.c
+
+$(SW_BUILD)/foc_stack.elf: $(FOC_BUILD)/crt0.o $(FOC_STACK_TARGET_SOURCES) $(FOC_DIR)/foc.h \
+                           $(FOC_DIR)/foc_stack.h $(FOC_BUILD)/foc_expected.h dv/sw/link.ld
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(FOC_STACK_CFLAGS) -o $@ $(FOC_BUILD)/crt0.o $(FOC_STACK_TARGET_SOURCES)
+
+TOP_RESULTS += $(TB_BUILD)/run/foc_stack.result
+
 # The float step on Zfinx, checked bit for bit against the host build. Both
 # builds keep to single precision, fuse only the fmaf calls and round
 # divide, square root and fmaf correctly, so they agree exactly.
@@ -113,13 +125,18 @@ TOP_RESULTS += $(TB_BUILD)/run/foc_float.result
 # instructions, errors, BTIC misses, mispredicts and jalr. A run that fails
 # gives no figure.
 # The float step has no IPC target and is printed beside the fixed-point one.
+# The stacked handler's figures are its entry, from cycle 0 of the request to
+# the handler's first mcycle read, its return, from the handler's last read
+# to the first read of the thread after the mret, and the cycles between the
+# handler's two reads.
 .PHONY: ipc
-ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex
+ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex $(SW_BUILD)/foc_stack.hex
 	@mkdir -p $(TB_BUILD)/run
-	@rm -f $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result
+	@rm -f $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result $(TB_BUILD)/run/foc_stack.result
 	@$(TB_RUN_ENV) dv/tb/run_program.sh foc $(SW_BUILD)/foc.hex $(TB_BUILD)/run/foc.result
 	@$(TB_RUN_ENV) dv/tb/run_program.sh foc_float $(SW_BUILD)/foc_float.hex $(TB_BUILD)/run/foc_float.result
-	@cat $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result
+	@$(TB_RUN_ENV) dv/tb/run_program.sh foc_stack $(SW_BUILD)/foc_stack.hex $(TB_BUILD)/run/foc_stack.result
+	@cat $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result $(TB_BUILD)/run/foc_stack.result
 	@grep -q '^PASS' $(TB_BUILD)/run/foc.result || { echo "ipc: the FOC run failed, no figure"; exit 1; }
 	@awk -v target=$(FOC_IPC_TARGET) '/^ams_tb: dump/ { value[n++] = $$5 } \
 	  END { if (n < 6 || value[1] == 0) { print "ipc: no measurement in the log"; exit 1 } \
@@ -135,6 +152,14 @@ ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex
 	          value[0], value[2], value[1], value[2] / value[1], value[1] / value[0]; \
 	        printf "ipc: in the float steps, %d BTIC misses and %d mispredicts or jalr\n", value[4], value[5] }' \
 	  $(TB_BUILD)/run/foc_float.seed1.log
+	@grep -q '^PASS' $(TB_BUILD)/run/foc_stack.result || { echo "ipc: the stacked FOC run failed, no figure"; exit 1; }
+	@awk '/^ams_tb: dump/ { value[n++] = $$5 } \
+	  END { if (n < 9 || value[0] == 0) { print "ipc: no stacked handler measurement in the log"; exit 1 } \
+	        printf "ipc: %d FOC steps in the current-loop handler with stacking, %.1f cycles a step in the handler\n", \
+	          value[0], value[8] / value[0]; \
+	        printf "ipc: stacked entry %d to %d cycles from the request to the handler, return %d to %d cycles from the handler to the thread\n", \
+	          value[4], value[5], value[6], value[7] }' \
+	  $(TB_BUILD)/run/foc_stack.seed1.log
 
 # The check itself must be able to fail: two data bits flipped behind the
 # model's back in a word that use_latency loads must give a mismatch
