@@ -68,9 +68,20 @@ MIXED_TRAFFIC_SEEDS = 14 26 29 32 66
 # Float traffic programs mix float instructions with random operands and
 # rounding modes into the traffic programs
 FLOAT_TRAFFIC_SEEDS = 1 2 3 4 5 6
+# Stacking programs turn register stacking on over the traffic of their
+# seed. Their handlers keep no register of the thread and lean on the frame,
+# and entries from U-mode run on a stack of their own. The seeds give slot
+# mode and debug halts (1), many U-mode stretches and ecall handlers (10),
+# the mixed writes in slot mode (3) and float work in the handlers (6).
+STACK_TRAFFIC_SEEDS = 1 10
+STACK_MIXED_TRAFFIC_SEEDS = 3
+STACK_FLOAT_TRAFFIC_SEEDS = 6
 RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS)) \
                           $(addprefix mixed_traffic_,$(MIXED_TRAFFIC_SEEDS)) \
-                          $(addprefix float_traffic_,$(FLOAT_TRAFFIC_SEEDS))
+                          $(addprefix float_traffic_,$(FLOAT_TRAFFIC_SEEDS)) \
+                          $(addprefix stack_traffic_,$(STACK_TRAFFIC_SEEDS)) \
+                          $(addprefix stack_mixed_traffic_,$(STACK_MIXED_TRAFFIC_SEEDS)) \
+                          $(addprefix stack_float_traffic_,$(STACK_FLOAT_TRAFFIC_SEEDS))
 
 $(SW_BUILD)/gen/random_traffic_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
@@ -85,6 +96,20 @@ $(SW_BUILD)/gen/float_traffic_%.S: dv/scripts/gen_random.py
 	python3 dv/scripts/gen_random.py --seed $* --traffic --float --output $@
 
 $(SW_BUILD)/float_traffic_%.elf: SW_EXTRA_FLAGS = $(SW_FLOAT_MARCH)
+
+$(SW_BUILD)/gen/stack_traffic_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/gen_random.py --seed $* --traffic --stack --output $@
+
+$(SW_BUILD)/gen/stack_mixed_traffic_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/gen_random.py --seed $* --traffic --mixed --stack --output $@
+
+$(SW_BUILD)/gen/stack_float_traffic_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/gen_random.py --seed $* --traffic --float --stack --output $@
+
+$(SW_BUILD)/stack_float_traffic_%.elf: SW_EXTRA_FLAGS = $(SW_FLOAT_MARCH)
 
 .SECONDARY: $(addprefix $(SW_BUILD)/gen/,$(addsuffix .S,$(RANDOM_TRAFFIC_PROGRAMS)))
 
