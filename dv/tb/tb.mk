@@ -95,7 +95,13 @@ $(SW_BUILD)/foc_stack.elf: $(FOC_BUILD)/crt0.o $(FOC_STACK_TARGET_SOURCES) $(FOC
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(FOC_STACK_CFLAGS) -o $@ $(FOC_BUILD)/crt0.o $(FOC_STACK_TARGET_SOURCES)
 
-TOP_RESULTS += $(TB_BUILD)/run/foc_stack.result
+# The same program with stacking off, its handler saving registers itself
+$(SW_BUILD)/foc_stack_off.elf: $(FOC_BUILD)/crt0.o $(FOC_DIR)/foc_stack_off.c $(FOC_STACK_TARGET_SOURCES) \
+                               $(FOC_DIR)/foc.h $(FOC_DIR)/foc_stack.h $(FOC_BUILD)/foc_expected.h dv/sw/link.ld
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(FOC_STACK_CFLAGS) -o $@ $(FOC_BUILD)/crt0.o $(FOC_DIR)/foc_stack_off.c $(FOC_DIR)/foc_step.c
+
+TOP_RESULTS += $(TB_BUILD)/run/foc_stack.result $(TB_BUILD)/run/foc_stack_off.result
 
 # The float step on Zfinx, checked bit for bit against the host build. Both
 # builds keep to single precision, fuse only the fmaf calls and round
@@ -130,13 +136,17 @@ TOP_RESULTS += $(TB_BUILD)/run/foc_float.result
 # to the first read of the thread after the mret, and the cycles between the
 # handler's two reads.
 .PHONY: ipc
-ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex $(SW_BUILD)/foc_stack.hex
+ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex $(SW_BUILD)/foc_stack.hex $(SW_BUILD)/foc_stack_off.hex
 	@mkdir -p $(TB_BUILD)/run
-	@rm -f $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result $(TB_BUILD)/run/foc_stack.result
+	@rm -f $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result $(TB_BUILD)/run/foc_stack.result \
+	  $(TB_BUILD)/run/foc_stack_off.result
 	@$(TB_RUN_ENV) dv/tb/run_program.sh foc $(SW_BUILD)/foc.hex $(TB_BUILD)/run/foc.result
 	@$(TB_RUN_ENV) dv/tb/run_program.sh foc_float $(SW_BUILD)/foc_float.hex $(TB_BUILD)/run/foc_float.result
 	@$(TB_RUN_ENV) dv/tb/run_program.sh foc_stack $(SW_BUILD)/foc_stack.hex $(TB_BUILD)/run/foc_stack.result
-	@cat $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result $(TB_BUILD)/run/foc_stack.result
+	@$(TB_RUN_ENV) dv/tb/run_program.sh foc_stack_off $(SW_BUILD)/foc_stack_off.hex \
+	  $(TB_BUILD)/run/foc_stack_off.result
+	@cat $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result $(TB_BUILD)/run/foc_stack.result \
+	  $(TB_BUILD)/run/foc_stack_off.result
 	@grep -q '^PASS' $(TB_BUILD)/run/foc.result || { echo "ipc: the FOC run failed, no figure"; exit 1; }
 	@awk -v target=$(FOC_IPC_TARGET) '/^ams_tb: dump/ { value[n++] = $$5 } \
 	  END { if (n < 6 || value[1] == 0) { print "ipc: no measurement in the log"; exit 1 } \
@@ -160,6 +170,12 @@ ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex $(SW_BUILD)/foc_stack.hex
 	        printf "ipc: stacked entry %d to %d cycles from the request to the handler, return %d to %d cycles from the handler to the thread\n", \
 	          value[4], value[5], value[6], value[7] }' \
 	  $(TB_BUILD)/run/foc_stack.seed1.log
+	@grep -q '^PASS' $(TB_BUILD)/run/foc_stack_off.result || { echo "ipc: the FOC run with stacking off failed, no figure"; exit 1; }
+	@awk '/^ams_tb: dump/ { value[n++] = $$5 } \
+	  END { if (n < 9 || value[0] == 0) { print "ipc: no measurement with stacking off in the log"; exit 1 } \
+	        printf "ipc: with stacking off and registers saved by the handler, entry %d to %d cycles, return %d to %d cycles, %.1f cycles a step in the handler\n", \
+	          value[4], value[5], value[6], value[7], value[8] / value[0] }' \
+	  $(TB_BUILD)/run/foc_stack_off.seed1.log
 
 # The check itself must be able to fail: two data bits flipped behind the
 # model's back in a word that use_latency loads must give a mismatch

@@ -1,7 +1,7 @@
 // FOC step in the current-loop interrupt handler, a plain C function behind
 // a call and mret, with register stacking on. The line of source 5 rises
-// every 400 cycles from cycle 11000, as foc_stack.h describes.
-// tb-args: +dump=@foc_stack_measure:9 +irq=11000:5:1,11002:5:0,11400:5:1,11402:5:0,11800:5:1,11802:5:0,12200:5:1,12202:5:0,12600:5:1,12602:5:0,13000:5:1,13002:5:0,13400:5:1,13402:5:0,13800:5:1,13802:5:0,14200:5:1,14202:5:0,14600:5:1,14602:5:0,15000:5:1,15002:5:0,15400:5:1,15402:5:0,15800:5:1,15802:5:0,16200:5:1,16202:5:0,16600:5:1,16602:5:0,17000:5:1,17002:5:0
+// every 800 cycles from cycle 11000, as foc_stack.h describes.
+// tb-args: +dump=@foc_stack_measure:9 +irq=11000:5:1,11002:5:0,11800:5:1,11802:5:0,12600:5:1,12602:5:0,13400:5:1,13402:5:0,14200:5:1,14202:5:0,15000:5:1,15002:5:0,15800:5:1,15802:5:0,16600:5:1,16602:5:0,17400:5:1,17402:5:0,18200:5:1,18202:5:0,19000:5:1,19002:5:0,19800:5:1,19802:5:0,20600:5:1,20602:5:0,21400:5:1,21402:5:0,22200:5:1,22202:5:0,23000:5:1,23002:5:0
 #include "foc.h"
 #include "foc_expected.h"
 #include "foc_stack.h"
@@ -43,16 +43,34 @@ static void note_range(uint32_t value, uint32_t *least, uint32_t *most) {
   if (value > *most) *most = value;
 }
 
-// Vector of the current-loop source. The frame holds every register that C
-// lets the handler clobber, so the entry only stamps the cycle into a0 and
-// calls the handler, and the return is the mret.
+void foc_current_loop(uint32_t entry_cycle);
+
+#ifdef FOC_STACK_SOFTWARE
+// Stacking stays off and the compiler's interrupt attribute saves and
+// restores the registers, for a comparison with the frame
+__attribute__((interrupt("machine"))) void foc_stack_entry(void);
+
+void foc_stack_entry(void) { foc_current_loop(read_mcycle()); }
+
+#define FOC_STACK_ENABLE ""
+#else
+// The frame holds every register that C lets the handler clobber, so the
+// entry only stamps the cycle into a0 and calls the handler, and the return
+// is the mret
 __asm__(
     "  .section .text\n"
     "  .balign 4\n"
     "foc_stack_entry:\n"
     "  csrr a0, mcycle\n"
     "  call foc_current_loop\n"
-    "  mret\n"
+    "  mret\n");
+
+#define FOC_STACK_ENABLE "csrwi 0x7C9, 1\n\t"
+#endif
+
+// Vector table of the current-loop source
+__asm__(
+    "  .section .text\n"
     "  .balign 4\n"
     "foc_stack_stray:\n"
     "  li a0, 0x200\n"
@@ -68,8 +86,6 @@ __asm__(
     "  .endr\n"
     "  .word foc_stack_entry\n"
     "  .text\n");
-
-void foc_current_loop(uint32_t entry_cycle);
 
 void foc_current_loop(uint32_t entry_cycle) {
   uint32_t step = foc_stack_measure.steps;
@@ -149,7 +165,7 @@ int main(void) {
       "csrw 0xBC0, t0\n\t"
       "li t0, 0x800\n\t"
       "csrw mie, t0\n\t"
-      "csrwi 0x7C9, 1\n\t"
+      FOC_STACK_ENABLE
       "csrsi mstatus, 8"
       :
       : "i"(1 << FOC_STACK_SOURCE), "i"(FOC_STACK_PRIORITY << (4 * FOC_STACK_SOURCE))

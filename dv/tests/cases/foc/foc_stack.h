@@ -11,7 +11,7 @@
 // foc_stack.c lists. The controller sees it two cycles later, in cycle 0
 // of the request.
 #define FOC_STACK_FIRST 11000
-#define FOC_STACK_PERIOD 400
+#define FOC_STACK_PERIOD 800
 #define FOC_STACK_REQUEST(step) (FOC_STACK_FIRST + (step) * FOC_STACK_PERIOD + 2)
 
 // A request must find the thread in its wfi with this many cycles to spare
