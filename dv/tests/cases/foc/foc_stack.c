@@ -123,14 +123,14 @@ static uint32_t wait_for_step(uint32_t seed, uint32_t *returned) {
   FOC_STACK_HELD(t3, 4);
   FOC_STACK_HELD(t4, 5);
   FOC_STACK_HELD(t5, 6);
-  FOC_STACK_HELD(a0, 8);
-  FOC_STACK_HELD(a1, 9);
-  FOC_STACK_HELD(a2, 10);
-  FOC_STACK_HELD(a3, 11);
-  FOC_STACK_HELD(a4, 12);
-  FOC_STACK_HELD(a5, 13);
-  FOC_STACK_HELD(a6, 14);
-  FOC_STACK_HELD(a7, 15);
+  FOC_STACK_HELD(a0, 7);
+  FOC_STACK_HELD(a1, 8);
+  FOC_STACK_HELD(a2, 9);
+  FOC_STACK_HELD(a3, 10);
+  FOC_STACK_HELD(a4, 11);
+  FOC_STACK_HELD(a5, 12);
+  FOC_STACK_HELD(a6, 13);
+  FOC_STACK_HELD(a7, 14);
   register uint32_t cycle __asm__("t6");
 
   __asm__ volatile("wfi\n\tcsrr %0, mcycle"
@@ -143,9 +143,9 @@ static uint32_t wait_for_step(uint32_t seed, uint32_t *returned) {
 
   return FOC_STACK_CHANGED(t0, 1) + FOC_STACK_CHANGED(t1, 2) + FOC_STACK_CHANGED(t2, 3) +
          FOC_STACK_CHANGED(t3, 4) + FOC_STACK_CHANGED(t4, 5) + FOC_STACK_CHANGED(t5, 6) +
-         FOC_STACK_CHANGED(a0, 8) + FOC_STACK_CHANGED(a1, 9) +
-         FOC_STACK_CHANGED(a2, 10) + FOC_STACK_CHANGED(a3, 11) + FOC_STACK_CHANGED(a4, 12) +
-         FOC_STACK_CHANGED(a5, 13) + FOC_STACK_CHANGED(a6, 14) + FOC_STACK_CHANGED(a7, 15);
+         FOC_STACK_CHANGED(a0, 7) + FOC_STACK_CHANGED(a1, 8) + FOC_STACK_CHANGED(a2, 9) +
+         FOC_STACK_CHANGED(a3, 10) + FOC_STACK_CHANGED(a4, 11) + FOC_STACK_CHANGED(a5, 12) +
+         FOC_STACK_CHANGED(a6, 13) + FOC_STACK_CHANGED(a7, 14);
 }
 
 int main(void) {
