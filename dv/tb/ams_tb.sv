@@ -1188,6 +1188,7 @@ module ams_tb #(
         "lockstep_in":  return FAULT_SITE_LOCKSTEP_IN;
         "lockstep_out": return FAULT_SITE_LOCKSTEP_OUT;
         "fpu":          return FAULT_SITE_FPU;
+        "stack_index":  return FAULT_SITE_STACK_INDEX;
         default:        $fatal(1, "ams_tb: no fault site '%s'", name);
       endcase
       return -1;

@@ -38,8 +38,11 @@ localparam int FAULT_SITE_LOCKSTEP_IN = 13;
 localparam int FAULT_SITE_LOCKSTEP_OUT = 14;
 // FPU stage register between MEM and WB (bit 41 is the sign of a rounded result)
 localparam int FAULT_SITE_FPU = 15;
+// Doubleword index of the stacking sequencer, which selects the frame's
+// registers and address (4 bits, k while DW k is written or read)
+localparam int FAULT_SITE_STACK_INDEX = 16;
 
-localparam int FAULT_SITES = 16;
+localparam int FAULT_SITES = 17;
 
 // Wide enough for the largest site (the BTIC entries, 3,136 bits)
 localparam int FAULT_MASK_W = 4096;
@@ -104,6 +107,8 @@ task automatic fault_flip(input int site, input int hart, input int bit_index);
     FAULT_SITE_LOCKSTEP_OUT:
     `AMS_FAULT_FLIP(dut.gen_lockstep.u_lockstep.u_out_line.main_out_d1_q, bit_index);
     FAULT_SITE_FPU:         `AMS_FAULT_FLIP_HART(u_fpu.mem_wb_q, bit_index);
+    FAULT_SITE_STACK_INDEX:
+    `AMS_FAULT_FLIP_HART(u_backend.u_wb_ctrl.u_stack.index_q, bit_index);
     default: $fatal(1, "fault_flip: no site %0d", site);
   endcase
 endtask

@@ -13,7 +13,7 @@ TOP_GROUPS = timing isa btic reset dma irq periph pmp debug lockstep fpu stack
 TOP_SOURCES = $(foreach group,$(TOP_GROUPS),$(wildcard dv/tests/cases/$(group)/*.S dv/tests/cases/$(group)/*.c))
 
 # Fault runs whose site is not in the testbench yet
-TOP_PENDING = lockstep_stack_frame
+TOP_PENDING =
 
 TOP_PROGRAMS = $(filter-out $(TOP_PENDING),$(sort $(basename $(notdir $(TOP_SOURCES))))) \
                $(RANDOM_PROGRAMS) $(RANDOM_TRAFFIC_PROGRAMS)

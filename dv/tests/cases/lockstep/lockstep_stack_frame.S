@@ -1,9 +1,10 @@
-// Bit 0 of the stacking sequencer's doubleword count flipped in the checker
-// hart in the middle of a stacked entry's frame. The checker's next frame
-// write then carries other registers to another address, so the DTCM
-// request is the first output to differ. The main hart returns with every
-// register intact.
-// tb-args: +irq=300:1:1 +lockstep_fault=stack_count:1:0:309 +lockstep_expect=04
+// Bit 0 of the stacking sequencer's doubleword index flipped in the checker
+// hart in the middle of a stacked entry's frame. The checker runs two cycles
+// behind, so in cycle 309 it writes DW2 of the frame of the take in 304, and
+// with the index at 3 it sends another doubleword. The DTCM request is the
+// first output to differ, and the error follows four cycles later. The main
+// hart returns with every register intact.
+// tb-args: +irq=300:1:1 +lockstep_fault=stack_index:1:0:309 +lockstep_expect=04
 #include "../irq/irq.h"
 
 #define MSTACK 0x7C9
