@@ -72,8 +72,11 @@ FLOAT_TRAFFIC_SEEDS = 1 2 3 4 5 6
 # seed. Their handlers keep no register of the thread and lean on the frame,
 # and entries from U-mode run on a stack of their own. The seeds give slot
 # mode and debug halts (1), many U-mode stretches and ecall handlers (10),
-# the mixed writes in slot mode (3) and float work in the handlers (6).
-STACK_TRAFFIC_SEEDS = 1 10
+# the mixed writes in slot mode (3) and float work in the handlers (6). Of a
+# run over seeds 1 to 12 of each kind, traffic seed 3 has a slot in the first
+# WB cycle of a stacked mret and seed 4 a slave write into ITCM that waits
+# through a stacked take, where the model and the design first disagreed.
+STACK_TRAFFIC_SEEDS = 1 3 4 10
 STACK_MIXED_TRAFFIC_SEEDS = 3
 STACK_FLOAT_TRAFFIC_SEEDS = 6
 RANDOM_TRAFFIC_PROGRAMS = $(addprefix random_traffic_,$(RANDOM_TRAFFIC_SEEDS)) \
