@@ -1200,17 +1200,19 @@ module ams_tb #(
     end
 
     // The checkers of the disturbed hart go off just before its first flip.
-    // Only assert directives are switched off (control 4, every assertion
-    // type, directive 1), so the cover points keep counting. A flip in a
+    // Only assert directives are killed (control 5, every assertion type,
+    // directive 1), so the cover points keep counting. A kill also drops the
+    // attempts already under way, such as one that began at a stacked take
+    // and would see the flipped frame end early. A flip in a
     // delay line disturbs the lockstep unit, whose checker goes off too, and
     // one in the main side of the output delay line disturbs neither hart.
     function automatic void checkers_off(int hart, string site);
       if (site == "lockstep_in" || site == "lockstep_out") begin
-        $assertcontrol(4, 15, 1, 0, dut.gen_lockstep.u_lockstep);
+        $assertcontrol(5, 15, 1, 0, dut.gen_lockstep.u_lockstep);
       end
       if (site == "lockstep_out") return;
-      if (hart == 0) $assertcontrol(4, 15, 1, 0, dut.u_core);
-      else $assertcontrol(4, 15, 1, 0, dut.gen_lockstep.u_checker_core);
+      if (hart == 0) $assertcontrol(5, 15, 1, 0, dut.u_core);
+      else $assertcontrol(5, 15, 1, 0, dut.gen_lockstep.u_checker_core);
     endfunction
 
     // Flips land 2 ns after the rising edge, so that the whole cycle, as the
