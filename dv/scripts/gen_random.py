@@ -850,8 +850,9 @@ class Generator:
         elif choice == "scratch_store":
             self.emit(f"sw {temp()}, {rng.randrange(HANDLER_SCRATCH // 2, area, 4)}(sp)")
         elif choice == "csr":
-            self.emit(f"csrr {temp()}, "
-                      f"{rng.choice(['mcycle', '0xbc9', '0xbc7', 'minstret', '0x7c9', 'mscratch'])}")
+            target = temp()
+            csr = rng.choice(["mcycle", "0xbc9", "0xbc7", "minstret", f"0x{MSTACK:x}", "mscratch"])
+            self.emit(f"csrr {target}, {csr}")
         elif choice == "float":
             self.stacked_handler_float(temp)
         elif kind == "ecall":
