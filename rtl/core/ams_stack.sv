@@ -482,7 +482,9 @@ module ams_stack
   // mret outputs
   assign restore_busy_o      = state_q == STACK_RESTORE;
   assign return_redirect_o   = data_status;
-  assign return_target_o     = status_word_q[31:0];
+  // mepc holds no bit 0, so a hand-made frame's odd mepc returns as the CSR
+  // would read it
+  assign return_target_o     = {status_word_q[31:1], 1'b0};
   assign commit_o            = data_last;
   assign restore_o.mepc      = status_word_q[31:0];
   assign restore_o.status    = frame_status;
