@@ -1083,18 +1083,24 @@ static int64_t real_cycle(int64_t hart) {
 /* Hart cycle whose pipeline state is present in a real cycle. In a slot
    cycle that is the state the next unfrozen cycle works on. */
 static int64_t hart_at(int64_t real) {
-  const segment_t *found = NULL;
+  const segment_t *found = NULL, *after = NULL;
   for (int i = 1; i <= m->segments && i <= SEGMENT_RING; i++) {
     const segment_t *s = &m->segment[(m->segments - i) % SEGMENT_RING];
     if (s->real <= real) {
       found = s;
       break;
     }
+    after = s;
   }
   if (!found) return real;
   int64_t n = real - found->real;
-  if (!found->slot) return found->hart + n;
-  return found->hart + n - (n + slot_count(found->real)) / SLOT_PERIOD;
+  int64_t hart = found->slot ? found->hart + n - (n + slot_count(found->real)) / SLOT_PERIOD
+                             : found->hart + n;
+
+  /* Real cycles that a later segment skips (a frame check cycle, owed
+     slots, a bus wait) hold the state of that segment's first cycle */
+  if (after && hart > after->hart) hart = after->hart;
+  return hart;
 }
 
 static int is_slot(int64_t real) { return real_cycle(hart_at(real)) != real; }

@@ -8,7 +8,8 @@ A source line "tb-args: ..." may carry +double=ADDR,... (uncorrectable words,
 unless the line asks for +irq_off. The peripheral bus takes +periph_latency=N,
 +periph_mem, +periph_slverr and +periph_decerr=BASE:LAST, or +periph_off. For
 +slot_phase=random the program must pass at every phase, so the model runs it
-16 times.
+16 times. The slave writes into ITCM of +dma_itcm_write=CYCLE:DST:SRC:WORDS,...
+(@symbol allowed for DST and SRC) go to the model as they go to the testbench.
 """
 
 import argparse
@@ -87,6 +88,17 @@ def main():
             command += ["--bus-off"]
         elif key == "+slot_phase":
             phases = range(16) if value == "random" else [int(value, 0) % 16]
+        elif key == "+dma_itcm_write":
+            for item in filter(None, value.split(",")):
+                fields = item.split(":")
+                for index in (1, 2):
+                    if fields[index].startswith("@"):
+                        table = table or symbols(args.nm, elf)
+                        if fields[index][1:] not in table:
+                            print(f"{name}: symbol {fields[index][1:]} not found", file=sys.stderr)
+                            return 2
+                        fields[index] = f"{table[fields[index][1:]]:x}"
+                command += ["--slave-write", ":".join(fields)]
     for phase in phases:
         extra_phase = [] if phase is None else ["--slot-phase", str(phase)]
         code = subprocess.run(command + extra_phase).returncode
