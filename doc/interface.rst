@@ -562,7 +562,8 @@ inner handler's ``mret`` then gives the outer handler back its own
 ``mstatus``, ``mirqlevel`` and ``mstack``, so the outer handler's ``mret``,
 and its tail-chain decision, work on the outer handler's state. Software
 that writes a frame itself (for a new task, say) keeps MPP and PMPP at 00
-or 11.
+or 11. A field holding 01 or 10 is taken as U, and bit 0 of the frame's
+``mepc`` is ignored, as it is in the CSR.
 
 Stack pointer
 ~~~~~~~~~~~~~
@@ -670,6 +671,13 @@ case ends in an exception through ``mtvec``:
      - the ``mret``'s pc
      - unchanged
      - 0, 1
+
+A bad vector table entry found after a bad base or a refused write does
+not end the matter. Its instruction access fault is taken as the table says,
+and the frame's store access fault follows it after the frame check cycle,
+replacing ``mcause`` and ``mtval`` (the uncorrectable error has been
+captured and has pulsed ``ecc_uncorrectable_o`` by then). *Timing* gives
+the cycles.
 
 A failed entry keeps what its take did to ``mstatus``, the level,
 ``mirqid`` and the pending bit, as a bad vector table entry always has.

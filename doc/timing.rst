@@ -375,10 +375,12 @@ handler issues four moving cycles later, normally in ``w+15``.
 
 A bad vector table entry during a stacked entry is found in ``w+3`` and
 taken there, as without stacking, and the exception handler issues in
-``w+7``. DW0 to DW2 are written in ``w+1`` to ``w+3`` and nothing after, and
-no frame fault follows. The frame check cycle ``w+10`` and the wait of loads
-and stores apply all the same, because they are fixed for every stacked
-take.
+``w+7``. DW0 to DW2 are written in ``w+1`` to ``w+3`` and nothing after. The
+frame check cycle ``w+10`` and the wait of loads and stores apply all the
+same, because they are fixed for every stacked take. No frame fault follows
+when the base was good and DW0 to DW2 were allowed. When the base was bad or
+one of them was refused, the frame fault is still taken after ``w+10`` as
+above, flushing the exception handler's first instructions.
 
 Stacked mret
 ~~~~~~~~~~~~
