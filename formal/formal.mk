@@ -7,7 +7,9 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 
 # Longest first, so that make -j2 keeps both cores busy
 FORMAL_PROOFS := \
+  stack:cover \
   core:entry_cover \
+  stack:prove \
   core:entry_prove \
   fpu_latency:prove \
   fpu_latency:cover \

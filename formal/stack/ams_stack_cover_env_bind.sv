@@ -1,0 +1,37 @@
+// Stacked entry cover surroundings bind
+bind ams_core ams_stack_cover_env #(
+    .NUM_IRQ(NUM_IRQ)
+) u_stack_cover_env (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .freeze_i          (freeze_i),
+    .boot_addr_i       (boot_addr_i),
+    .hart_id_i         (hart_id_i),
+    .irq_i             (irq_i),
+    .fetch_req_i       (itcm_fetch_req_o),
+    .fetch_gnt_i       (itcm_fetch_gnt_i),
+    .even_rdata_i      (itcm_even_rdata_i),
+    .odd_rdata_i       (itcm_odd_rdata_i),
+    .itcm_snoop_i      (itcm_snoop_i),
+    .dtcm_snoop_i      (dtcm_snoop_i),
+    .dtcm_rdata_i      (dtcm_rdata_i),
+    .slot_count_i      (slot_count_i),
+    .itcm_capture_i    (itcm_capture_i),
+    .dtcm_capture_i    (dtcm_capture_i),
+    .ecc_corrected_i   (ecc_corrected_i),
+    .slot_used_i       (slot_used_i),
+    .slave_write_i     (itcm_slave_write_i),
+    .periph_rsp_i      (periph_rsp_i),
+    .dbg_halt_req_i    (dbg_halt_req_i),
+    .dbg_resume_req_i  (dbg_resume_req_i),
+    .dbg_ackhavereset_i(dbg_ackhavereset_i),
+    .dbg_reg_req_i     (dbg_reg_req_i),
+    .dbg_reg_we_i      (dbg_reg_we_i),
+    .dbg_reg_regno_i   (dbg_reg_regno_i),
+    .dbg_reg_wdata_i   (dbg_reg_wdata_i),
+    .take_i            (backend_irq_take),
+    .stack_en_i        (u_backend.u_wb_ctrl.u_csr.written_en),
+    .commit_i          (commit_trace_o.lane0.valid && !commit_trace_o.lane0.trap),
+    .issue_cnt_i       (id_fetch_issue_cnt),
+    .issue_pc_i        (fetch_id_instr[0].pc)
+);

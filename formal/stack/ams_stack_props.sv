@@ -1,0 +1,231 @@
+// Stacked interrupt entry in the hart, in the form the prover reads: the
+// frame's ten doublewords carry the registers and CSRs as the take leaves
+// them, in their cycles and at their addresses, and the entry keeps its
+// cycles around the frame check
+module ams_stack_props
+  import ams_pkg::*;
+  import ams_stack_frame_pkg::*;
+#(
+    parameter int unsigned PMP_ENTRIES = 16
+) (
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        freeze_i,
+    input logic                                        take_i,
+    input logic                                        chain_take_i,
+    input logic                                        slot_hold_i,
+    input logic          [            1:0]             issue_cnt_i,
+    input logic          [            1:0]             issue_mem_i,
+    input logic          [            1:0]             commit_i,
+    // Architectural state
+    input logic                                        en_before_i,
+    input entry_before_t                               before_i,
+    input logic                                        stack_frame_i,
+    input logic                                        stack_pframe_i,
+    input logic                                        mpie_i,
+    input logic          [            1:0]             mpp_i,
+    input logic          [           31:0]             mepc_i,
+    input logic          [           31:0]             mscratch_i,
+    input logic          [            3:0]             saved_level_i,
+    input logic          [            7:0]             fcsr_i,
+    input logic          [   NUM_REGS-1:1][  XLEN-1:0] regs_i,
+    input logic                                        mcause_int_i,
+    input logic          [            4:0]             mcause_code_i,
+    input logic          [           31:0]             mtval_i,
+    input logic          [PMP_ENTRIES-1:0][       7:0] pmp_cfg_i,
+    input logic          [PMP_ENTRIES-1:0][      31:0] pmp_addr_i,
+    // Writes
+    input tcm_req_t                                    dtcm_req_i,
+    input logic          [            1:0]             regfile_we_i,
+    input logic          [            1:0][REG_AW-1:0] regfile_waddr_i,
+    input logic          [            1:0][  XLEN-1:0] regfile_wdata_i,
+    input logic                                        vector_fault_i,
+    // Induction helpers: the sequencer's window and doubleword index
+    input logic                                        seq_save_i,
+    input logic          [            3:0]             seq_index_i
+);
+
+  // Age bits of the handler's first issue and of the frame check (w + 10)
+  localparam int unsigned HANDLER_ISSUE = 6;
+  localparam int unsigned FRAME_CHECK = STACK_DWORDS - 1;
+
+  logic started;
+
+  ams_formal_reset u_reset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .started_o(started)
+  );
+
+  always_comb begin
+    if (started) assume (rst_ni);
+  end
+
+  logic                    stack_take;
+  logic [STACK_DWORDS-1:0] age;
+  logic                    write_due;
+  logic                    write_expected;
+  logic [ TCM_WORD_AW-1:0] write_addr;
+  logic [  TCM_WORD_W-1:0] write_word;
+  logic                    x2_write;
+  logic [            31:0] base_first;
+  logic                    good;
+  logic [            31:0] base;
+  logic [            31:0] x2_before;
+  logic [            31:0] mscratch_before;
+  logic                    frame_before;
+  logic                    from_user;
+  logic                    vector_restore;
+  logic                    fault_taken;
+  logic [            31:0] fault_tval;
+
+  ams_stack_frame_track #(
+      .PMP_ENTRIES(PMP_ENTRIES)
+  ) u_track (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .freeze_i         (freeze_i),
+      .take_i           (take_i),
+      .en_before_i      (en_before_i),
+      .before_i         (before_i),
+      .mpie_i           (mpie_i),
+      .mpp_i            (mpp_i),
+      .mepc_i           (mepc_i),
+      .mscratch_i       (mscratch_i),
+      .saved_level_i    (saved_level_i),
+      .fcsr_i           (fcsr_i),
+      .regs_i           (regs_i),
+      .pmp_cfg_i        (pmp_cfg_i),
+      .pmp_addr_i       (pmp_addr_i),
+      .vector_fault_i   (vector_fault_i),
+      .stack_take_o     (stack_take),
+      .age_o            (age),
+      .write_due_o      (write_due),
+      .write_expected_o (write_expected),
+      .write_addr_o     (write_addr),
+      .write_word_o     (write_word),
+      .x2_write_o       (x2_write),
+      .base_first_o     (base_first),
+      .good_o           (good),
+      .base_o           (base),
+      .x2_before_o      (x2_before),
+      .mscratch_before_o(mscratch_before),
+      .frame_before_o   (frame_before),
+      .from_user_o      (from_user),
+      .vector_restore_o (vector_restore),
+      .fault_taken_o    (fault_taken),
+      .fault_tval_o     (fault_tval)
+  );
+
+  // Frame writes: exactly the due ones, each the right word at its address
+  always_comb begin
+    if (started && rst_ni && write_due) begin
+      frame_write_when_due : assert (dtcm_req_i.req == write_expected);
+      frame_write_is_store : assert (!dtcm_req_i.req || dtcm_req_i.we);
+      frame_write_address : assert (!dtcm_req_i.req || dtcm_req_i.addr == write_addr);
+      frame_write_data : assert (!dtcm_req_i.req || dtcm_req_i.wdata == write_word);
+    end
+  end
+
+  // The frame's registers hold still. In the cycle after the take only x2 is
+  // written, with the base, and up to the frame check nothing but x2.
+  always_comb begin
+    if (started && rst_ni && age[0]) begin
+      x2_takes_base :
+      assert (regfile_we_i == {1'b0, x2_write}
+                              && (!x2_write || (regfile_waddr_i[0] == REG_AW'(2)
+                                                && regfile_wdata_i[0] == base_first)));
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : gen_port
+    always_comb begin
+      if (started && rst_ni && (|age[FRAME_CHECK:1]) && regfile_we_i[port]) begin
+        only_x2_written : assert (regfile_waddr_i[port] == REG_AW'(2));
+      end
+    end
+  end
+
+  // Frame bits and stack pointer after the take
+  always_comb begin
+    if (started && rst_ni && age[0]) begin
+      take_sets_frame : assert (stack_frame_i && !stack_pframe_i);
+    end
+    if (started && rst_ni && age[1] && good) begin
+      x2_holds_base : assert (regs_i[2] == base);
+      mscratch_takes_x2 : assert (mscratch_i == (from_user ? x2_before : mscratch_before));
+    end
+  end
+
+  // Vector fault in the third cycle: x2 and mscratch back, frame bits as for
+  // a plain trap
+  always_comb begin
+    if (started && rst_ni && vector_restore) begin
+      vector_fault_restores_x2 : assert (regs_i[2] == x2_before);
+      vector_fault_restores_mscratch : assert (mscratch_i == mscratch_before);
+      vector_fault_frame_bits : assert (!stack_frame_i && stack_pframe_i == frame_before);
+    end
+  end
+
+  // Frame fault, seen in the cycle after it is taken
+  always_comb begin
+    if (started && rst_ni && fault_taken) begin
+      frame_fault_cause : assert (!mcause_int_i && mcause_code_i == 5'd7);
+      frame_fault_tval : assert (mtval_i == fault_tval);
+      frame_fault_restores_x2 : assert (regs_i[2] == x2_before);
+      frame_fault_restores_mscratch : assert (mscratch_i == mscratch_before);
+      frame_fault_frame_bits : assert (!stack_frame_i && stack_pframe_i == frame_before);
+    end
+  end
+
+  // Entry cycles around the frame: slots held from the take to the frame
+  // check, nothing committed before it, no memory access issued in the
+  // handler's first two cycles, and no issue in the frame check
+  logic issue_mem;
+
+  assign issue_mem = (issue_cnt_i != 2'd0 && issue_mem_i[0])
+                   || (issue_cnt_i == 2'd2 && issue_mem_i[1]);
+
+  always_comb begin
+    if (started && rst_ni) begin
+      if (stack_take || (|age)) begin
+        stacked_slots_held : assert (slot_hold_i && !freeze_i);
+      end
+      if (|age) begin
+        nothing_commits_before_frame_check : assert (commit_i == 2'b00);
+        no_entry_during_frame : assert (!take_i && !chain_take_i);
+      end
+      if (age[HANDLER_ISSUE] || age[HANDLER_ISSUE+1]) begin
+        no_memory_issue_in_handler_start : assert (!issue_mem);
+      end
+      if (age[FRAME_CHECK]) begin
+        frame_check_frozen : assert (issue_cnt_i == 2'd0);
+      end
+    end
+  end
+
+  // The sequencer writes a frame exactly in the ten cycles after a stacked
+  // take, and its index names the doubleword due
+  always_comb begin
+    if (started && rst_ni) begin
+      sequencer_saves_in_window : assert (seq_save_i == (|age));
+    end
+  end
+
+  for (genvar dword = 0; dword < STACK_DWORDS; dword++) begin : gen_index
+    always_comb begin
+      if (started && rst_ni && age[dword]) begin
+        sequencer_index_follows : assert (seq_index_i == 4'(dword));
+      end
+    end
+  end
+
+  // Reachability
+  always_ff @(posedge clk_i) begin
+    if (started && rst_ni) begin
+      cover_stacked_take : cover (stack_take);
+      cover_last_frame_write : cover (age[FRAME_CHECK] && dtcm_req_i.req);
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f formal/stack/stack.f
+formal/stack/ams_stack_cover_env.sv
+formal/stack/ams_stack_cover_env_bind.sv
