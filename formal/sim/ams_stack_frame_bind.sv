@@ -1,0 +1,44 @@
+// Stacked entry checker bind
+bind ams_core ams_stack_frame_checker u_stack_frame_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .freeze_i(freeze_i),
+    .take_i(backend_irq_take),
+    .chain_take_i(backend_irq_chain_take),
+    .slot_hold_i(slot_hold_o),
+    .issue_cnt_i(id_fetch_issue_cnt),
+    .issue_mem_i(u_backend.u_issue.mem_op),
+    .commit_i({
+      commit_trace_o.lane1.valid && !commit_trace_o.lane1.trap,
+      commit_trace_o.lane0.valid && !commit_trace_o.lane0.trap
+    }),
+    .en_before_i(u_backend.u_wb_ctrl.u_csr.written_en),
+    .before_i({
+      u_backend.u_wb_ctrl.u_csr.written_mpie,
+      u_backend.u_wb_ctrl.u_csr.written_mpp,
+      u_irq.saved_q,
+      u_backend.u_wb_ctrl.u_csr.written_frame,
+      u_backend.u_wb_ctrl.u_csr.written_pframe
+    }),
+    .stack_frame_i(u_backend.u_wb_ctrl.u_csr.mstack_frame_q),
+    .stack_pframe_i(u_backend.u_wb_ctrl.u_csr.mstack_pframe_q),
+    .mpie_i(u_backend.u_wb_ctrl.u_csr.mstatus_mpie_q),
+    .mpp_i(u_backend.u_wb_ctrl.u_csr.mstatus_mpp_q),
+    .mepc_i({u_backend.u_wb_ctrl.u_csr.mepc_q, 1'b0}),
+    .mscratch_i(u_backend.u_wb_ctrl.u_csr.mscratch_q),
+    .saved_level_i(u_irq.saved_q),
+    .fcsr_i({u_backend.u_wb_ctrl.u_csr.u_float.frm_q, u_backend.u_wb_ctrl.u_csr.u_float.fflags_q}),
+    .regs_i(u_backend.u_regfile.regs_q),
+    .mcause_int_i(u_backend.u_wb_ctrl.u_csr.mcause_int_q),
+    .mcause_code_i(u_backend.u_wb_ctrl.u_csr.mcause_code_q),
+    .mtval_i(u_backend.u_wb_ctrl.u_csr.mtval_q),
+    .pmp_cfg_i(backend_pmp_cfg),
+    .pmp_addr_i(backend_pmp_addr),
+    .dtcm_req_i(dtcm_data_req_o),
+    .regfile_we_i(regfile_we_o),
+    .regfile_waddr_i(regfile_waddr_o),
+    .regfile_wdata_i(regfile_wdata_o),
+    .vector_fault_i(u_backend.u_wb_ctrl.irq_vector_fault),
+    .seq_save_i(u_backend.u_wb_ctrl.u_stack.save_o),
+    .seq_index_i(u_backend.u_wb_ctrl.u_stack.index_q)
+);

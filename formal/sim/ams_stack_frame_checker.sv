@@ -1,0 +1,227 @@
+// Stacked interrupt entry in the hart: the frame's ten doublewords carry the
+// registers and CSRs as the take leaves them, in their cycles and at their
+// addresses, and the entry keeps its cycles around the frame check
+module ams_stack_frame_checker
+  import ams_pkg::*;
+  import ams_stack_frame_pkg::*;
+#(
+    parameter int unsigned PMP_ENTRIES = 16
+) (
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        freeze_i,
+    input logic                                        take_i,
+    input logic                                        chain_take_i,
+    input logic                                        slot_hold_i,
+    input logic          [            1:0]             issue_cnt_i,
+    input logic          [            1:0]             issue_mem_i,
+    input logic          [            1:0]             commit_i,
+    // Architectural state
+    input logic                                        en_before_i,
+    input entry_before_t                               before_i,
+    input logic                                        stack_frame_i,
+    input logic                                        stack_pframe_i,
+    input logic                                        mpie_i,
+    input logic          [            1:0]             mpp_i,
+    input logic          [           31:0]             mepc_i,
+    input logic          [           31:0]             mscratch_i,
+    input logic          [            3:0]             saved_level_i,
+    input logic          [            7:0]             fcsr_i,
+    input logic          [   NUM_REGS-1:1][  XLEN-1:0] regs_i,
+    input logic                                        mcause_int_i,
+    input logic          [            4:0]             mcause_code_i,
+    input logic          [           31:0]             mtval_i,
+    input logic          [PMP_ENTRIES-1:0][       7:0] pmp_cfg_i,
+    input logic          [PMP_ENTRIES-1:0][      31:0] pmp_addr_i,
+    // Writes
+    input tcm_req_t                                    dtcm_req_i,
+    input logic          [            1:0]             regfile_we_i,
+    input logic          [            1:0][REG_AW-1:0] regfile_waddr_i,
+    input logic          [            1:0][  XLEN-1:0] regfile_wdata_i,
+    input logic                                        vector_fault_i,
+    // Induction helpers: the sequencer's window and doubleword index
+    input logic                                        seq_save_i,
+    input logic          [            3:0]             seq_index_i
+);
+
+  // Age bits of the handler's first issue and of the frame check (w + 10)
+  localparam int unsigned HANDLER_ISSUE = 6;
+  localparam int unsigned FRAME_CHECK = STACK_DWORDS - 1;
+
+  logic                    stack_take;
+  logic [STACK_DWORDS-1:0] age;
+  logic                    write_due;
+  logic                    write_expected;
+  logic [ TCM_WORD_AW-1:0] write_addr;
+  logic [  TCM_WORD_W-1:0] write_word;
+  logic                    x2_write;
+  logic [            31:0] base_first;
+  logic                    good;
+  logic [            31:0] base;
+  logic [            31:0] x2_before;
+  logic [            31:0] mscratch_before;
+  logic                    frame_before;
+  logic                    from_user;
+  logic                    vector_restore;
+  logic                    fault_taken;
+  logic [            31:0] fault_tval;
+
+  ams_stack_frame_track #(
+      .PMP_ENTRIES(PMP_ENTRIES)
+  ) u_track (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .freeze_i         (freeze_i),
+      .take_i           (take_i),
+      .en_before_i      (en_before_i),
+      .before_i         (before_i),
+      .mpie_i           (mpie_i),
+      .mpp_i            (mpp_i),
+      .mepc_i           (mepc_i),
+      .mscratch_i       (mscratch_i),
+      .saved_level_i    (saved_level_i),
+      .fcsr_i           (fcsr_i),
+      .regs_i           (regs_i),
+      .pmp_cfg_i        (pmp_cfg_i),
+      .pmp_addr_i       (pmp_addr_i),
+      .vector_fault_i   (vector_fault_i),
+      .stack_take_o     (stack_take),
+      .age_o            (age),
+      .write_due_o      (write_due),
+      .write_expected_o (write_expected),
+      .write_addr_o     (write_addr),
+      .write_word_o     (write_word),
+      .x2_write_o       (x2_write),
+      .base_first_o     (base_first),
+      .good_o           (good),
+      .base_o           (base),
+      .x2_before_o      (x2_before),
+      .mscratch_before_o(mscratch_before),
+      .frame_before_o   (frame_before),
+      .from_user_o      (from_user),
+      .vector_restore_o (vector_restore),
+      .fault_taken_o    (fault_taken),
+      .fault_tval_o     (fault_tval)
+  );
+
+  logic issue_mem;
+
+  assign issue_mem = (issue_cnt_i != 2'd0 && issue_mem_i[0])
+                   || (issue_cnt_i == 2'd2 && issue_mem_i[1]);
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Frame writes: exactly the due ones, each the right word at its address
+  frame_write_when_due :
+  assert property (write_due |-> dtcm_req_i.req == write_expected)
+  else $error("frame write made or missed against the frame rules");
+
+  frame_write_is_store :
+  assert property (write_due && dtcm_req_i.req |-> dtcm_req_i.we)
+  else $error("DTCM read in a frame write cycle");
+
+  frame_write_address :
+  assert property (write_due && dtcm_req_i.req |-> dtcm_req_i.addr == write_addr)
+  else $error("frame doubleword written at the wrong address");
+
+  frame_write_data :
+  assert property (write_due && dtcm_req_i.req |-> dtcm_req_i.wdata == write_word)
+  else $error("frame doubleword differs from the state the take left");
+
+  // The frame's registers hold still
+  x2_takes_base :
+  assert property (age[0] |-> regfile_we_i == {1'b0, x2_write}
+                   && (!x2_write || (regfile_waddr_i[0] == REG_AW'(2)
+                                     && regfile_wdata_i[0] == base_first)))
+  else $error("register write other than x2 := base in the cycle after a stacked take");
+
+  only_x2_written_port0 :
+  assert property ((|age[FRAME_CHECK:1]) && regfile_we_i[0] |-> regfile_waddr_i[0] == REG_AW'(2))
+  else $error("register other than x2 written during the frame");
+
+  only_x2_written_port1 :
+  assert property ((|age[FRAME_CHECK:1]) && regfile_we_i[1] |-> regfile_waddr_i[1] == REG_AW'(2))
+  else $error("register other than x2 written during the frame");
+
+  // Frame bits and stack pointer after the take
+  take_sets_frame :
+  assert property (age[0] |-> stack_frame_i && !stack_pframe_i)
+  else $error("stacked take left FRAME clear or PFRAME set");
+
+  x2_holds_base :
+  assert property (age[1] && good |-> regs_i[2] == base)
+  else $error("x2 does not hold the frame base");
+
+  mscratch_takes_x2 :
+  assert property (age[1] && good |-> mscratch_i == (from_user ? x2_before : mscratch_before))
+  else $error("mscratch wrong after a stacked take");
+
+  // Vector fault in the third cycle
+  vector_fault_restores_x2 :
+  assert property (vector_restore |-> regs_i[2] == x2_before)
+  else $error("x2 not restored after a vector fault of a stacked entry");
+
+  vector_fault_restores_mscratch :
+  assert property (vector_restore |-> mscratch_i == mscratch_before)
+  else $error("mscratch not restored after a vector fault of a stacked entry");
+
+  vector_fault_frame_bits :
+  assert property (vector_restore |-> !stack_frame_i && stack_pframe_i == frame_before)
+  else $error("frame bits wrong after a vector fault of a stacked entry");
+
+  // Frame fault
+  frame_fault_cause :
+  assert property (fault_taken |-> !mcause_int_i && mcause_code_i == 5'd7)
+  else $error("frame fault not taken as a store access fault");
+
+  frame_fault_tval :
+  assert property (fault_taken |-> mtval_i == fault_tval)
+  else $error("frame fault with the wrong mtval");
+
+  frame_fault_restores_x2 :
+  assert property (fault_taken |-> regs_i[2] == x2_before)
+  else $error("x2 not restored by a frame fault");
+
+  frame_fault_restores_mscratch :
+  assert property (fault_taken |-> mscratch_i == mscratch_before)
+  else $error("mscratch not restored by a frame fault");
+
+  frame_fault_frame_bits :
+  assert property (fault_taken |-> !stack_frame_i && stack_pframe_i == frame_before)
+  else $error("frame bits wrong after a frame fault");
+
+  // Entry cycles around the frame
+  stacked_slots_held :
+  assert property (stack_take || (|age) |-> slot_hold_i && !freeze_i)
+  else $error("slot frozen or not held inside a stacked take");
+
+  nothing_commits_before_frame_check :
+  assert property (|age |-> commit_i == 2'b00)
+  else $error("commit before the cycle after the frame check");
+
+  no_entry_during_frame :
+  assert property (|age |-> !take_i && !chain_take_i)
+  else $error("interrupt entry during a frame");
+
+  no_memory_issue_in_handler_start :
+  assert property (age[HANDLER_ISSUE] || age[HANDLER_ISSUE+1] |-> !issue_mem)
+  else $error("load or store issued in the handler's first two cycles");
+
+  frame_check_frozen :
+  assert property (age[FRAME_CHECK] |-> issue_cnt_i == 2'd0)
+  else $error("issue in the frame check cycle");
+
+  // Induction helpers of the proof
+  sequencer_saves_in_window :
+  assert property (seq_save_i == (|age))
+  else $error("sequencer writing a frame outside the ten cycles after a stacked take");
+
+  for (genvar dword = 0; dword < STACK_DWORDS; dword++) begin : gen_index
+    sequencer_index_follows :
+    assert property (age[dword] |-> seq_index_i == 4'(dword))
+    else $error("sequencer index differs from the doubleword due");
+  end
+
+endmodule
