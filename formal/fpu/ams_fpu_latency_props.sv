@@ -37,6 +37,10 @@ module ams_fpu_latency_props
     input pipe_entry_t      [1:0]       mem_entry_i,
     input pipe_entry_t      [1:0]       wb_entry_i,
     input pipe_entry_t                  div_entry_i,
+    // Register stacking: the sequencer's register writes and the fcsr
+    // restore of a stacked mret
+    input logic             [1:0]       stack_we_i,
+    input logic                         fcsr_restore_i,
     input logic                         fpu_valid_mem_i,
     input logic             [1:0]       iter_state_i,
     input logic             [3:0]       iter_count_i,
@@ -236,10 +240,11 @@ module ams_fpu_latency_props
   end
 
   // Writes on a port come from the group three moving cycles back or from a
-  // finishing iterative op, and none in a frozen cycle
+  // finishing iterative op, and none in a frozen cycle. The stacking
+  // sequencer's writes are left out.
   for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_port
     always_comb begin
-      if (started && rst_ni && !halted_i) begin
+      if (started && rst_ni && !halted_i && !stack_we_i[pipe]) begin
         write_accounted :
         assert (!we_i[pipe] || (moving_i && (issued_q[PIPE_AGE][pipe]
                 || (pipe == 0 && iter_commit))));
@@ -248,7 +253,8 @@ module ams_fpu_latency_props
   end
 
   // fflags takes exactly the flags of the ops that commit. A CSR write of
-  // fflags or fcsr in WB is left out, and so is debug mode.
+  // fflags or fcsr in WB is left out, and so are debug mode and the fcsr
+  // restore of a stacked mret.
   logic       fflags_write;
   fpu_flags_t flags_set;
   fpu_flags_t fflags_expected_q;
@@ -270,7 +276,7 @@ module ams_fpu_latency_props
       fflags_check_q    <= 1'b0;
     end else begin
       fflags_expected_q <= fflags_i | flags_set;
-      fflags_check_q    <= !fflags_write && !halted_i;
+      fflags_check_q    <= !fflags_write && !halted_i && !fcsr_restore_i;
     end
   end
 

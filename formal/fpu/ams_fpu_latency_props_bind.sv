@@ -2,7 +2,7 @@
 bind ams_core ams_fpu_latency_props u_fpu_latency_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .moving_i       (!hart_freeze),
+    .moving_i       (!(hart_freeze || backend_frame_freeze)),
     .issue_i        (u_backend.id_issue),
     .decoded_i      (u_backend.id_decoded),
     .issue_exc_i    ({u_backend.id_slot[1].exc.valid, u_backend.id_slot[0].exc.valid}),
@@ -32,5 +32,7 @@ bind ams_core ams_fpu_latency_props u_fpu_latency_props (
     .iter_state_i   (u_fpu.u_divsqrt.state_q),
     .iter_count_i   (u_fpu.u_divsqrt.count_q),
     .div_state_i    (u_backend.u_ex_stage.u_div.state_q),
-    .div_count_i    (u_backend.u_ex_stage.u_div.count_q)
+    .div_count_i    (u_backend.u_ex_stage.u_div.count_q),
+    .stack_we_i     (u_backend.u_wb_ctrl.stack_we),
+    .fcsr_restore_i (u_backend.u_wb_ctrl.irq_restore_o)
 );

@@ -2,7 +2,7 @@
 bind ams_core ams_fpu_latency_checker u_fpu_latency_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .moving_i       (!hart_freeze),
+    .moving_i       (!(hart_freeze || backend_frame_freeze)),
     .issue_i        (u_backend.id_issue),
     .decoded_i      (u_backend.id_decoded),
     .issue_exc_i    ({u_backend.id_slot[1].exc.valid, u_backend.id_slot[0].exc.valid}),
@@ -24,6 +24,7 @@ bind ams_core ams_fpu_latency_checker u_fpu_latency_checker (
     .iter_done_i    (fpu_backend_iter_done),
     .iter_result_i  (fpu_backend_iter_result),
     .iter_flags_i   (fpu_backend_iter_flags),
-    .wb_entry_i     (u_backend.wb_entry)
+    .wb_entry_i     (u_backend.wb_entry),
+    .stack_we_i     (u_backend.u_wb_ctrl.stack_we),
+    .fcsr_restore_i (u_backend.u_wb_ctrl.irq_restore_o)
 );
-

@@ -28,7 +28,11 @@ module ams_fpu_latency_checker
     input logic                         iter_done_i,
     input logic             [     31:0] iter_result_i,
     input fpu_flags_t                   iter_flags_i,
-    input pipe_entry_t      [1:0]       wb_entry_i
+    input pipe_entry_t      [1:0]       wb_entry_i,
+    // Register stacking: the sequencer's register writes and the fcsr
+    // restore of a stacked mret
+    input logic             [1:0]       stack_we_i,
+    input logic                         fcsr_restore_i
 );
 
   localparam int unsigned PIPE_AGE = 3;
@@ -225,10 +229,11 @@ module ams_fpu_latency_checker
     |-> issue_i == '0)
   else $error("issue behind a running fdiv.s, fsqrt.s or divide");
 
-  // Writes come from the group three moving cycles back or a finishing divide
+  // Writes come from the group three moving cycles back or a finishing
+  // divide, and the stacking sequencer's are left out
   for (genvar pipe = 0; pipe < 2; pipe++) begin : gen_port
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      we_i[pipe] && !halted_i |-> moving_i && (issued_q[PIPE_AGE][pipe] || (pipe == 0 && iter_commit)))
+      we_i[pipe] && !halted_i && !stack_we_i[pipe] |-> moving_i && (issued_q[PIPE_AGE][pipe] || (pipe == 0 && iter_commit)))
     else $error("write on port %0d from no instruction", pipe);
   end
 
@@ -253,7 +258,7 @@ module ams_fpu_latency_checker
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !fflags_write && !halted_i |=> fflags_i == $past(fflags_i | flags_set))
+    !fflags_write && !halted_i && !fcsr_restore_i |=> fflags_i == $past(fflags_i | flags_set))
   else $error("fflags %b differs from the flags of the committed float ops", fflags_i);
 
 endmodule
