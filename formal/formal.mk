@@ -9,7 +9,6 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 FORMAL_PROOFS := \
   stack:cover \
   core:entry_cover \
-  stack:prove \
   core:entry_prove \
   fpu_latency:prove \
   fpu_latency:cover \

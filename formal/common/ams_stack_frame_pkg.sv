@@ -83,4 +83,38 @@ package ams_stack_frame_pkg;
         && (top <= {1'b0, dtcm_base} + {1'b0, dtcm_bytes});
   endfunction
 
+  // Machine-mode store of one word under PMP. The lowest-numbered entry that
+  // matches decides, an unlocked one always allows, and no match allows.
+  localparam int unsigned STACK_PMP_ENTRIES = 16;
+
+  function automatic logic pmp_machine_write(logic [STACK_PMP_ENTRIES-1:0][7:0] cfg,
+                                             logic [STACK_PMP_ENTRIES-1:0][31:0] addr,
+                                             logic [31:0] byte_addr);
+    logic [31:0] word;
+    logic [31:0] lower;
+    logic [31:0] ignore;
+    logic        match;
+    logic        allow;
+    logic        decided;
+    word    = {2'b00, byte_addr[31:2]};
+    lower   = '0;
+    allow   = 1'b1;
+    decided = 1'b0;
+    for (int unsigned entry = 0; entry < STACK_PMP_ENTRIES; entry++) begin
+      ignore = addr[entry] ^ (addr[entry] + 32'd1);
+      case (cfg[entry][4:3])
+        2'd1: match = (word >= lower) && (word < addr[entry]);
+        2'd2: match = word == addr[entry];
+        2'd3: match = (word | ignore) == (addr[entry] | ignore);
+        default: match = 1'b0;
+      endcase
+      if (match && !decided) begin
+        decided = 1'b1;
+        allow   = !cfg[entry][7] || cfg[entry][1];
+      end
+      lower = addr[entry];
+    end
+    return allow;
+  endfunction
+
 endpackage

@@ -8,7 +8,7 @@ module ams_stack_frame_track
   import ams_pkg::*;
   import ams_stack_frame_pkg::*;
 #(
-    parameter int unsigned PMP_ENTRIES = 16
+    parameter int unsigned PMP_ENTRIES = STACK_PMP_ENTRIES
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
@@ -43,7 +43,9 @@ module ams_stack_frame_track
     output logic                    from_user_o,
     output logic                    vector_restore_o,
     output logic                    fault_taken_o,
-    output logic [            31:0] fault_tval_o
+    output logic [            31:0] fault_tval_o,
+    output logic                    fault_due_o,
+    output logic [            31:0] fault_tval_due_o
 );
 
   localparam int unsigned FRAME_CHECK = STACK_DWORDS - 1;
@@ -111,24 +113,16 @@ module ams_stack_frame_track
   assign base_now = age_q[0] ? base_first_o : base_o;
   assign good_now = age_q[0] ? base_first_good : good_o;
 
-  // Frame PMP check, a machine-mode store of both words
+  // Frame PMP check, a machine-mode store of both words, written here from
+  // the privileged specification rather than taken from the hart's checker
   logic [STACK_DWORDS-1:0][1:0] word_allow;
 
-  for (genvar dword = 0; dword < STACK_DWORDS; dword++) begin : gen_dword_pmp
-    for (genvar word = 0; word < 2; word++) begin : gen_word
-      ams_pmp #(
-          .ENTRIES(PMP_ENTRIES)
-      ) u_pmp (
-          .cfg_i        (pmp_cfg_i),
-          .addr_i       (pmp_addr_i),
-          .priv_i       (PRIV_M),
-          .check_addr_i (base_now + 32'(8 * dword + 4 * word)),
-          .check_size_i (2'd2),
-          .check_exec_i (1'b0),
-          .check_read_i (1'b0),
-          .check_write_i(1'b1),
-          .allow_o      (word_allow[dword][word])
-      );
+  always_comb begin
+    for (int unsigned dword = 0; dword < STACK_DWORDS; dword++) begin
+      for (int unsigned word = 0; word < 2; word++) begin
+        word_allow[dword][word] =
+            pmp_machine_write(pmp_cfg_i, pmp_addr_i, base_now + 32'(8 * dword + 4 * word));
+      end
     end
   end
 
@@ -224,7 +218,8 @@ module ams_stack_frame_track
   end
 
   // Frame fault in the first moving cycle after the frame check, seen in the
-  // cycle after it
+  // cycle after it. A bad base or a refusal before a vector fault still
+  // gives one.
   logic fault_due_q;
   logic fault_bad_base_q;
 
@@ -236,7 +231,7 @@ module ams_stack_frame_track
       fault_tval_o     <= '0;
     end else begin
       fault_taken_o <= fault_due_q && !freeze_i;
-      if (age_q[FRAME_CHECK] && !vector_stop_q && (!good_o || denied_q || deny_now)) begin
+      if (age_q[FRAME_CHECK] && (!good_o || denied_q || deny_now)) begin
         fault_due_q      <= 1'b1;
         fault_bad_base_q <= !good_o;
       end else if (!freeze_i) begin
@@ -247,5 +242,8 @@ module ams_stack_frame_track
       end
     end
   end
+
+  assign fault_due_o      = fault_due_q;
+  assign fault_tval_due_o = fault_bad_base_q ? base_o : denied_addr_q;
 
 endmodule

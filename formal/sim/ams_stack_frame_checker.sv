@@ -5,7 +5,7 @@ module ams_stack_frame_checker
   import ams_pkg::*;
   import ams_stack_frame_pkg::*;
 #(
-    parameter int unsigned PMP_ENTRIES = 16
+    parameter int unsigned PMP_ENTRIES = STACK_PMP_ENTRIES
 ) (
     input logic                                        clk_i,
     input logic                                        rst_ni,
@@ -41,7 +41,22 @@ module ams_stack_frame_checker
     input logic                                        vector_fault_i,
     // Induction helpers: the sequencer's window and doubleword index
     input logic                                        seq_save_i,
-    input logic          [            3:0]             seq_index_i
+    input logic          [            3:0]             seq_index_i,
+    // and a stacked mret reading its frame
+    input logic                                        seq_restore_i,
+    input logic                                        wb_mret_i,
+    input logic                                        younger_empty_i,
+    input logic                                        periph_stall_i,
+    input logic                                        divider_idle_i,
+    input logic                                        mret_start_i,
+    input logic                                        hart_freeze_i,
+    // and a frame fault waiting for a moving cycle
+    input logic                                        seq_fault_i,
+    input logic          [           31:0]             seq_fault_tval_i,
+    input logic          [           31:0]             seq_old_sp_i,
+    input logic          [           31:0]             seq_old_mscratch_i,
+    input logic                                        seq_fail_pframe_i,
+    input logic                                        seq_changed_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -65,13 +80,15 @@ module ams_stack_frame_checker
   logic                    vector_restore;
   logic                    fault_taken;
   logic [            31:0] fault_tval;
+  logic                    fault_due;
+  logic [            31:0] fault_tval_due;
 
   ams_stack_frame_track #(
       .PMP_ENTRIES(PMP_ENTRIES)
   ) u_track (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .freeze_i         (freeze_i),
+      .freeze_i         (hart_freeze_i),
       .take_i           (take_i),
       .en_before_i      (en_before_i),
       .before_i         (before_i),
@@ -101,7 +118,9 @@ module ams_stack_frame_checker
       .from_user_o      (from_user),
       .vector_restore_o (vector_restore),
       .fault_taken_o    (fault_taken),
-      .fault_tval_o     (fault_tval)
+      .fault_tval_o     (fault_tval),
+      .fault_due_o      (fault_due),
+      .fault_tval_due_o (fault_tval_due)
   );
 
   logic issue_mem;
@@ -223,5 +242,62 @@ module ams_stack_frame_checker
     assert property (age[dword] |-> seq_index_i == 4'(dword))
     else $error("sequencer index differs from the doubleword due");
   end
+
+  // Moving cycles since the first WB cycle of a stacked mret
+  localparam int unsigned READ_CYCLES = 12;
+
+  logic [READ_CYCLES-1:0] mret_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mret_age_q <= '0;
+    end else if (!hart_freeze_i) begin
+      mret_age_q <= {mret_age_q[READ_CYCLES-2:0], mret_start_i};
+    end
+  end
+
+  for (genvar cycle = 1; cycle < READ_CYCLES; cycle++) begin : gen_read_cycle
+    restore_index_follows :
+    assert property (seq_restore_i && seq_index_i == 4'(cycle) |-> mret_age_q[cycle-1])
+    else $error("sequencer index differs from the cycle of the stacked mret");
+  end
+
+  restore_slots_held :
+  assert property (seq_restore_i |-> slot_hold_i && !hart_freeze_i)
+  else $error("stacked mret's reads frozen or without the slot hold");
+
+  restore_holds_mret :
+  assert property (seq_restore_i |-> wb_mret_i && stack_frame_i)
+  else $error("sequencer reading a frame without its mret in WB");
+
+  restore_pipeline_empty :
+  assert property (seq_restore_i |-> younger_empty_i)
+  else $error("instruction behind a stacked mret during its reads");
+
+  restore_not_stalled :
+  assert property (seq_restore_i |-> !periph_stall_i)
+  else $error("peripheral stall during the reads of a stacked mret");
+
+  restore_divider_idle :
+  assert property (seq_restore_i |-> divider_idle_i)
+  else $error("divider busy during the reads of a stacked mret");
+
+  restore_index_bound :
+  assert property (seq_restore_i |-> seq_index_i <= 4'd11)
+  else $error("sequencer index past the reads of a stacked mret");
+
+  fault_state_follows :
+  assert property (seq_fault_i == fault_due)
+  else $error("sequencer's frame fault state differs from the frame rules");
+
+  fault_tval_follows :
+  assert property (seq_fault_i |-> seq_fault_tval_i == fault_tval_due)
+  else $error("frame fault waiting with the wrong mtval");
+
+  fault_keeps_entry_state :
+  assert property (seq_fault_i |-> seq_old_sp_i == x2_before
+                   && seq_old_mscratch_i == mscratch_before
+                   && seq_fail_pframe_i == frame_before && seq_changed_i == good)
+  else $error("frame fault waiting without the state it restores");
 
 endmodule

@@ -34,6 +34,7 @@ module ams_stack_cover_env
     input logic                                         take_i,
     input logic                                         stack_en_i,
     input logic                                         commit_i,
+    input logic                                         dtcm_write_i,
     input logic                        [           1:0] issue_cnt_i,
     input logic                        [          31:0] issue_pc_i
 );
@@ -130,6 +131,7 @@ module ams_stack_cover_env
       cover_stacked_take_from_program : cover (stacked_take);
       cover_stacked_handler_at_vector :
       cover (take_age_q[6] && issue_cnt_i != 2'd0 && issue_pc_i == HANDLER);
+      cover_last_frame_write : cover (take_age_q[9] && dtcm_write_i);
       cover_handler_commit_after_frame : cover (take_age_q[10] && commit_i);
     end
   end

@@ -6,7 +6,9 @@ module ams_stack_props
   import ams_pkg::*;
   import ams_stack_frame_pkg::*;
 #(
-    parameter int unsigned PMP_ENTRIES = 16
+    parameter int unsigned PMP_ENTRIES  = STACK_PMP_ENTRIES,
+    // Off where only the induction helpers are wanted
+    parameter bit          FRAME_CHECKS = 1'b1
 ) (
     input logic                                        clk_i,
     input logic                                        rst_ni,
@@ -42,7 +44,22 @@ module ams_stack_props
     input logic                                        vector_fault_i,
     // Induction helpers: the sequencer's window and doubleword index
     input logic                                        seq_save_i,
-    input logic          [            3:0]             seq_index_i
+    input logic          [            3:0]             seq_index_i,
+    // and a stacked mret reading its frame
+    input logic                                        seq_restore_i,
+    input logic                                        wb_mret_i,
+    input logic                                        younger_empty_i,
+    input logic                                        periph_stall_i,
+    input logic                                        divider_idle_i,
+    input logic                                        mret_start_i,
+    input logic                                        hart_freeze_i,
+    // and a frame fault waiting for a moving cycle
+    input logic                                        seq_fault_i,
+    input logic          [           31:0]             seq_fault_tval_i,
+    input logic          [           31:0]             seq_old_sp_i,
+    input logic          [           31:0]             seq_old_mscratch_i,
+    input logic                                        seq_fail_pframe_i,
+    input logic                                        seq_changed_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -78,13 +95,15 @@ module ams_stack_props
   logic                    vector_restore;
   logic                    fault_taken;
   logic [            31:0] fault_tval;
+  logic                    fault_due;
+  logic [            31:0] fault_tval_due;
 
   ams_stack_frame_track #(
       .PMP_ENTRIES(PMP_ENTRIES)
   ) u_track (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .freeze_i         (freeze_i),
+      .freeze_i         (hart_freeze_i),
       .take_i           (take_i),
       .en_before_i      (en_before_i),
       .before_i         (before_i),
@@ -114,12 +133,14 @@ module ams_stack_props
       .from_user_o      (from_user),
       .vector_restore_o (vector_restore),
       .fault_taken_o    (fault_taken),
-      .fault_tval_o     (fault_tval)
+      .fault_tval_o     (fault_tval),
+      .fault_due_o      (fault_due),
+      .fault_tval_due_o (fault_tval_due)
   );
 
   // Frame writes: exactly the due ones, each the right word at its address
   always_comb begin
-    if (started && rst_ni && write_due) begin
+    if (FRAME_CHECKS && started && rst_ni && write_due) begin
       frame_write_when_due : assert (dtcm_req_i.req == write_expected);
       frame_write_is_store : assert (!dtcm_req_i.req || dtcm_req_i.we);
       frame_write_address : assert (!dtcm_req_i.req || dtcm_req_i.addr == write_addr);
@@ -130,7 +151,7 @@ module ams_stack_props
   // The frame's registers hold still. In the cycle after the take only x2 is
   // written, with the base, and up to the frame check nothing but x2.
   always_comb begin
-    if (started && rst_ni && age[0]) begin
+    if (FRAME_CHECKS && started && rst_ni && age[0]) begin
       x2_takes_base :
       assert (regfile_we_i == {1'b0, x2_write}
                               && (!x2_write || (regfile_waddr_i[0] == REG_AW'(2)
@@ -140,7 +161,7 @@ module ams_stack_props
 
   for (genvar port = 0; port < 2; port++) begin : gen_port
     always_comb begin
-      if (started && rst_ni && (|age[FRAME_CHECK:1]) && regfile_we_i[port]) begin
+      if (FRAME_CHECKS && started && rst_ni && (|age[FRAME_CHECK:1]) && regfile_we_i[port]) begin
         only_x2_written : assert (regfile_waddr_i[port] == REG_AW'(2));
       end
     end
@@ -148,10 +169,10 @@ module ams_stack_props
 
   // Frame bits and stack pointer after the take
   always_comb begin
-    if (started && rst_ni && age[0]) begin
+    if (FRAME_CHECKS && started && rst_ni && age[0]) begin
       take_sets_frame : assert (stack_frame_i && !stack_pframe_i);
     end
-    if (started && rst_ni && age[1] && good) begin
+    if (FRAME_CHECKS && started && rst_ni && age[1] && good) begin
       x2_holds_base : assert (regs_i[2] == base);
       mscratch_takes_x2 : assert (mscratch_i == (from_user ? x2_before : mscratch_before));
     end
@@ -160,7 +181,7 @@ module ams_stack_props
   // Vector fault in the third cycle: x2 and mscratch back, frame bits as for
   // a plain trap
   always_comb begin
-    if (started && rst_ni && vector_restore) begin
+    if (FRAME_CHECKS && started && rst_ni && vector_restore) begin
       vector_fault_restores_x2 : assert (regs_i[2] == x2_before);
       vector_fault_restores_mscratch : assert (mscratch_i == mscratch_before);
       vector_fault_frame_bits : assert (!stack_frame_i && stack_pframe_i == frame_before);
@@ -169,7 +190,7 @@ module ams_stack_props
 
   // Frame fault, seen in the cycle after it is taken
   always_comb begin
-    if (started && rst_ni && fault_taken) begin
+    if (FRAME_CHECKS && started && rst_ni && fault_taken) begin
       frame_fault_cause : assert (!mcause_int_i && mcause_code_i == 5'd7);
       frame_fault_tval : assert (mtval_i == fault_tval);
       frame_fault_restores_x2 : assert (regs_i[2] == x2_before);
@@ -187,7 +208,7 @@ module ams_stack_props
                    || (issue_cnt_i == 2'd2 && issue_mem_i[1]);
 
   always_comb begin
-    if (started && rst_ni) begin
+    if (FRAME_CHECKS && started && rst_ni) begin
       if (stack_take || (|age)) begin
         stacked_slots_held : assert (slot_hold_i && !freeze_i);
       end
@@ -220,11 +241,54 @@ module ams_stack_props
     end
   end
 
-  // Reachability
-  always_ff @(posedge clk_i) begin
+  // While the sequencer reads a frame, its mret waits alone in WB with the
+  // frame bit set, and the divider is idle
+  // Moving cycles since the first WB cycle of a stacked mret, bit k set k + 1
+  // cycles after it
+  localparam int unsigned READ_CYCLES = 12;
+
+  logic [READ_CYCLES-1:0] mret_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mret_age_q <= '0;
+    end else if (!hart_freeze_i) begin
+      mret_age_q <= {mret_age_q[READ_CYCLES-2:0], mret_start_i};
+    end
+  end
+
+  for (genvar cycle = 1; cycle < READ_CYCLES; cycle++) begin : gen_read_cycle
+    always_comb begin
+      if (started && rst_ni && seq_restore_i && seq_index_i == 4'(cycle)) begin
+        restore_index_follows : assert (mret_age_q[cycle-1]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_ni && seq_restore_i) begin
+      restore_slots_held : assert (slot_hold_i && !hart_freeze_i);
+      restore_holds_mret : assert (wb_mret_i && stack_frame_i);
+      restore_pipeline_empty : assert (younger_empty_i);
+      restore_not_stalled : assert (!periph_stall_i);
+      restore_divider_idle : assert (divider_idle_i);
+      restore_index_bound : assert (seq_index_i <= 4'd11);
+    end
+  end
+
+  // A frame fault waits in its own state until a moving cycle, with the
+  // values it will restore
+  always_comb begin
     if (started && rst_ni) begin
-      cover_stacked_take : cover (stack_take);
-      cover_last_frame_write : cover (age[FRAME_CHECK] && dtcm_req_i.req);
+      fault_state_follows : assert (seq_fault_i == fault_due);
+    end
+    if (started && rst_ni && seq_fault_i) begin
+      fault_tval_follows : assert (seq_fault_tval_i == fault_tval_due);
+      fault_keeps_entry_state :
+      assert (seq_old_sp_i == x2_before
+                                        && seq_old_mscratch_i == mscratch_before
+                                        && seq_fail_pframe_i == frame_before
+                                        && seq_changed_i == good);
     end
   end
 

@@ -40,5 +40,22 @@ bind ams_core ams_stack_props u_stack_props (
     .regfile_wdata_i(regfile_wdata_o),
     .vector_fault_i(u_backend.u_wb_ctrl.irq_vector_fault),
     .seq_save_i(u_backend.u_wb_ctrl.u_stack.save_o),
-    .seq_index_i(u_backend.u_wb_ctrl.u_stack.index_q)
+    .seq_index_i(u_backend.u_wb_ctrl.u_stack.index_q),
+    .seq_restore_i(u_backend.u_wb_ctrl.u_stack.restore_busy_o),
+    .wb_mret_i(u_backend.wb_entry[0].valid
+               && u_backend.wb_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
+               && u_backend.wb_entry[0].dec.sys_op == ams_pkg::SYS_MRET),
+    .younger_empty_i(!u_backend.wb_entry[1].valid && !u_backend.mem_entry[0].valid
+                     && !u_backend.mem_entry[1].valid && !u_backend.ex_entry[0].valid
+                     && !u_backend.ex_entry[1].valid),
+    .periph_stall_i(backend_periph_stall),
+    .divider_idle_i(u_backend.u_ex_stage.u_div.state_q == '0),
+    .mret_start_i(u_backend.u_wb_ctrl.u_stack.mret_start_i),
+    .hart_freeze_i(hart_freeze),
+    .seq_fault_i(u_backend.u_wb_ctrl.u_stack.entry_fault_o),
+    .seq_fault_tval_i(u_backend.u_wb_ctrl.u_stack.entry_fault_tval_o),
+    .seq_old_sp_i(u_backend.u_wb_ctrl.u_stack.old_sp_q),
+    .seq_old_mscratch_i(u_backend.u_wb_ctrl.u_stack.old_mscratch_q),
+    .seq_fail_pframe_i(u_backend.u_wb_ctrl.u_stack.fail_pframe_o),
+    .seq_changed_i(u_backend.u_wb_ctrl.u_stack.changed_q)
 );

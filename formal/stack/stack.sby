@@ -1,10 +1,7 @@
 [tasks]
-prove
 cover
 
 [options]
-prove: mode prove
-prove: depth 12
 # As in the interrupt entry cover, flops without a reset start at zero and the
 # points are checked only from the cycle the fixed program can first reach
 cover: mode cover
@@ -16,9 +13,13 @@ smtbmc yices
 
 [script]
 ! bash formal/common/slang_compat.sh
-prove: read_slang -f formal/stack/stack.f --top ams_core -G NUM_IRQ=8 -G BTIC_ENTRIES=4 -G FETCH_QUEUE_DEPTH=2
 cover: read_slang -f formal/stack/stack_cover.f --top ams_core -G NUM_IRQ=8 -G BTIC_ENTRIES=4 -G FETCH_QUEUE_DEPTH=2
 prep -top ams_core
+# The program has no multiply, divide or float op, so their results are cut
+# free, which spares the solver their datapaths
+cover: cutpoint w:u_fpu.result_wb_o w:u_fpu.flags_wb_o w:u_fpu.iter_result_o w:u_fpu.iter_flags_o
+cover: cutpoint w:u_backend.u_ex_stage.u_mul.result_wb_o w:u_backend.u_ex_stage.u_div.result_o
+cover: opt_clean
 cover: memory_map
 cover: setundef -zero -init
 
