@@ -7,7 +7,6 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 
 # Longest first, so that make -j2 keeps both cores busy
 FORMAL_PROOFS := \
-  stack:cover \
   core:entry_cover \
   core:entry_prove \
   fpu_latency:prove \
@@ -44,6 +43,12 @@ FORMAL_WALK_PROOFS := \
 
 FORMAL_WALK_TARGETS := $(foreach p,$(FORMAL_WALK_PROOFS),formal-$(subst :,-,$(p)))
 
+# The stacked entry's cover from reset, about 16 minutes, also left out of
+# make formal
+FORMAL_LONG_PROOFS := stack:cover
+
+FORMAL_LONG_TARGETS := $(foreach p,$(FORMAL_LONG_PROOFS),formal-$(subst :,-,$(p)))
+
 # Equivalence of surviving mutants, run by make mutants through the table
 FORMAL_MUTANT_PROOFS := \
   m005:invariant \
@@ -78,7 +83,7 @@ FPU_FAULTS := late_valid flushed_flags
 formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults formal-fpu-faults
 	@echo "formal: $(words $(FORMAL_TARGETS)) proofs passed"
 
-.PHONY: formal-lockstep-walk $(FORMAL_WALK_TARGETS)
+.PHONY: formal-lockstep-walk $(FORMAL_WALK_TARGETS) $(FORMAL_LONG_TARGETS)
 formal-lockstep-walk: $(FORMAL_WALK_TARGETS)
 
 formal-sva:
@@ -110,7 +115,7 @@ formal-mutant-m039:
 # Each task checks the tools itself. A shared prerequisite target would hold
 # every task back under make -j until make's next pass over the goals, so the
 # long tasks would start after the rest of a large goal such as make ci.
-$(FORMAL_TARGETS) $(FORMAL_WALK_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_WALK_TARGETS) $(FORMAL_LONG_TARGETS) $(FORMAL_MUTANT_TARGETS): formal-%:
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool not found" >&2; exit 1; }; \
 	done

@@ -27,25 +27,32 @@ module ams_stack_frame_track
     input logic          [PMP_ENTRIES-1:0][    31:0] pmp_addr_i,
     input logic                                      vector_fault_i,
 
-    output logic                    stack_take_o,
-    output logic [STACK_DWORDS-1:0] age_o,
-    output logic                    write_due_o,
-    output logic                    write_expected_o,
-    output logic [ TCM_WORD_AW-1:0] write_addr_o,
-    output logic [  TCM_WORD_W-1:0] write_word_o,
-    output logic                    x2_write_o,
-    output logic [            31:0] base_first_o,
-    output logic                    good_o,
-    output logic [            31:0] base_o,
-    output logic [            31:0] x2_before_o,
-    output logic [            31:0] mscratch_before_o,
-    output logic                    frame_before_o,
-    output logic                    from_user_o,
-    output logic                    vector_restore_o,
-    output logic                    fault_taken_o,
-    output logic [            31:0] fault_tval_o,
-    output logic                    fault_due_o,
-    output logic [            31:0] fault_tval_due_o
+    output logic                             stack_take_o,
+    output logic          [STACK_DWORDS-1:0] age_o,
+    output logic                             write_due_o,
+    output logic                             write_expected_o,
+    output logic          [ TCM_WORD_AW-1:0] write_addr_o,
+    output logic          [  TCM_WORD_W-1:0] write_word_o,
+    output logic                             x2_write_o,
+    output logic          [            31:0] base_first_o,
+    output logic                             good_o,
+    output logic          [            31:0] base_o,
+    output logic          [            31:0] x2_before_o,
+    output logic          [            31:0] mscratch_before_o,
+    output logic                             frame_before_o,
+    output logic                             from_user_o,
+    output logic                             vector_restore_o,
+    output logic                             fault_taken_o,
+    output logic          [            31:0] fault_tval_o,
+    output logic                             fault_due_o,
+    output logic          [            31:0] fault_tval_due_o,
+    // Held state, for the induction helpers
+    output entry_before_t                    before_o,
+    output logic                             stopped_o,
+    output logic                             denied_o,
+    output logic          [            31:0] denied_addr_o,
+    output logic          [             7:0] fcsr_o,
+    output logic                             vector_stop_o
 );
 
   localparam int unsigned FRAME_CHECK = STACK_DWORDS - 1;
@@ -244,6 +251,12 @@ module ams_stack_frame_track
   end
 
   assign fault_due_o      = fault_due_q;
+  assign before_o         = before_q;
+  assign stopped_o        = stopped_q || vector_stop_q;
+  assign denied_o         = denied_q;
+  assign denied_addr_o    = denied_addr_q;
+  assign fcsr_o           = fcsr_q;
+  assign vector_stop_o    = vector_stop_q;
   assign fault_tval_due_o = fault_bad_base_q ? base_o : denied_addr_q;
 
 endmodule

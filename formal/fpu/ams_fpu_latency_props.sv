@@ -41,6 +41,7 @@ module ams_fpu_latency_props
     // restore of a stacked mret
     input logic             [1:0]       stack_we_i,
     input logic                         fcsr_restore_i,
+    input logic                         stack_restore_i,
     input logic                         fpu_valid_mem_i,
     input logic             [1:0]       iter_state_i,
     input logic             [3:0]       iter_count_i,
@@ -212,7 +213,8 @@ module ams_fpu_latency_props
       commits_in_third_cycle : assert (wb_op.exc || wb_op_dropped || retire_i[wb_op.pipe]);
       flushed_op_never_commits :
       assert (!(wb_op.exc || wb_op.flushed)
-              || !(retire_i[wb_op.pipe] || (we_i[wb_op.pipe] && !halted_i)));
+              || !(retire_i[wb_op.pipe]
+                   || (we_i[wb_op.pipe] && !halted_i && !stack_we_i[wb_op.pipe])));
     end
     if (started && rst_ni && wb_op_commit) begin
       commit_writes_rd : assert (we_i[wb_op.pipe] == (wb_op.rd != '0));
@@ -328,7 +330,8 @@ module ams_fpu_latency_props
                 || (pipe == 1 && is_mem(wb_entry_i[pipe].dec.cls)));
         ex_issued : assert (!ex_entry_i[pipe].valid || issued_q[1][pipe]);
         mem_issued : assert (!mem_entry_i[pipe].valid || issued_q[2][pipe]);
-        wb_issued : assert (!wb_entry_i[pipe].valid || issued_q[3][pipe]);
+        // A stacked mret stays in WB while its frame is read
+        wb_issued : assert (!wb_entry_i[pipe].valid || issued_q[3][pipe] || stack_restore_i);
         ex_iter_tracked :
         assert (!(ex_entry_i[pipe].valid && is_iterative(ex_entry_i[pipe].dec.cls))
                 || (iter_live && iter_q.age == AGE_W'(1) && iter_q.pipe == pipe
@@ -368,7 +371,8 @@ module ams_fpu_latency_props
       flushed_op_gone :
       assert ((!op_q[1].valid || !op_q[1].flushed || !ex_entry_i[op_q[1].pipe].valid)
               && (!op_q[2].valid || !op_q[2].flushed || !mem_entry_i[op_q[2].pipe].valid)
-              && (!op_q[3].valid || !op_q[3].flushed || !wb_entry_i[op_q[3].pipe].valid));
+              && (!op_q[3].valid || !op_q[3].flushed || !wb_entry_i[op_q[3].pipe].valid
+                  || stack_restore_i));
       live_ops_in_fpu :
       assert ((!op_q[2].valid || op_q[2].flushed || op_q[2].exc || fpu_valid_mem_i)
               && (!op_q[3].valid || op_q[3].flushed || op_q[3].exc || fpu_valid_wb_i));

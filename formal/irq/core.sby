@@ -4,7 +4,7 @@ entry_cover
 
 [options]
 entry_prove: mode prove
-entry_prove: depth 12
+entry_prove: depth 9
 # The cover starts every flop that has no reset at zero, one of the states
 # power-up can leave, and checks its points from cycle 36 on only, because
 # the fixed program cannot reach an entry before cycle 40

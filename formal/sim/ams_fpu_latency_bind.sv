@@ -1,4 +1,5 @@
 // Float op latency checker bind
+// A frame fault drops what is in WB as a slave refetch does
 bind ams_core ams_fpu_latency_checker u_fpu_latency_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -9,7 +10,7 @@ bind ams_core ams_fpu_latency_checker u_fpu_latency_checker (
     .slot_a_pipe1_i (u_backend.slot_a_pipe1),
     .ex_redirect_i  (u_backend.ex_redirect),
     .wb_redirect_i  (u_backend.wb_redirect),
-    .slave_refetch_i(u_backend.slave_refetch),
+    .slave_refetch_i(u_backend.slave_refetch || u_backend.wb_redirect_fault),
     .halted_i       (u_backend.u_wb_ctrl.dbg_halted_o),
     .wfi_wait_i     (u_backend.wfi_wait),
     .retire_i       (u_backend.u_wb_ctrl.u_wb_commit.pipe_retire),

@@ -56,32 +56,53 @@ module ams_stack_frame_checker
     input logic          [           31:0]             seq_old_sp_i,
     input logic          [           31:0]             seq_old_mscratch_i,
     input logic                                        seq_fail_pframe_i,
-    input logic                                        seq_changed_i
+    input logic                                        seq_changed_i,
+    // and the state a frame keeps while it is written
+    input logic          [           31:0]             seq_base_i,
+    input logic          [           31:0]             seq_addr_i,
+    input logic                                        seq_stop_i,
+    input logic                                        seq_fault_pending_i,
+    input logic                                        seq_from_user_i,
+    input entry_before_t                               seq_before_i,
+    // Debug halt, held back by the sequencer
+    input logic                                        halted_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
   localparam int unsigned HANDLER_ISSUE = 6;
   localparam int unsigned FRAME_CHECK = STACK_DWORDS - 1;
 
-  logic                    stack_take;
-  logic [STACK_DWORDS-1:0] age;
-  logic                    write_due;
-  logic                    write_expected;
-  logic [ TCM_WORD_AW-1:0] write_addr;
-  logic [  TCM_WORD_W-1:0] write_word;
-  logic                    x2_write;
-  logic [            31:0] base_first;
-  logic                    good;
-  logic [            31:0] base;
-  logic [            31:0] x2_before;
-  logic [            31:0] mscratch_before;
-  logic                    frame_before;
-  logic                    from_user;
-  logic                    vector_restore;
-  logic                    fault_taken;
-  logic [            31:0] fault_tval;
-  logic                    fault_due;
-  logic [            31:0] fault_tval_due;
+  logic                             stack_take;
+  logic          [STACK_DWORDS-1:0] age;
+  logic                             write_due;
+  logic                             write_expected;
+  logic          [ TCM_WORD_AW-1:0] write_addr;
+  logic          [  TCM_WORD_W-1:0] write_word;
+  logic                             x2_write;
+  logic          [            31:0] base_first;
+  logic                             good;
+  logic          [            31:0] base;
+  logic          [            31:0] x2_before;
+  logic          [            31:0] mscratch_before;
+  logic                             frame_before;
+  logic                             from_user;
+  logic                             vector_restore;
+  logic                             fault_taken;
+  logic          [            31:0] fault_tval;
+  logic                             fault_due;
+  logic          [            31:0] fault_tval_due;
+  entry_before_t                    before_held;
+  logic                             stopped;
+  logic                             denied;
+  logic          [            31:0] denied_addr;
+  logic          [             7:0] fcsr_held;
+  logic                             vector_stop;
+  logic          [            31:0] x2_now_expected;
+  logic          [            31:0] mscratch_now_expected;
+
+  // x2 and mscratch while a frame is written or its fault waits
+  assign x2_now_expected = (good && !vector_stop) ? base : x2_before;
+  assign mscratch_now_expected = (good && !vector_stop && from_user) ? x2_before : mscratch_before;
 
   ams_stack_frame_track #(
       .PMP_ENTRIES(PMP_ENTRIES)
@@ -120,7 +141,13 @@ module ams_stack_frame_checker
       .fault_taken_o    (fault_taken),
       .fault_tval_o     (fault_tval),
       .fault_due_o      (fault_due),
-      .fault_tval_due_o (fault_tval_due)
+      .fault_tval_due_o (fault_tval_due),
+      .before_o         (before_held),
+      .stopped_o        (stopped),
+      .denied_o         (denied),
+      .denied_addr_o    (denied_addr),
+      .fcsr_o           (fcsr_held),
+      .vector_stop_o    (vector_stop)
   );
 
   logic issue_mem;
@@ -286,6 +313,26 @@ module ams_stack_frame_checker
   assert property (seq_restore_i |-> seq_index_i <= 4'd11)
   else $error("sequencer index past the reads of a stacked mret");
 
+  save_keeps_before :
+  assert property (age[0] |-> seq_before_i == before_held)
+  else $error("sequencer saved other state before the take than the CSRs held");
+
+  for (genvar dword = 1; dword < STACK_DWORDS; dword++) begin : gen_held
+    save_state_follows :
+    assert property (age[dword] |-> seq_base_i == base && seq_addr_i == base + 32'(8 * dword)
+                     && seq_stop_i == (stopped || !good) && seq_fault_pending_i == (denied || !good)
+                     && (good ? (!denied || seq_fault_tval_i == denied_addr) : seq_fault_tval_i == base)
+                     && seq_changed_i == good && seq_from_user_i == from_user
+                     && seq_old_sp_i == x2_before && seq_old_mscratch_i == mscratch_before
+                     && seq_before_i == before_held && fcsr_i == fcsr_held
+                     && regs_i[2] == x2_now_expected && mscratch_i == mscratch_now_expected)
+    else $error("sequencer state differs from the frame rules while it writes");
+  end
+
+  not_halted_in_sequence :
+  assert property (seq_save_i || seq_restore_i || seq_fault_i |-> !halted_i)
+  else $error("hart halted while the sequencer writes or reads a frame or its fault waits");
+
   fault_state_follows :
   assert property (seq_fault_i == fault_due)
   else $error("sequencer's frame fault state differs from the frame rules");
@@ -297,7 +344,8 @@ module ams_stack_frame_checker
   fault_keeps_entry_state :
   assert property (seq_fault_i |-> seq_old_sp_i == x2_before
                    && seq_old_mscratch_i == mscratch_before
-                   && seq_fail_pframe_i == frame_before && seq_changed_i == good)
+                   && seq_fail_pframe_i == frame_before && seq_changed_i == good
+                   && regs_i[2] == x2_now_expected && mscratch_i == mscratch_now_expected)
   else $error("frame fault waiting without the state it restores");
 
 endmodule

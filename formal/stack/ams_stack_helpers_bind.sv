@@ -59,5 +59,18 @@ bind ams_core ams_stack_props #(
     .seq_old_sp_i(u_backend.u_wb_ctrl.u_stack.old_sp_q),
     .seq_old_mscratch_i(u_backend.u_wb_ctrl.u_stack.old_mscratch_q),
     .seq_fail_pframe_i(u_backend.u_wb_ctrl.u_stack.fail_pframe_o),
-    .seq_changed_i(u_backend.u_wb_ctrl.u_stack.changed_q)
+    .seq_changed_i(u_backend.u_wb_ctrl.u_stack.changed_q),
+    .seq_base_i(u_backend.u_wb_ctrl.u_stack.base_q),
+    .seq_addr_i(u_backend.u_wb_ctrl.u_stack.addr_q),
+    .seq_stop_i(u_backend.u_wb_ctrl.u_stack.stop_q),
+    .seq_fault_pending_i(u_backend.u_wb_ctrl.u_stack.fault_q),
+    .seq_from_user_i(u_backend.u_wb_ctrl.u_stack.from_user_q),
+    .seq_before_i({
+      u_backend.u_wb_ctrl.u_stack.before_q.mpie,
+      u_backend.u_wb_ctrl.u_stack.before_q.mpp,
+      u_backend.u_wb_ctrl.u_stack.saved_before_q,
+      u_backend.u_wb_ctrl.u_stack.before_q.frame,
+      u_backend.u_wb_ctrl.u_stack.before_q.pframe
+    }),
+    .halted_i(u_backend.u_wb_ctrl.dbg_halted_o)
 );

@@ -59,7 +59,16 @@ module ams_stack_props
     input logic          [           31:0]             seq_old_sp_i,
     input logic          [           31:0]             seq_old_mscratch_i,
     input logic                                        seq_fail_pframe_i,
-    input logic                                        seq_changed_i
+    input logic                                        seq_changed_i,
+    // and the state a frame keeps while it is written
+    input logic          [           31:0]             seq_base_i,
+    input logic          [           31:0]             seq_addr_i,
+    input logic                                        seq_stop_i,
+    input logic                                        seq_fault_pending_i,
+    input logic                                        seq_from_user_i,
+    input entry_before_t                               seq_before_i,
+    // Debug halt, held back by the sequencer
+    input logic                                        halted_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -78,25 +87,37 @@ module ams_stack_props
     if (started) assume (rst_ni);
   end
 
-  logic                    stack_take;
-  logic [STACK_DWORDS-1:0] age;
-  logic                    write_due;
-  logic                    write_expected;
-  logic [ TCM_WORD_AW-1:0] write_addr;
-  logic [  TCM_WORD_W-1:0] write_word;
-  logic                    x2_write;
-  logic [            31:0] base_first;
-  logic                    good;
-  logic [            31:0] base;
-  logic [            31:0] x2_before;
-  logic [            31:0] mscratch_before;
-  logic                    frame_before;
-  logic                    from_user;
-  logic                    vector_restore;
-  logic                    fault_taken;
-  logic [            31:0] fault_tval;
-  logic                    fault_due;
-  logic [            31:0] fault_tval_due;
+  logic                             stack_take;
+  logic          [STACK_DWORDS-1:0] age;
+  logic                             write_due;
+  logic                             write_expected;
+  logic          [ TCM_WORD_AW-1:0] write_addr;
+  logic          [  TCM_WORD_W-1:0] write_word;
+  logic                             x2_write;
+  logic          [            31:0] base_first;
+  logic                             good;
+  logic          [            31:0] base;
+  logic          [            31:0] x2_before;
+  logic          [            31:0] mscratch_before;
+  logic                             frame_before;
+  logic                             from_user;
+  logic                             vector_restore;
+  logic                             fault_taken;
+  logic          [            31:0] fault_tval;
+  logic                             fault_due;
+  logic          [            31:0] fault_tval_due;
+  entry_before_t                    before_held;
+  logic                             stopped;
+  logic                             denied;
+  logic          [            31:0] denied_addr;
+  logic          [             7:0] fcsr_held;
+  logic                             vector_stop;
+  logic          [            31:0] x2_now_expected;
+  logic          [            31:0] mscratch_now_expected;
+
+  // x2 and mscratch while a frame is written or its fault waits
+  assign x2_now_expected = (good && !vector_stop) ? base : x2_before;
+  assign mscratch_now_expected = (good && !vector_stop && from_user) ? x2_before : mscratch_before;
 
   ams_stack_frame_track #(
       .PMP_ENTRIES(PMP_ENTRIES)
@@ -135,7 +156,13 @@ module ams_stack_props
       .fault_taken_o    (fault_taken),
       .fault_tval_o     (fault_tval),
       .fault_due_o      (fault_due),
-      .fault_tval_due_o (fault_tval_due)
+      .fault_tval_due_o (fault_tval_due),
+      .before_o         (before_held),
+      .stopped_o        (stopped),
+      .denied_o         (denied),
+      .denied_addr_o    (denied_addr),
+      .fcsr_o           (fcsr_held),
+      .vector_stop_o    (vector_stop)
   );
 
   // Frame writes: exactly the due ones, each the right word at its address
@@ -276,6 +303,38 @@ module ams_stack_props
     end
   end
 
+  // While a frame is written, the sequencer holds the base, the next address,
+  // whether it has stopped or failed, and what it saved before the take, and
+  // fcsr holds still
+  always_comb begin
+    if (started && rst_ni && age[0]) begin
+      save_keeps_before : assert (seq_before_i == before_held);
+    end
+  end
+
+  for (genvar dword = 1; dword < STACK_DWORDS; dword++) begin : gen_held
+    always_comb begin
+      if (started && rst_ni && age[dword]) begin
+        save_state_follows :
+        assert (seq_base_i == base && seq_addr_i == base + 32'(8 * dword)
+                                     && seq_stop_i == (stopped || !good) && seq_fault_pending_i == (denied || !good)
+                                     && (good ? (!denied || seq_fault_tval_i == denied_addr) : seq_fault_tval_i == base)
+                                     && seq_changed_i == good && seq_from_user_i == from_user
+                                     && seq_old_sp_i == x2_before
+                                     && seq_old_mscratch_i == mscratch_before
+                                     && seq_before_i == before_held && fcsr_i == fcsr_held
+                                     && regs_i[2] == x2_now_expected && mscratch_i == mscratch_now_expected);
+      end
+    end
+  end
+
+  // No halt while the sequencer writes or reads a frame or its fault waits
+  always_comb begin
+    if (started && rst_ni && (seq_save_i || seq_restore_i || seq_fault_i)) begin
+      not_halted_in_sequence : assert (!halted_i);
+    end
+  end
+
   // A frame fault waits in its own state until a moving cycle, with the
   // values it will restore
   always_comb begin
@@ -288,7 +347,8 @@ module ams_stack_props
       assert (seq_old_sp_i == x2_before
                                         && seq_old_mscratch_i == mscratch_before
                                         && seq_fail_pframe_i == frame_before
-                                        && seq_changed_i == good);
+                                        && seq_changed_i == good
+                                        && regs_i[2] == x2_now_expected && mscratch_i == mscratch_now_expected);
     end
   end
 
