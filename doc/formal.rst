@@ -5,8 +5,8 @@ We prove a few properties of the design with SymbiYosys at small sizes, where
 simulation finds bugs least easily: exclusive ownership of the TCMs, program
 order through the fetch unit, freshness of the BTIC after a flush, the
 latency of an interrupt request, in the controller and in the whole hart,
-the commit cycle of float ops in the whole hart, and the compare of the
-lockstep unit.
+the frame a stacked interrupt entry writes, the commit cycle of float ops in
+the whole hart, and the compare of the lockstep unit.
 Every property exists twice. The prover reads
 immediate assertions in a property module bound into the unit, and the
 simulator reads the same rule as a concurrent assertion, either in the unit's
@@ -155,6 +155,32 @@ counted from the reset cycle.
      - same names in ``ams_irq_entry_checker`` and ``ams_divide_checker``
      - unbounded (k-induction, whole hart)
      - pass
+   * - every doubleword of a stacked frame written in its cycle, at its
+       address, with the registers and CSRs as the take leaves them, or not
+       written after a bad base, a refusal or a vector fault, and the frame
+       fault, x2, ``mscratch`` and the frame bits after it
+     - ``frame_write_*``, ``x2_*``, ``only_x2_written``,
+       ``take_sets_frame``, ``mscratch_takes_x2``, ``vector_fault_*``,
+       ``frame_fault_*`` in ``ams_stack_props``
+     - same names in ``ams_stack_frame_checker``
+     - see *Stacked interrupt entry*
+     - see there
+   * - slots held and nothing frozen from the take to the frame check, no
+       commit before it, no load or store issued in the handler's first two
+       cycles, no issue in the frame check cycle
+     - ``stacked_slots_held``, ``nothing_commits_before_frame_check``,
+       ``no_entry_during_frame``, ``no_memory_issue_in_handler_start``,
+       ``frame_check_frozen``
+     - same names in ``ams_stack_frame_checker``
+     - see *Stacked interrupt entry*
+     - see there
+   * - induction helpers of stacking: the sequencer's write, read and fault
+       states against the take and the ``mret``
+     - ``sequencer_*``, ``save_*``, ``restore_*``, ``fault_*`` in
+       ``ams_stack_props``
+     - same names in ``ams_stack_frame_checker``
+     - see *Stacked interrupt entry*
+     - see there
    * - a float op that is not flushed commits in its third moving cycle after
        issue (``fdiv.s`` and ``fsqrt.s`` in the 18th), writing rd through its
        pipe's port and its flags into ``fflags``, and a flushed one writes
@@ -688,6 +714,114 @@ It reaches ``cover_entry`` in cycle 40 and ``cover_handler_at_vector`` and
 To see that the proof can fail, we ended the slot hold of ``ams_irq_entry`` a
 cycle early on a scratch copy of the RTL, and the task failed on
 ``handler_issues_in_seventh_cycle``.
+
+Stacked interrupt entry
+-----------------------
+
+With ``mstack.EN`` set, an interrupt take in WB (cycle ``w``) also saves a
+frame. The sequencer moves x2 down by 80 bytes in ``w + 1`` and writes the
+ten doublewords DW0 to DW9 in ``w + 1`` to ``w + 10``, one a cycle, through
+the hart's DTCM request. Cycle ``w + 10`` is frozen for the hart. The handler
+still issues in ``w + 7`` and is in EX in ``w + 8``, 10 cycles after the
+request, but commits in ``w + 11`` at the earliest.
+
+The hart's entry proof of the previous section covers stacked takes as they
+are. Its program is free, so the enable may be set or clear at any take, and
+``handler_issues_in_seventh_cycle`` holds for both. The same task binds
+``formal/stack/ams_stack_props.sv`` into ``ams_core`` as well, which proves
+what the frame holds. The expected values come from
+``formal/common/ams_stack_frame_track.sv``, which works out each cycle of a
+stacked take from the architectural state alone: the register file, the
+CSRs, the controller's saved level and the PMP registers. It checks both
+words of every doubleword as a machine-mode store with a PMP function of its
+own, written from the privileged specification, builds the status word from
+the layout in ``formal/common/ams_stack_frame_pkg.sv`` and encodes the check
+bits with ``ams_secded_enc``. It does not read the sequencer. The properties
+are:
+
+* ``frame_write_when_due``: in ``w + 1 + k`` the hart requests DTCM exactly
+  when DW k is due, which is when the base is good, no earlier doubleword
+  was refused, no vector fault came in ``w + 3`` (for k above 2) and both
+  words of DW k pass the PMP check;
+* ``frame_write_is_store``, ``frame_write_address`` and ``frame_write_data``:
+  that request writes the whole 72-bit word at ``base + 8k``, and its data
+  is DW k as the frame table of the specification lays it out, with the
+  registers, ``mepc``, ``fcsr`` and the status word as the take leaves them;
+* ``x2_takes_base`` and ``only_x2_written``: in ``w + 1`` the only register
+  write is x2 := base (none after a bad base), and up to ``w + 10`` no
+  register but x2 is written;
+* ``take_sets_frame``, ``x2_holds_base`` and ``mscratch_takes_x2``: FRAME set
+  and PFRAME clear after the take, x2 at the base, and ``mscratch`` holding
+  the old x2 after an entry from U-mode;
+* ``vector_fault_*`` and ``frame_fault_*``: after a vector fault in
+  ``w + 3``, and after a frame fault, x2 and ``mscratch`` are back to their
+  values before the entry and PFRAME holds FRAME from before it. The frame
+  fault is a store access fault (``mcause`` 7) with the base or the refused
+  doubleword's address in ``mtval``, taken in the first moving cycle after
+  ``w + 10``;
+* ``stacked_slots_held``, ``nothing_commits_before_frame_check``,
+  ``no_entry_during_frame``, ``no_memory_issue_in_handler_start`` and
+  ``frame_check_frozen``: the slots are held and no slot freezes a cycle from
+  ``w`` to ``w + 10``, nothing commits before ``w + 11``, no load or store
+  issues in ``w + 7`` or ``w + 8``, and nothing issues in ``w + 10``.
+
+Each doubleword is compared with the register file as it stands in its own
+write cycle. Together with ``only_x2_written`` this shows that every
+doubleword carries the value the take left, and the proof needs no copy of
+fifteen registers. The state before the take is the CSRs' with a CSR write
+of the take cycle applied, because WB may commit such a write in the cycle it
+takes. The tracker reads it from the CSR file's write path (``written_en``,
+``written_frame`` and the like), and SAVED from the controller's saved level
+in ``w``.
+
+A frame fault is expected after a bad base or a refused write even when a
+vector fault ended the frame in ``w + 3``. The specification does not say
+which of the two faults such an entry takes, and the sequencer takes both,
+the vector fault in ``w + 3`` and the frame fault after ``w + 10``.
+
+The proof needs helpers, which are asserted and proved with the rest:
+
+* ``sequencer_saves_in_window``, ``sequencer_index_follows``,
+  ``save_keeps_before`` and ``save_state_follows``: the sequencer writes a
+  frame exactly in the ten cycles after a stacked take, its index names the
+  doubleword due, and it holds the base, the next address, its stop and
+  fault flags and what it saved before the take as the frame rules give
+  them, while ``fcsr`` holds still;
+* ``restore_*``: while it reads a frame back, its ``mret`` waits alone in WB
+  with FRAME set, nothing is behind it, the hart is not frozen and holds the
+  slots, the divider is idle, and the index counts the cycles since the
+  ``mret``'s first WB cycle;
+* ``fault_*``: a frame fault waits in the sequencer's fault state with its
+  ``mtval`` and the x2, ``mscratch`` and PFRAME it will restore.
+
+Without the ``restore_*`` helpers the induction step starts the sequencer in
+its read state beside a waiting peripheral access, and the divider helper
+``no_redirect_while_iterating`` fails. Without the ``fault_*`` helpers it
+starts a frame fault with any ``mtval``. The float latency proof binds the
+same helpers without the frame checks (``FRAME_CHECKS`` off), through
+``formal/stack/ams_stack_helpers_bind.sv``. That proof also leaves the
+sequencer's register writes and a stacked ``mret``'s ``fcsr`` restore out of
+its write and ``fflags`` rules, and counts the frame check cycle as frozen.
+
+The reads and the restore of a stacked ``mret`` are not proved. The helpers
+only tie the sequencer's read state to its ``mret``. The reads are checked in
+simulation by ``ams_stack_checker``, and the restored registers and CSRs by
+the model's compare of every commit after the ``mret``.
+
+The simulator form, ``formal/sim/ams_stack_frame_checker.sv``, holds every
+property and helper above under the same name as a concurrent assertion,
+with the same tracker. ``dv/cov/cover.f`` binds it into every ``ams_core``,
+so it runs in every top-level program, the checker hart's included.
+
+The ``cover`` task of ``formal/stack/stack.sby`` shows that a stacked take
+and its whole frame are reachable from reset. It uses the surroundings of
+the interrupt entry cover with a program that also sets x2 to the top of
+DTCM and ``mstack.EN`` before ``mstatus.MIE``. The multiply, divide and
+float results are cut free, since the program uses none of them. The take
+comes in cycle 47, the handler issues at its vector's address in cycle 54,
+the tenth frame write is made in cycle 57 and the handler's first commit
+follows in cycle 58. The task took 16 minutes on the shared machine, too long
+for ``make formal``, so it runs on its own as ``make formal-stack-cover``.
 
 Float op latency
 ----------------
@@ -1228,12 +1362,15 @@ file                              contents
 ``formal/common/``                reset start, free RAM, SECDED and BTIC stand-ins,
                                   reader workaround, divider invariants of the
                                   back end, ``fdiv.s`` and ``fsqrt.s``
-                                  invariants of the hart, rule of a BTIC line
+                                  invariants of the hart, rule of a BTIC line,
+                                  frame layout and the stacked entry's rules
 ``formal/tcm/``                   TCM property modules, binds, file list, tasks
 ``formal/fetch/``                 fetch harness, file lists, tasks
 ``formal/btic/``                  BTIC property module, bind, file list, tasks
 ``formal/irq/``                   interrupt property modules, hart
                                   surroundings, binds, file lists, tasks
+``formal/stack/``                 stacked entry property module, its binds,
+                                  fixed program of the cover task, task
 ``formal/fpu/``                   float latency property module, bind, file
                                   list, tasks, planted faults
 ``formal/mutant/``                shadow divider of mutant M005, FPU

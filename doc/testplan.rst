@@ -847,6 +847,47 @@ and the corrected count unknown to the model, as above. The debug model can
 raise a halt only once the cycle count is known at the first commit, so no
 halt request falls in cycle 0 of a restart.
 
+Register stacking cover points
+------------------------------
+
+The stacking programs in ``dv/tests/cases/stack/`` run in ``test-top``, and
+``dv/cov/ams_stack_cover.sv`` counts what they reach. Three cover modules are
+bound there: ``ams_stack_cover`` into the sequencer, ``ams_stack_csr_cover``
+into the CSR file and ``ams_stack_slot_cover`` into ``ams_top``.
+
+==================================  ============================================
+point                               reached when
+==================================  ============================================
+``frame_position.written``          a frame write of each doubleword, DW0 to DW9
+``frame_position.read``             a frame read of each doubleword
+``entry_from_machine_mode``,        a stacked take from M-mode and from U-mode
+``entry_from_user_mode``
+``stacked_mret_commit``             a stacked ``mret`` commits
+``entry_bad_base``                  a stacked take whose base fails the check
+``entry_write_denied``              PMP refuses a frame write
+``entry_vector_fault``              a vector fault during a stacked take
+``entry_frame_fault_taken``         the frame fault is taken
+``mret_bad_base``                   a stacked ``mret`` whose x2 fails the check
+``mret_read_denied``                PMP refuses a frame read
+``mret_double_error``,              a read fault from a double error, and from a
+``mret_denied_read_fault_taken``    refusal
+``mret_corrected_error``            a corrected error in a frame read
+``chain_cycle.chain_during_reads``  a chain in each cycle ``m`` to ``m + 11``
+``frame_moved_to_pframe``           a trap without a frame inside a stacked
+                                    handler moves FRAME into PFRAME
+``pframe_restored_by_plain_mret``   its ``mret`` gives FRAME back from PFRAME
+``pframe_restored_from_frame``      a stacked ``mret`` restores PFRAME set
+``pframe_from_failed_frame``        a failed frame leaves PFRAME set
+``stacked_mret_with_enable_clear``  a stacked ``mret`` after the enable was
+                                    cleared in its handler
+``slot_phase.in_stacked_take``      a slot falls due in each cycle ``w`` to
+                                    ``w + 10`` of a stacked take
+``slot_phase.in_stacked_mret``      a slot falls due in each cycle ``m`` to
+                                    ``m + 11`` of a stacked ``mret``
+``two_slots_owed``                  the slot counter owes two slots
+``slot_due_while_owed_taken``       a slot falls due while owed ones are taken
+==================================  ============================================
+
 Formal properties
 -----------------
 
@@ -888,6 +929,17 @@ their results.
        the whole hart (``formal/irq/core.sby``), whose surroundings are
        narrowed to those of ``ams_top``. ``ams_irq_entry_checker`` checks
        the hart's part in every simulation.
+   * - stacked interrupt entry
+     - With ``mstack.EN`` set, the handler is still in EX 10 cycles after the
+       request. DW k of the frame is written in the (k + 1)th cycle after the
+       take at base + 8k, with the registers, ``mepc``, ``fcsr`` and the
+       status word as the take left them, unless a bad base, a PMP refusal or
+       a vector fault ended the frame, and a frame fault restores x2 and
+       ``mscratch``.
+     - part of the hart's entry proof (``formal/irq/core.sby``), at the
+       small sizes. ``ams_stack_frame_checker`` checks the same rules in
+       every top-level program. The reads of a stacked ``mret`` are checked
+       in simulation only.
    * - single TCM ownership
      - Each TCM grants at most one requester in every cycle, no hart request
        is granted while the hart is blocked, and nothing but the initializer
