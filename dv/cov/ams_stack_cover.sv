@@ -140,7 +140,19 @@ module ams_stack_csr_cover (
   cover property (mret_take && stack_restore_i && !mstack_en_q);
 endmodule
 
-bind ams_csr ams_stack_csr_cover u_stack_csr_cover (.*);
+bind ams_csr ams_stack_csr_cover u_stack_csr_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .mret_take      (mret_take),
+    .trap_take      (trap_take),
+    .stack_take_o   (stack_take_o),
+    .stack_restore_i(stack_restore_i),
+    .stack_fail_i   (stack_fail_i),
+    .written_frame  (u_stack.written_frame),
+    .mstack_frame_q (u_stack.frame_q),
+    .mstack_pframe_q(u_stack.pframe_q),
+    .mstack_en_q    (u_stack.en_q)
+);
 
 // Slots that fall inside a stacked window, by phase, and the owed count
 module ams_stack_slot_cover (

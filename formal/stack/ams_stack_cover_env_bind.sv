@@ -30,7 +30,7 @@ bind ams_core ams_stack_cover_env #(
     .dbg_reg_regno_i   (dbg_reg_regno_i),
     .dbg_reg_wdata_i   (dbg_reg_wdata_i),
     .take_i            (backend_irq_take),
-    .stack_en_i        (u_backend.u_wb_ctrl.u_csr.written_en),
+    .stack_en_i        (u_backend.u_wb_ctrl.u_csr.u_stack.written_en),
     .dtcm_write_i      (dtcm_data_req_o.req && dtcm_data_req_o.we),
     .commit_i          (commit_trace_o.lane0.valid && !commit_trace_o.lane0.trap),
     .issue_cnt_i       (id_fetch_issue_cnt),

@@ -12,16 +12,16 @@ bind ams_core ams_stack_props u_stack_props (
       commit_trace_o.lane1.valid && !commit_trace_o.lane1.trap,
       commit_trace_o.lane0.valid && !commit_trace_o.lane0.trap
     }),
-    .en_before_i(u_backend.u_wb_ctrl.u_csr.written_en),
+    .en_before_i(u_backend.u_wb_ctrl.u_csr.u_stack.written_en),
     .before_i({
       u_backend.u_wb_ctrl.u_csr.written_mpie,
       u_backend.u_wb_ctrl.u_csr.written_mpp,
       u_irq.saved_q,
-      u_backend.u_wb_ctrl.u_csr.written_frame,
-      u_backend.u_wb_ctrl.u_csr.written_pframe
+      u_backend.u_wb_ctrl.u_csr.u_stack.written_frame,
+      u_backend.u_wb_ctrl.u_csr.u_stack.written_pframe
     }),
-    .stack_frame_i(u_backend.u_wb_ctrl.u_csr.mstack_frame_q),
-    .stack_pframe_i(u_backend.u_wb_ctrl.u_csr.mstack_pframe_q),
+    .stack_frame_i(u_backend.u_wb_ctrl.u_csr.u_stack.frame_q),
+    .stack_pframe_i(u_backend.u_wb_ctrl.u_csr.u_stack.pframe_q),
     .mpie_i(u_backend.u_wb_ctrl.u_csr.mstatus_mpie_q),
     .mpp_i(u_backend.u_wb_ctrl.u_csr.mstatus_mpp_q),
     .mepc_i({u_backend.u_wb_ctrl.u_csr.mepc_q, 1'b0}),
