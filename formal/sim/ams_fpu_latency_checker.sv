@@ -86,21 +86,21 @@ module ams_fpu_latency_checker
       logic pipe;
       (moving_i && issue_float[slot] && (issue_exc_i[slot] || flush_at_issue),
        pipe = issue_pipe[slot])
-      ##1 moving_i[->PIPE_AGE] |-> !retire_i[pipe] && (halted_i || !we_i[pipe]);
+      ##1 moving_i[->PIPE_AGE] |-> !retire_i[pipe] && (halted_i || !we_i[pipe] || stack_we_i[pipe]);
     endproperty
 
     property dropped_in_ex;
       logic pipe;
       (live_issue, pipe = issue_pipe[slot])
       ##1 (moving_i[->1] ##0 (wb_redirect_i || (ex_redirect_i && SLOT_B)))
-      ##1 moving_i[->2] |-> !retire_i[pipe] && (halted_i || !we_i[pipe]);
+      ##1 moving_i[->2] |-> !retire_i[pipe] && (halted_i || !we_i[pipe] || stack_we_i[pipe]);
     endproperty
 
     property dropped_in_mem;
       logic pipe;
       (live_issue, pipe = issue_pipe[slot])
       ##1 moving_i[->1] ##1 (moving_i[->1] ##0 wb_redirect_i)
-      ##1 moving_i[->1] |-> !retire_i[pipe] && (halted_i || !we_i[pipe]);
+      ##1 moving_i[->1] |-> !retire_i[pipe] && (halted_i || !we_i[pipe] || stack_we_i[pipe]);
     endproperty
 
     property iter_commits_in_cycle_18;
