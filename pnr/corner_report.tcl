@@ -27,6 +27,17 @@ foreach inst [$block getInsts] {
 }
 set dbu [$block getDbUnitsPerMicron]
 set um2 [expr {double($dbu) * $dbu}]
+# Die and core, and the share of the core that cells and macros fill
+set die [$block getDieArea]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy]}]
+
+puts $report "section floorplan"
+puts $report [format "die_width_um %.1f" [expr {double([$die dx]) / $dbu}]]
+puts $report [format "die_height_um %.1f" [expr {double([$die dy]) / $dbu}]]
+puts $report [format "core_area_um2 %.1f" [expr {$core_area / $um2}]]
+puts $report [format "utilization_percent %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+
 puts $report "section cells"
 puts $report "standard_cells $cells"
 puts $report [format "standard_cell_area_um2 %.1f" [expr {$cell_area / $um2}]]

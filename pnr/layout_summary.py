@@ -1,17 +1,20 @@
 #!/usr/bin/env python3
-"""Figures of the unit layouts; fails on a missing report or section, a line
-that does not parse, or a unit that misses a pass criterion."""
+"""Figures of the whole chip's layout; fails on a missing report or section, a
+line that does not parse, or a missed pass criterion."""
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-SECTIONS = ("cells", "routing", "timing", "end")
+SECTIONS = ("floorplan", "cells", "routing", "timing", "end")
 FIGURE_LINE = re.compile(
     r"^(?:(standard_cells|hold_buffers|macros|routed_nets|unrouted_nets) (\d+)"
-    r"|(standard_cell_area_um2|macro_area_um2) (-?\d+\.\d+)"
+    r"|(die_width_um|die_height_um|core_area_um2|utilization_percent|standard_cell_area_um2|macro_area_um2)"
+    r" (-?\d+\.\d+)"
     r"|(WC|BC) (setup_ps|hold_ps) (-?\d+\.\d+))$")
 DRC_LINE = re.compile(r"^(violation type:|\s+(srcs|comment|bbox|type|layer)\b)")
+NEEDED = ["die_width_um", "die_height_um", "core_area_um2", "utilization_percent", "standard_cells",
+          "standard_cell_area_um2", "hold_buffers", "macros", "macro_area_um2", "routed_nets", "unrouted_nets"]
 
 
 class ReportError(Exception):
@@ -39,9 +42,7 @@ def read_figures(path):
     for section in SECTIONS:
         if section not in sections:
             raise ReportError(f"{path}: section {section} missing")
-    needed = ["standard_cells", "standard_cell_area_um2", "hold_buffers", "macros", "routed_nets",
-              "unrouted_nets"]
-    needed += [(corner, kind) for corner in CORNERS for kind in ("setup_ps", "hold_ps")]
+    needed = NEEDED + [(corner, kind) for corner in CORNERS for kind in ("setup_ps", "hold_ps")]
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path}: no figure {key}")
@@ -62,57 +63,57 @@ def count_drc(path):
     return count
 
 
-def read_equiv(path):
+def read_number(path, pattern):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
-    match = re.fullmatch(r"equiv_exit (\d+)\n?", path.read_text())
+    match = re.fullmatch(pattern, path.read_text())
     if not match:
         raise ReportError(f"{path}: does not parse")
-    return int(match.group(1))
+    return [int(group) for group in match.groups()]
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: layout_summary.py PNR_BUILD UNIT...")
+    if len(sys.argv) != 3:
+        sys.exit("usage: layout_summary.py PNR_BUILD TOP")
     build = Path(sys.argv[1])
-    units = sys.argv[2:]
-    header = ("unit", "cells", "area_um2", "hold_buffers", "macros", "routed", "unrouted", "drc",
-              "WC_setup", "WC_hold", "BC_setup", "BC_hold", "equiv")
-    rows = []
-    failures = []
-    for unit in units:
-        reports = build / unit / "flow" / "reports" / "asap7" / unit / "base"
-        try:
-            figures = read_figures(reports / "layout_figures.rpt")
-            drc = count_drc(reports / "5_route_drc.rpt")
-            equiv = read_equiv(build / unit / "equiv.status")
-        except ReportError as error:
-            failures.append(f"{unit}: {error}")
-            continue
-        slacks = [figures[(corner, kind)] for corner in CORNERS for kind in ("setup_ps", "hold_ps")]
-        rows.append((unit, figures["standard_cells"], f"{figures['standard_cell_area_um2']:.1f}",
-                     figures["hold_buffers"], figures["macros"], figures["routed_nets"], figures["unrouted_nets"], drc,
-                     *(f"{slack:.1f}" for slack in slacks), "pass" if equiv == 0 else f"exit {equiv}"))
-        if figures["unrouted_nets"]:
-            failures.append(f"{unit}: {figures['unrouted_nets']} unrouted nets")
-        if drc:
-            failures.append(f"{unit}: {drc} router DRC violations")
-        for (corner, kind), slack in zip([(c, k) for c in CORNERS for k in ("setup", "hold")], slacks):
-            if slack < 0:
-                failures.append(f"{unit}: {corner} {kind} slack {slack:.1f} ps")
-        if equiv:
-            failures.append(f"{unit}: equivalence check exit {equiv}")
+    top = sys.argv[2]
+    reports = build / "flow" / "reports" / "asap7" / top / "base"
+    try:
+        figures = read_figures(reports / "layout_figures.rpt")
+        drc = count_drc(reports / "5_route_drc.rpt")
+        (wall,) = read_number(build / "layout.time", r"wall_s (\d+)\n?")
+        equiv, equiv_wall = read_number(build / "equiv.status", r"equiv_exit (\d+) (\d+)\n?")
+    except ReportError as error:
+        print(f"FAIL {error}")
+        sys.exit(1)
 
-    widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
-    for row in [header] + rows:
-        print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)))
-    if rows:
-        cells = sum(row[1] for row in rows)
-        area = sum(float(row[2]) for row in rows)
-        print(f"total: {cells} standard cells, {area:.1f} um2 of standard cells, slack in ps")
+    print(f"die {figures['die_width_um']:.1f} um x {figures['die_height_um']:.1f} um, "
+          f"core {figures['core_area_um2']:.1f} um2, utilization {figures['utilization_percent']:.1f} %")
+    print(f"{figures['standard_cells']} standard cells ({figures['hold_buffers']} hold buffers), "
+          f"{figures['standard_cell_area_um2']:.1f} um2, {figures['macros']} macros "
+          f"({figures['macro_area_um2']:.1f} um2)")
+    print(f"{figures['routed_nets']} routed nets, {figures['unrouted_nets']} unrouted, {drc} router DRC violations")
+    for corner in CORNERS:
+        print(f"{corner}: setup slack {figures[(corner, 'setup_ps')]:.1f} ps, "
+              f"hold slack {figures[(corner, 'hold_ps')]:.1f} ps")
+    print(f"layout wall time {wall} s")
+    print(f"equivalence of the routed netlist: {'proved' if equiv == 0 else f'exit {equiv}'} in {equiv_wall} s")
+
+    failures = []
+    if figures["unrouted_nets"]:
+        failures.append(f"{figures['unrouted_nets']} unrouted nets")
+    if drc:
+        failures.append(f"{drc} router DRC violations")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = figures[(corner, f"{kind}_ps")]
+            if slack < 0:
+                failures.append(f"{corner} {kind} slack {slack:.1f} ps")
+    if equiv:
+        failures.append(f"equivalence check exit {equiv}")
     for failure in failures:
         print(f"FAIL {failure}")
-    sys.exit(1 if failures or len(rows) != len(units) else 0)
+    sys.exit(1 if failures else 0)
 
 
 if __name__ == "__main__":
