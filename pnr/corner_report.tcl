@@ -82,3 +82,5 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -group_path_count 5 \
     > $::env(REPORTS_DIR)/hold_$corner.rpt
 }
+
+source [file join [file dirname [info script]] path_report.tcl]

@@ -83,6 +83,9 @@ def main():
         drc = count_drc(reports / "5_route_drc.rpt")
         (wall,) = read_number(build / "layout.time", r"wall_s (\d+)\n?")
         equiv, equiv_wall = read_number(build / "equiv.status", r"equiv_exit (\d+) (\d+)\n?")
+        named_paths = reports / "named_paths.rpt"
+        if not named_paths.is_file():
+            raise ReportError(f"{named_paths}: missing")
     except ReportError as error:
         print(f"FAIL {error}")
         sys.exit(1)
@@ -96,6 +99,8 @@ def main():
     for corner in CORNERS:
         print(f"{corner}: setup slack {figures[(corner, 'setup_ps')]:.1f} ps, "
               f"hold slack {figures[(corner, 'hold_ps')]:.1f} ps")
+    for line in named_paths.read_text().splitlines():
+        print(f"worst path into {line}")
     print(f"layout wall time {wall} s")
     print(f"equivalence of the routed netlist: {'proved' if equiv == 0 else f'exit {equiv}'} in {equiv_wall} s")
 

@@ -4,7 +4,7 @@
 PNR_CORES ?= 3
 PNR_BUILD = $(BUILD_DIR)/pnr
 PNR_DEPS = $(RTL_FILES) $(shell cat $(RTL_FILES)) syn/ams_top.sdc
-PNR_FLOW_DEPS = pnr/config.mk pnr/before_place.tcl pnr/after_floorplan.tcl pnr/corner_report.tcl
+PNR_FLOW_DEPS = pnr/config.mk pnr/before_place.tcl pnr/after_floorplan.tcl pnr/corner_report.tcl pnr/path_report.tcl
 PNR_RESULTS = $(PNR_BUILD)/flow/results/asap7/$(TOP)/base
 PNR_NETLIST = $(PNR_RESULTS)/6_final.v
 
@@ -50,11 +50,14 @@ $(PNR_BUILD)/layout.done: $(PNR_BUILD)/synth.done $(PNR_FLOW_DEPS)
 	  echo "wall_s $$(( $$(date +%s) - start ))" > $(@D)/layout.time
 	touch $@
 
-# The routed netlist against the RTL. The exit code is kept for the summary,
-# which fails on anything but a proof.
+# The routed netlist against the RTL, as one flat design with a wall budget
+# of its own for each attempt. The exit code is kept for the summary, which
+# fails on anything but a proof.
+PNR_EQUIV_WALL_S ?= 5400
+
 $(PNR_BUILD)/equiv.done: $(PNR_BUILD)/layout.done
 	status=0; start=$$(date +%s); \
-	  $(EQUIV) $(@D)/equiv $(TOP) $(RTL_FILES) $(PNR_NETLIST) $(@D)/stages > $(@D)/equiv.log 2>&1 || status=$$?; \
+	  EQUIV_WALL_S=$(PNR_EQUIV_WALL_S) $(EQUIV) $(@D)/equiv $(TOP) $(RTL_FILES) $(PNR_NETLIST) $(@D)/stages > $(@D)/equiv.log 2>&1 || status=$$?; \
 	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv.status
 	touch $@
 
