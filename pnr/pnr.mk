@@ -51,13 +51,15 @@ $(PNR_BUILD)/layout.done: $(PNR_BUILD)/synth.done $(PNR_FLOW_DEPS)
 	touch $@
 
 # The routed netlist against the RTL, as one flat design with a wall budget
-# of its own for each attempt. The exit code is kept for the summary, which
-# fails on anything but a proof.
+# of its own for each attempt. The chip's registers relate to those of the
+# RTL only after both resets, so the check is told of them. The exit code is
+# kept for the summary, which fails on anything but a proof.
 PNR_EQUIV_WALL_S ?= 5400
+PNR_EQUIV_RESET = rst_ni=0 core_rst_ni=0
 
 $(PNR_BUILD)/equiv.done: $(PNR_BUILD)/layout.done
 	status=0; start=$$(date +%s); \
-	  EQUIV_WALL_S=$(PNR_EQUIV_WALL_S) $(EQUIV) $(@D)/equiv $(TOP) $(RTL_FILES) $(PNR_NETLIST) $(@D)/stages > $(@D)/equiv.log 2>&1 || status=$$?; \
+	  EQUIV_WALL_S=$(PNR_EQUIV_WALL_S) EQUIV_RESET="$(PNR_EQUIV_RESET)" $(EQUIV) $(@D)/equiv $(TOP) $(RTL_FILES) $(PNR_NETLIST) $(@D)/stages > $(@D)/equiv.log 2>&1 || status=$$?; \
 	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv.status
 	touch $@
 
