@@ -29,6 +29,6 @@ set_output_delay -min $outside_min -clock core_clk [all_outputs]
 # rst_ni and core_rst_ni reach only the reset control, which takes rst_ni to
 # the clear pins of a reset synchronizer and core_rst_ni to the data pin of a
 # two-flop synchronizer. Their edges bear no relation to clk_i, so no path
-# from them is timed. Every reset inside the chip comes from a synchronizer
-# flop, and its release is timed like data.
+# from them is timed. Every reset inside the chip comes from a flop, and its
+# release is timed like data.
 set_false_path -from [get_ports {rst_ni core_rst_ni}]
