@@ -43,7 +43,7 @@ $(PNR_BUILD)/layout.done: $(PNR_BUILD)/synth.done $(PNR_FLOW_DEPS)
 	rm -rf $(@D)/flow
 	mkdir -p $(@D)/flow
 	start=$$(date +%s); \
-	  env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_SOURCE=$(CURDIR) \
 	    PNR_NETLIST=$(abspath $(@D)/netlist/$(TOP).v) WORK_HOME=$(abspath $(@D)/flow) \
 	    OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) finish > $(@D)/layout.log 2>&1; \
