@@ -9,3 +9,4 @@ SYNTH_CHIP := SYNTH_EFFORT=high gatesyn tools/synth.tcl
 # Layout: the flow scripts run the router in place of openroad
 LAYOUT_EXE := $(shell command -v laypnr)
 EQUIV := tools/equiv
+EQUIV_GATES := tools/equiv_gates
