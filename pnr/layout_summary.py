@@ -83,6 +83,7 @@ def main():
         drc = count_drc(reports / "5_route_drc.rpt")
         (wall,) = read_number(build / "layout.time", r"wall_s (\d+)\n?")
         equiv, equiv_wall = read_number(build / "equiv.status", r"equiv_exit (\d+) (\d+)\n?")
+        gates, gates_wall = read_number(build / "equiv_gates.status", r"equiv_exit (\d+) (\d+)\n?")
         named_paths = reports / "named_paths.rpt"
         if not named_paths.is_file():
             raise ReportError(f"{named_paths}: missing")
@@ -102,7 +103,9 @@ def main():
     for line in named_paths.read_text().splitlines():
         print(f"worst path into {line}")
     print(f"layout wall time {wall} s")
-    print(f"equivalence of the routed netlist: {'proved' if equiv == 0 else f'exit {equiv}'} in {equiv_wall} s")
+    print(f"routed netlist against the RTL: {'proved' if equiv == 0 else f'exit {equiv}'} in {equiv_wall} s")
+    print(f"routed netlist against the netlist of synthesis: {'proved' if gates == 0 else f'exit {gates}'} "
+          f"in {gates_wall} s")
 
     failures = []
     if figures["unrouted_nets"]:
@@ -115,7 +118,9 @@ def main():
             if slack < 0:
                 failures.append(f"{corner} {kind} slack {slack:.1f} ps")
     if equiv:
-        failures.append(f"equivalence check exit {equiv}")
+        failures.append(f"equivalence check against the RTL exit {equiv}")
+    if gates:
+        failures.append(f"equivalence check against the netlist of synthesis exit {gates}")
     for failure in failures:
         print(f"FAIL {failure}")
     sys.exit(1 if failures else 0)

@@ -15,8 +15,8 @@ PNR_GATE_PROGRAMS ?= muldiv fpu_csr
 PNR_GATE_DONE = $(foreach program,$(PNR_GATE_PROGRAMS),$(PNR_BUILD)/gates_$(program).done)
 
 .PHONY: pnr pnr-gates
-.PRECIOUS: $(PNR_BUILD)/synth.done $(PNR_BUILD)/layout.done $(PNR_BUILD)/equiv.done
-pnr: $(PNR_BUILD)/equiv.done $(PNR_GATE_DONE)
+.PRECIOUS: $(PNR_BUILD)/synth.done $(PNR_BUILD)/layout.done $(PNR_BUILD)/equiv.done $(PNR_BUILD)/equiv_gates.done
+pnr: $(PNR_BUILD)/equiv.done $(PNR_BUILD)/equiv_gates.done $(PNR_GATE_DONE)
 	status=0; pnr/layout_summary.py $(PNR_BUILD) $(TOP) > $(PNR_BUILD)/summary.txt || status=$$?; \
 	  cat $(PNR_BUILD)/summary.txt; \
 	  for program in $(PNR_GATE_PROGRAMS); do \
@@ -61,6 +61,16 @@ $(PNR_BUILD)/equiv.done: $(PNR_BUILD)/layout.done
 	status=0; start=$$(date +%s); \
 	  EQUIV_WALL_S=$(PNR_EQUIV_WALL_S) EQUIV_RESET="$(PNR_EQUIV_RESET)" $(EQUIV) $(@D)/equiv $(TOP) $(RTL_FILES) $(PNR_NETLIST) $(@D)/stages > $(@D)/equiv.log 2>&1 || status=$$?; \
 	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv.status
+	touch $@
+
+# The routed netlist against the netlist of synthesis, register by register.
+# It shows apart from the check above that the layout kept the logic, and it
+# needs no reset, since both netlists have the same registers.
+$(PNR_BUILD)/equiv_gates.done: $(PNR_BUILD)/layout.done
+	status=0; start=$$(date +%s); \
+	  $(EQUIV_GATES) $(@D)/equiv_gates $(TOP) $(@D)/netlist/$(TOP).v $(PNR_NETLIST) \
+	    > $(@D)/equiv_gates.log 2>&1 || status=$$?; \
+	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv_gates.status
 	touch $@
 
 # Each run starts from unknown state, on the kit's cell models and a model of
