@@ -70,6 +70,7 @@ the reference model. The programs named are examples, and the test plan
 | AXI4 master (one single-beat access at a time, precise bus errors) | `periph_lat9`, `periph_errors`, `periph_irq_error`, `periph_wrong_path` |
 | delayed lockstep (`LOCKSTEP`, on by default): checker hart two cycles behind the main hart, eight compared groups, sticky error and group flags with a clear, comparator self-test (`lockstep_error_o`, `lockstep_groups_o`, `lockstep_clear_i`, `lockstep_test_i`, `lockstep_test_fail_o`) | every program with the error checked low, `lockstep_self_test`, `lockstep_core_reset_clear`, `lockstep_regfile_main`, `lockstep_regfile_checker`, `lockstep_regfile_overwritten`, `lockstep_input_delay`, `lockstep_system_reset`, `lockstep_test_short`, and the `test-lockstep0` runs without the checker hart |
 | single-precision FPU on integer registers (Zfinx): every F instruction but the loads, stores and moves, IEEE 754 binary32 with subnormals, all five rounding modes and the five flags in hardware, `fflags`, `frm` and `fcsr`; one fused multiply-add datapath in EX, MEM and WB (use latency 2) and an iterative `fdiv.s` and `fsqrt.s` (18 cycles, abandoned on interrupt like a divide) | `fpu_arith`, `fpu_special`, `fpu_sign_injection`, `fpu_illegal`, `fpu_csr`, `fpu_timing`, `fpu_irq_divide`, `fpu_irq_pipeline`, `fpu_slot_mode`, `fpu_debug`, `fpu_lockstep_pipeline`, `foc_float`, the `random_float_*` and `float_traffic_*` programs, the FPU unit test and the SoftFloat check |
+| hardware register stacking to DTCM on interrupt entry (`mstack`, off after reset): the 16 caller-saved registers, `mepc`, a status word and `fcsr` in an 80-byte frame written in the ten cycles after the take while the handler is fetched, restored by `mret`, so a handler is a C function behind a call and an `mret`; nesting, tail chains with a frame, the exchange with `mscratch` from U-mode, the frame's own PMP check and every frame fault. These programs run against the reference model alone, since QEMU has no such feature | `stack_entry`, `stack_nested_c`, `stack_context_switch`, `stack_user_entry`, `stack_chain`, `stack_mret_sweep`, `stack_chain_arrival`, `stack_hs1_exceptions` to `stack_hs5_vector_double`, `stack_bad_base`, `stack_frame_ecc`, `stack_dma_frame`, `stack_float`, `stack_debug`, the core and system reset programs, the `stack_*traffic_*` random programs, `foc_stack`, `lockstep_stack_frame` |
 
 The comparison covers the hart: fetch, BTIC, back end, CSRs, PMP, interrupt
 controller and debug. Everything the two harts share is outside it: the TCM
