@@ -45,8 +45,8 @@ model on the master port is described under *Peripheral bus* below.
 
 ``ams_tb_error_port`` checks ``ecc_uncorrectable_o`` in every cycle of every
 program. The model predicts a pulse in the cycle after each trap that an
-uncorrectable TCM word causes (a load, a store's read or an executed packet)
-and four cycles after a take whose vector entry is uncorrectable, and the
+uncorrectable TCM word causes (a load, a store's read, an executed packet or
+a frame read of a stacked ``mret``) and four cycles after a take whose vector entry is uncorrectable, and the
 port must be high in exactly those cycles. A SLVERR on the slave port or a
 bad packet that is never executed must therefore give no pulse. When a core
 reset cuts a run, the comparison stops at the cycle after the one in which
@@ -115,6 +115,15 @@ that a load, a store or a slave write corrected it, or a ``+dma_readback``
 range read it with no other flipped word of its TCM, because it must then
 hold corrected data with fresh check bits.
 
+A stacked take writes its frame into DTCM without a commit, so the frames
+reach the DMA master's copy another way. The model queues every frame access
+it predicts, and after each step the testbench takes the queue with
+``ams_model_frame_next``, which gives read or write, the address, both words
+and the cycle of the DTCM request. Reads are dropped. A write goes into the
+copy once the design has passed its cycle, so a core reset drops the writes
+it cut off, and a slave write that lands later replaces the word, as in the
+design. The run prints how many frame doublewords went in this way.
+
 The run ends when the design commits the store that the model reports as the
 end of the program. The value stored to ``tohost`` must be 1. A run that
 reaches ``+max_cycles`` (300,000 by default) without it ends with ``$fatal``.
@@ -154,8 +163,11 @@ image in one INCR burst offered in a given cycle, with all strobes or the
 ones the item gives, and the whole schedule goes to the model at its start,
 which places every beat in its slot as *AXI4 slave port* gives it and
 predicts the refetch. The response of each such burst must come after the
-slot of its last beat and within one slot period. With a schedule the
-random bursts keep to the read channel, since the write channel must be
+slot of its last beat and within one slot period. ``+dma_dtcm_write`` takes
+the same items for DTCM, where the hart never waits for the slave. The
+model is not told of those writes, so a program must not load the bytes they
+write, and their responses are only checked to come. With either schedule
+the random bursts keep to the read channel, since the write channel must be
 free at the scheduled cycles. At the end it drains, reads the
 ``+dma_readback`` ranges back and prints a count of bursts by type and size.
 
@@ -195,14 +207,18 @@ Fault runs flip one bit of one flop, with the sites of
 ``dv/tb/ams_tb_fault_sites.svh``: the register file, the IF1 fetch address,
 the IF2, IF3, fetch queue, EX, MEM and WB registers, ``mstatus``, ``mepc``,
 the pending BTIC fills, the BTIC entries, the interrupt controller's current
-level, and the first flop of the input delay line and of the main side of
-the output delay line. The flip lands 2 ns after the rising edge of its
-cycle, so the whole cycle sees it. The bound checkers of the disturbed hart
-are switched off just before its first flip, with ``$assertcontrol`` on its
-scope for assert directives only, so the cover points keep counting.
-Verilator applied a scoped ``$assertoff`` to every scope in a small test, so
-the coverage runs of the fault programs may run without any checkers from
-the fault on. A flip in the main hart leaves the
+level, the FPU stage register, the stacking sequencer's doubleword index
+(``stack_index``), and the first flop of the input delay line and of the
+main side of the output delay line. The flip lands 2 ns after the rising edge
+of its cycle, so the whole cycle sees it. The bound checkers of the disturbed
+hart are killed just before its first flip, with ``$assertcontrol`` control
+type 5 on its scope for assert directives only, so the cover points keep
+counting. A kill, unlike a switch-off (control type 4, which these runs used
+before stacking), also drops the attempts already under way. Without it an
+attempt that began at a stacked take would go on and report the flipped
+frame that ends early. Verilator applied a scoped ``$assertoff`` to every
+scope in a small test, and a kill was not tried there, so the coverage runs
+of the fault programs may run without any checkers from the fault on. A flip in the main hart leaves the
 reference model behind, so such a run passes ``+lockstep_model_stops``, and
 from the fault on only the program's own end in ``tohost`` is checked. A
 flip in the output delay line makes no hart differ, so the program tells
@@ -218,107 +234,110 @@ one cycle late.
 Run options
 ~~~~~~~~~~~
 
-=================================  ===================================================
-plusarg                            effect
-=================================  ===================================================
-``+hex=PATH``                      program image (required)
-``+hart_id=N``                     ``hart_id_i``, hexadecimal, 0 by default
-``+max_cycles=N``                  watchdog, 300,000 cycles by default
-``+max_errors=N``                  errors before the run stops, 10 by default
-``+init_wait=N``                   cycles from the ``rst_ni`` release to the program
-                                   load, 4096 + 64 by default
-``+flip=A:B[,A:B...]``             invert bit ``B`` (0 to 71) of the TCM word holding
-                                   byte address ``A``
-``+double=A[,A...]``               invert two data bits of the byte at ``A`` and mark
-                                   the word uncorrectable in the model
-``+core_reset_at=N``               assert ``core_rst_ni`` alone ``N`` cycles after the
-                                   hart's reset release, for ``+core_reset_len``
-                                   cycles (4); the program reruns from the TCM
-                                   contents and a fresh model follows it
-``+sys_reset_at=N``                assert ``rst_ni`` alone at that point, for
-                                   ``+sys_reset_len`` cycles (4); the core reset is
-                                   then asserted too, the initializer runs, the
-                                   program is loaded again and the hart restarts
-``+preload``                       release the hart together with ``rst_ni`` and write
-                                   the image again at every falling edge until the
-                                   first commit, so the first fetch comes right
-                                   behind the initializer (no ``+flip``, ``+double``,
-                                   ``+dma_boot``, ``+dma_hold`` or ``+slot_phase``
-                                   with it)
-``+start_offset=N``                require cycle 0 to lie ``N`` cycles after the first
-                                   edge that sees the core reset release
-``+slot_phase=N``                  start the hart when the slot counter will read
-                                   ``N`` in cycle 0; ``random`` picks it from the seed
-``+irq=C:S:L[,...]``               interrupt line changes (see *Interrupt lines*)
-``+irq_on``                        the controller in the model without a schedule,
-                                   which is the default anyway
-``+irq_off``                       the model without the controller
-``+irq_hold=S[,...]``              lines high through every core reset (see
-                                   *Interrupt lines*)
-``+dma_boot``                      load the image through the slave port
-``+dma_early``                     offer DMA bursts from the ``rst_ni`` release on, so
-                                   they must wait for the initializer
-``+dma_hold=N``                    run DMA traffic, ITCM writes included, for ``N``
-                                   cycles while the hart is held in reset
-``+dma_traffic``                   random DMA traffic while the program runs
-``+dma_delay=N``                   up to ``N`` random cycles before each address and
-                                   data handshake (0 by default)
-``+dma_ready=P``                   ``bready`` and ``rready`` high in ``P`` percent of
-                                   the cycles (70 by default)
-``+dma_decerr``                    some bursts go outside the TCMs and must get DECERR
-``+dma_double=N``                  double errors in ``N`` words of the DMA regions,
-                                   which answer SLVERR until a full write
-``+dma_single=N``                  single errors in ``N`` words of the DMA regions,
-                                   which are corrected
-``+dma_readback=A:N[,...]``        read ``N`` words from ``A`` through the slave port
-                                   at the end and check them
-``+dma_merge=A``                   partial single-beat writes into the word at ``A``,
-                                   each with a bound on its response time
-``+dma_merge_lanes=M``             the byte lanes they may write, hexadecimal (F0)
-``+dma_overlap``                   read bursts over the words of the open write burst,
-                                   where either order is accepted
-``+dma_dtcm_base=A``               start of the DMA region in DTCM, hexadecimal
-                                   (8010_4000 by default)
-``+dma_dtcm_bytes=N``              its size, hexadecimal (2000)
-``+dma_itcm_base=A``               start of the DMA region in ITCM (8000_8000)
-``+dma_itcm_bytes=N``              its size (8000)
-``+dma_itcm_write=C:D:S:N``        a burst offered in cycle ``C`` that writes ``N`` words of
-                                   the image at ``S`` to ITCM at ``D``, with a fifth field
-                                   ``:STRB`` for the strobes of every beat, several items
-                                   separated by commas; the model is told of them
-``+dma_itcm_write_running``        ITCM writes while the hart runs. The model does not
-                                   know of them, so commits must move; only the check
-                                   ``tb_catches_dma_interference`` uses it
-``+no_check_memory``               no compare of both TCMs at the end
-``+periph_latency=N``              cycles from a bus address to its response (2)
-``+periph_mem=B:L``                peripheral memory from ``B`` to ``L`` (hexadecimal)
-``+periph_slverr=B:L``             addresses that answer SLVERR
-``+periph_decerr=B:L``             addresses that answer DECERR inside the memory
-``+periph_off``                    the model leaves the master port out
-``+force_valid_in_reset``          force ``awvalid``, ``wvalid`` and ``arvalid`` high for
-                                   a cycle each early in every ``rst_ni`` period; only
-                                   the check ``tb_catches_valid_in_reset`` uses it
-``+dump=A:N[,...]``                print ``N`` words from address ``A`` at the end
-``+trace``                         print every commit
-``+lockstep_fault=S:H:B:C,...``    invert bit ``B`` of fault site ``S`` in hart ``H``
-                                   (0 main, 1 checker) in cycle ``C``; a cycle is
-                                   written ``C`` in the first run or ``R.C`` after
-                                   ``R`` restarts
-``+lockstep_expect=G,...``         the groups of the first difference of each
-                                   episode, in hexadecimal, ``any`` for an episode
-                                   whose groups are left to our compare, or
-                                   ``none``; without it no difference may occur
-``+lockstep_clear=C,...``          raise ``lockstep_clear_i`` for cycle ``C``
-``+lockstep_test=C:N,...``         raise ``lockstep_test_i`` for ``N`` cycles from
-                                   cycle ``C``
-``+lockstep_model_stops``          end the commit check at the first fault
-``+lockstep_compare_fault=G:C``    the compare sees the main hart's outputs of cycle
-                                   ``C`` differ in groups ``G``
-``+lockstep_latency=N``            detection latency of our model (4), changed only
-                                   by the checks that must fail
-``+lockstep_ignore=G``             groups left out of our compare, only for the
-                                   checks that must fail
-=================================  ===================================================
+==================================  ===================================================
+plusarg                             effect
+==================================  ===================================================
+``+hex=PATH``                       program image (required)
+``+hart_id=N``                      ``hart_id_i``, hexadecimal, 0 by default
+``+max_cycles=N``                   watchdog, 300,000 cycles by default
+``+max_errors=N``                   errors before the run stops, 10 by default
+``+init_wait=N``                    cycles from the ``rst_ni`` release to the program
+                                    load, 4096 + 64 by default
+``+flip=A:B[,A:B...]``              invert bit ``B`` (0 to 71) of the TCM word holding
+                                    byte address ``A``
+``+double=A[,A...]``                invert two data bits of the byte at ``A`` and mark
+                                    the word uncorrectable in the model
+``+core_reset_at=N``                assert ``core_rst_ni`` alone ``N`` cycles after the
+                                    hart's reset release, for ``+core_reset_len``
+                                    cycles (4); the program reruns from the TCM
+                                    contents and a fresh model follows it
+``+sys_reset_at=N``                 assert ``rst_ni`` alone at that point, for
+                                    ``+sys_reset_len`` cycles (4); the core reset is
+                                    then asserted too, the initializer runs, the
+                                    program is loaded again and the hart restarts
+``+preload``                        release the hart together with ``rst_ni`` and write
+                                    the image again at every falling edge until the
+                                    first commit, so the first fetch comes right
+                                    behind the initializer (no ``+flip``, ``+double``,
+                                    ``+dma_boot``, ``+dma_hold`` or ``+slot_phase``
+                                    with it)
+``+start_offset=N``                 require cycle 0 to lie ``N`` cycles after the first
+                                    edge that sees the core reset release
+``+slot_phase=N``                   start the hart when the slot counter will read
+                                    ``N`` in cycle 0; ``random`` picks it from the seed
+``+irq=C:S:L[,...]``                interrupt line changes (see *Interrupt lines*)
+``+irq_on``                         the controller in the model without a schedule,
+                                    which is the default anyway
+``+irq_off``                        the model without the controller
+``+irq_hold=S[,...]``               lines high through every core reset (see
+                                    *Interrupt lines*)
+``+dma_boot``                       load the image through the slave port
+``+dma_early``                      offer DMA bursts from the ``rst_ni`` release on, so
+                                    they must wait for the initializer
+``+dma_hold=N``                     run DMA traffic, ITCM writes included, for ``N``
+                                    cycles while the hart is held in reset
+``+dma_traffic``                    random DMA traffic while the program runs
+``+dma_delay=N``                    up to ``N`` random cycles before each address and
+                                    data handshake (0 by default)
+``+dma_ready=P``                    ``bready`` and ``rready`` high in ``P`` percent of
+                                    the cycles (70 by default)
+``+dma_decerr``                     some bursts go outside the TCMs and must get DECERR
+``+dma_double=N``                   double errors in ``N`` words of the DMA regions,
+                                    which answer SLVERR until a full write
+``+dma_single=N``                   single errors in ``N`` words of the DMA regions,
+                                    which are corrected
+``+dma_readback=A:N[,...]``         read ``N`` words from ``A`` through the slave port
+                                    at the end and check them
+``+dma_merge=A``                    partial single-beat writes into the word at ``A``,
+                                    each with a bound on its response time
+``+dma_merge_lanes=M``              the byte lanes they may write, hexadecimal (F0)
+``+dma_overlap``                    read bursts over the words of the open write burst,
+                                    where either order is accepted
+``+dma_dtcm_base=A``                start of the DMA region in DTCM, hexadecimal
+                                    (8010_4000 by default)
+``+dma_dtcm_bytes=N``               its size, hexadecimal (2000)
+``+dma_itcm_base=A``                start of the DMA region in ITCM (8000_8000)
+``+dma_itcm_bytes=N``               its size (8000)
+``+dma_itcm_write=C:D:S:N``         a burst offered in cycle ``C`` that writes ``N`` words of
+                                    the image at ``S`` to ITCM at ``D``, with a fifth field
+                                    ``:STRB`` for the strobes of every beat, several items
+                                    separated by commas; the model is told of them
+``+dma_dtcm_write=C:D:S:N[:STRB]``  the same items for DTCM at ``D``; the model is not
+                                    told of them, so the program must not load the
+                                    bytes they write (see *DMA master*)
+``+dma_itcm_write_running``         ITCM writes while the hart runs. The model does not
+                                    know of them, so commits must move; only the check
+                                    ``tb_catches_dma_interference`` uses it
+``+no_check_memory``                no compare of both TCMs at the end
+``+periph_latency=N``               cycles from a bus address to its response (2)
+``+periph_mem=B:L``                 peripheral memory from ``B`` to ``L`` (hexadecimal)
+``+periph_slverr=B:L``              addresses that answer SLVERR
+``+periph_decerr=B:L``              addresses that answer DECERR inside the memory
+``+periph_off``                     the model leaves the master port out
+``+force_valid_in_reset``           force ``awvalid``, ``wvalid`` and ``arvalid`` high for
+                                    a cycle each early in every ``rst_ni`` period; only
+                                    the check ``tb_catches_valid_in_reset`` uses it
+``+dump=A:N[,...]``                 print ``N`` words from address ``A`` at the end
+``+trace``                          print every commit
+``+lockstep_fault=S:H:B:C,...``     invert bit ``B`` of fault site ``S`` in hart ``H``
+                                    (0 main, 1 checker) in cycle ``C``; a cycle is
+                                    written ``C`` in the first run or ``R.C`` after
+                                    ``R`` restarts
+``+lockstep_expect=G,...``          the groups of the first difference of each
+                                    episode, in hexadecimal, ``any`` for an episode
+                                    whose groups are left to our compare, or
+                                    ``none``; without it no difference may occur
+``+lockstep_clear=C,...``           raise ``lockstep_clear_i`` for cycle ``C``
+``+lockstep_test=C:N,...``          raise ``lockstep_test_i`` for ``N`` cycles from
+                                    cycle ``C``
+``+lockstep_model_stops``           end the commit check at the first fault
+``+lockstep_compare_fault=G:C``     the compare sees the main hart's outputs of cycle
+                                    ``C`` differ in groups ``G``
+``+lockstep_latency=N``             detection latency of our model (4), changed only
+                                    by the checks that must fail
+``+lockstep_ignore=G``              groups left out of our compare, only for the
+                                    checks that must fail
+==================================  ===================================================
 
 A program's source can carry its own options. A line containing
 ``tb-args:`` adds plusargs, where ``@symbol`` stands for the symbol's address
@@ -558,6 +577,30 @@ With the fixed inputs the q loop reaches its limit in the last three steps,
 which therefore run the out-of-line path and take about 30 cycles more.
 The duties never reach 0 or 2000 with these gains and limits.
 
+FOC step in a stacked handler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``foc_stack.c`` runs the same 16 steps in the current-loop interrupt handler
+with register stacking on. Source 5 (priority 6) rises every 800 cycles from
+cycle 11,000, and the thread waits for each request in ``wfi`` with fourteen
+caller-saved registers (t0 to t5 and a0 to a7) holding known values. The
+frame holds every register that C lets a function clobber, so the entry is
+just ``csrr a0, mcycle``, a call of the C handler and the ``mret``. The
+handler runs the step and compares its outputs with the host-built header,
+as ``foc.c`` does. After each return the thread reads ``mcycle`` and counts
+the held registers that changed. The program fails on a wrong output, on a
+changed register, and on a step that is not done and returned 20 cycles
+before the next request.
+
+``foc_stack_off.c`` is the same program with stacking off, where the
+compiler's ``interrupt("machine")`` attribute saves and restores the
+registers instead. Both leave their figures in ``foc_stack_measure`` for the
+testbench's ``+dump``: the least and most cycles from cycle 0 of the request
+to the handler's first ``mcycle`` read, the same from its last read to the
+thread's first read after the ``mret``, and the cycles spent in the handler.
+Both are built with ``-march=rv32imc_zicsr`` and run in ``test-top``, and
+``make ipc`` prints their figures side by side.
+
 ISA and BTIC programs (``dv/tests/cases/isa/``, ``dv/tests/cases/btic/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -771,6 +814,10 @@ program                             fault (site, hart, bit)   first   what it sh
 ``lockstep_dtcm_store``             register file, 1, 644     04      stored to DTCM
 ``lockstep_periph_store``           register file, 1, 644     10      stored on the peripheral bus
 ``lockstep_debug_read``             register file, 1, 644     20      read through the debug port while halted
+``lockstep_stack_frame``            ``stack_index``, 1, 0     04      the checker hart, two cycles behind, sends
+                                                                      another doubleword of the frame in cycle 309,
+                                                                      so its DTCM request differs first, and the
+                                                                      main hart returns with every register intact
 ==================================  ========================  ======  ==============================================
 
 The other programs drive the clear and the self-test:
@@ -812,10 +859,12 @@ reported. ``tb_catches_lockstep_blind_compare`` leaves every group out of our
 compare, and the error that the block raises must then be reported as one
 without a difference.
 
-Twelve programs also run on the build without the checker hart: ``alu``,
-``branch``, ``muldiv``, ``loadstore``, ``btic_loops``, ``irq_nesting``,
-``irq_wfi``, ``dma_strict``, ``debug_halt``, ``debug_step``, ``periph_lat3``
-and ``lockstep_self_test``. Each must pass the commit check against the
+Fifteen programs also run on the build without the checker hart
+(``LOCKSTEP_OFF_PROGRAMS`` in ``dv/tb/tb.mk``): ``alu``, ``branch``,
+``muldiv``, ``loadstore``, ``btic_loops``, ``irq_nesting``, ``irq_wfi``,
+``dma_strict``, ``debug_halt``, ``debug_step``, ``periph_lat3``,
+``lockstep_self_test``, ``fpu_timing``, ``foc_stack`` and
+``stack_traffic_1``. Each must pass the commit check against the
 model, which predicts ``mcycle``, and report the same commit and cycle
 counts as the default build.
 
@@ -927,6 +976,147 @@ rounding mode. SoftFloat has no sign injection, ``fmin``, ``fmax`` or
 ``fclass``, so the script checks those against its own rules from the
 interface specification.
 
+Stacking programs (``dv/tests/cases/stack/``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These programs set ``mstack.EN`` and check the frame from both sides. Before
+a take the thread puts a pattern into every register of the frame
+(``FILL_FRAME_REGS``, where register ``n`` holds ``seed + 0x01010101 * n``)
+and a value of its own into ``fcsr``. The handler reads its own frame at the new x2. It checks
+the sixteen register words with ``CHECK_FRAME_WORDS``, the ``mepc`` word
+against the CSR and the zero word with ``CHECK_FRAME_MEPC``, and the status
+word with ``CHECK_WORD`` against a value built by ``STATUS_WORD`` from its
+eight fields. Then it clobbers the frame's registers and ``fcsr``, and after
+the ``mret`` the thread checks them all back with ``CHECK_FRAME_REGS``. Where
+a frame must stop early, the words it must not reach are first filled with a
+marker (``FILL_WORDS``) and read back unchanged. ``stack.h`` holds these
+macros, the frame offsets (``FR_RA`` and so on) and the ``mstack`` bits, and
+``stack_reset.h`` the common body of the four reset programs.
+
+Every commit is checked against the reference model as usual, and the frame
+writes reach the memory compare through the model's frame queue (see *Commit
+check*). ``ams_stack_checker`` and ``ams_stack_frame_checker`` are bound in
+every run. QEMU has no register stacking, so these programs run against the
+reference model alone, and none of them is in ``make qemu-check``.
+
+==============================  ==================================================
+program                         what it shows
+==============================  ==================================================
+``stack_entry``                 one stacked entry and return with every frame
+                                field away from its reset value (level 1 with 3
+                                saved, PFRAME set, MPIE set with MPP U, ``frm`` 3
+                                with ``fflags`` 5): x2, the frame and the CSRs in
+                                the handler, every register and ``fcsr`` after
+                                the return
+``stack_user_entry``            an entry from U-mode puts the frame below
+                                ``mscratch``, which takes the user's x2, and the
+                                ``mret`` exchanges them back and returns to U with
+                                every register restored. An ``ecall`` from U then
+                                finds ``mscratch`` in place
+``stack_chain``                 a stacked ``mret`` chains without reading, so B
+                                runs on A's frame and its own ``mret`` restores
+                                the thread. With the enable set, an ``ecall``
+                                handler's ``mret`` (FRAME clear) returns instead
+                                of chaining, and with the enable clear a plain
+                                ``mret`` chains as before and leaves FRAME and
+                                PFRAME alone
+``stack_chain_arrival``         a third source arrives one cycle later at each of
+                                30 steps around a stacked ``mret`` that chains in
+                                its first cycle. While it is early enough for the
+                                chain cycle it takes the chain, later it follows,
+                                and the thread checks that the switch comes once
+                                and that every step runs both handlers
+``stack_mret_sweep``            an interrupt arriving in every cycle of a stacked
+                                ``mret``'s reads, from before the ``mret`` to
+                                after its commit. The chained handler counts the
+                                doublewords restored before the chain, and the
+                                count must step through 0 to 8 one cycle at a
+                                time and then give way to the return
+``stack_context_switch``        a handler that swaps the tasks' x2 and
+                                callee-saved registers through their control
+                                blocks, so the ``mret`` reads the other task's
+                                frame. The second task starts from a frame built
+                                by hand, and each task checks its registers,
+                                ``fcsr`` and x2 when it runs again
+``stack_nested_c``              plain C handlers behind a call and ``mret``
+                                wrapper, nested three deep by priority. Each
+                                checks its frame and the CSRs, sets MIE and runs
+                                a sum loop checked against closed forms, so a
+                                register that a nested entry failed to save or
+                                restore gives a wrong sum
+``stack_float``                 a handler that sets ``frm`` to RUP and raises NV,
+                                after which the thread's divides round down again
+                                with its own ``fcsr`` (Zfinx through ``.insn``)
+``stack_bad_base``              entries with x2 misaligned and with the frame
+                                reaching below and above DTCM write nothing and
+                                take a store access fault with the base in
+                                ``mtval``. Stacked ``mret`` instructions with a
+                                misaligned x2 or one outside DTCM read nothing and
+                                take a load access fault with x2 in ``mtval``
+``stack_frame_ecc``             hand-built frames with FRAME set by software.
+                                Corrected errors in DW0 and DW3 cost nothing. A
+                                double error in DW0, DW4 or DW9 ends the reads
+                                with a load access fault at the doubleword's
+                                address, with only the doublewords before it
+                                restored. DW5 behind the bad DW4 is still read and
+                                corrected, and DW6 is never read
+``stack_handler_access``        loads from DTCM, ITCM and a peripheral and stores
+                                to each, every one the first instruction of its
+                                own stacked handler, which must wait for the
+                                frame. The thread checks what the loads returned
+                                and what the stores left
+``stack_hs1_exceptions``        an ``ecall``, an ``ebreak`` and a breakpoint
+                                exception inside a stacked handler, each moving
+                                FRAME into PFRAME and back through its plain
+                                ``mret``, then a preemption with the enable
+                                cleared, after which the handler's own ``mret``
+                                still unstacks the thread
+``stack_hs2_return_fault``      returns from U-mode entries into code that a PMP
+                                entry denies to U, directly and through a jump
+                                that the BTIC learned in M-mode. The return
+                                stream is checked with the frame's MPP, so the
+                                fetch faults in U after the ``mret`` commits,
+                                with x2 and ``mscratch`` already exchanged back
+``stack_hs3_slots``             stacked entries in slot mode at every slot phase,
+                                on four seeds, with a preemption as early as the
+                                frame check allows and a third source around the
+                                second handler's reads, so that its ``mret``
+                                chains during the reads at several steps
+``stack_hs4_pmp_frame``         a locked PMP region refusing each of the ten frame
+                                writes in turn, at both alignments. The handler's
+                                first instruction is a peripheral store that must
+                                never reach the bus, and the fault handler checks
+                                the cause, the refused address, the state the
+                                take left, x2 and which doublewords were written
+``stack_hs5_vector_double``     a double error in the vector word during a stacked
+                                entry from M-mode, from inside a stacked handler
+                                and from U-mode. The first three doublewords are
+                                written, x2, ``mscratch`` and FRAME are put back,
+                                and a plain ``mret`` returns
+``stack_debug``                 a halt requested two cycles after a stacked take
+                                is held back until the frame check cycle has
+                                passed. A single step over a stacked ``mret``
+                                reads, commits and halts without chaining, and
+                                the waiting source enters with a new frame after
+                                the resume
+``stack_dma_frame``             a partial slave write (``+dma_dtcm_write``) into
+                                the upper half of DW9, offered in ``w + 1``,
+                                lands after the frame's own write. The ``mret``
+                                restores ``fcsr`` from the lower half, and the
+                                memory compare expects the slave's data in the
+                                upper half
+``stack_core_reset_frame``,     a core reset in ``w + 5`` of a stacked take and
+``stack_core_reset_reads``      about five cycles into a stacked ``mret``'s
+                                reads, on two seeds. The rerun must find the hart
+                                and the sequencer back at reset, and its own
+                                frame below x2
+``stack_system_reset_frame``,   the same with ``rst_ni``, after which the
+``stack_system_reset_reads``    initializer runs and the program starts again
+==============================  ==================================================
+
+The model has stacking programs of its own, which run on the model alone
+(``make model-stack``) and are described in the model's notes.
+
 Random programs
 ~~~~~~~~~~~~~~~
 
@@ -996,6 +1186,33 @@ port. The programs ``mixed_traffic_N`` (``MIXED_TRAFFIC_SEEDS``) are the seeds
 of a run over 1 to 120 that failed at first. The plain programs of every seed
 are the same with or without ``--mixed``.
 
+With ``--stack`` (which needs ``--traffic``) the generator turns register
+stacking on over the traffic of the seed. The thread sets ``mstack.EN`` and
+points ``mscratch`` at a machine stack of the program's own, where entries
+from U-mode put their frames. Now and then it moves ``mscratch`` between two
+tops of that stack, sets the enable again or reads ``mstack``. The handlers
+keep no register of the thread and lean on the frame. They clobber any
+register the frame holds, load from the whole frame and store into the slots
+of t0 to t2 and a0 to a7, which the thread treats as data. A nesting handler
+only sets MIE, since the status word brings ``mstatus`` and the levels back.
+An ``ecall`` handler still saves ``mepc``, ``mstatus`` and ``mirqlevel``,
+because its own trap overwrites them and the chain check of its ``mret``
+reads them. With ``--float`` the handlers also do float work with rounding
+modes and flags of their own, which the frame's ``fcsr`` undoes. The debug
+script may read ``mstack`` and writes ``dscratch0`` where it would have
+written ``mscratch``.
+
+The set holds ``stack_traffic_N`` for seeds 1, 3, 4 and 10
+(``STACK_TRAFFIC_SEEDS``), ``stack_mixed_traffic_3`` and
+``stack_float_traffic_6``. Seed 1 brings slot mode and debug halts, seed 10
+many U-mode stretches and ``ecall`` handlers, the mixed seed 3 the mixed
+writes in slot mode and the float seed 6 float work in the handlers. Seeds 3
+and 4 come from a run over seeds 1 to 12 of each kind, where the model and the
+design first disagreed on them (a slot in the first WB cycle of a stacked
+``mret``, and a slave write into ITCM that waits through a stacked take).
+``make random-cover`` counts these programs with the others, and stacking has
+no floors of its own.
+
 Every program ends with a loop on ``mcycle`` until the drawn end cycle, which
 lies after the last line change and after the latest the debug script can
 end, so every part of the draw reaches the hart. The handlers keep their own
@@ -1039,14 +1256,16 @@ Running
 command                                    what it does
 =========================================  ==================================================
 ``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt, PMP,
-                                           lockstep and random program, the FOC step, the
-                                           programs on the build without the checker hart and
-                                           the checks that must fail; a line a program, then
-                                           ``N passed, M failed``
+                                           lockstep, stacking and random program, the FOC
+                                           steps, the programs on the build without the
+                                           checker hart and the checks that must fail; a line
+                                           a program, then ``N passed, M failed``
 ``make test-lockstep0``                    the programs on the build without the checker hart
                                            alone
 ``make run-top PROGRAM=name``              one program
-``make ipc``                               FOC run and its IPC against the 1.25 target
+``make ipc``                               FOC run and its IPC against the 1.25 target, the
+                                           float step, and the stacked handler's entry,
+                                           return and step cycles with stacking on and off
 ``make random-cover``                      the counts of the random programs with traffic
                                            against their floors
 ``make tb-verilator``                      the same testbench built by Verilator
