@@ -469,6 +469,16 @@ runs every program below on fixed seeds, starting from a random state.
        ``dv/scripts/gen_random.py --traffic`` (and ``--mixed``), with
        ``make random-cover`` counting what the set reached
      - covered
+   * - register stacking: frames written from M-mode and U-mode and read
+       back, the frame bits across traps that do not stack, chains on a
+       frame and during the reads, bad bases, PMP refusals, vector and ECC
+       errors in a frame, slots owed during the windows, debug halts and
+       steps, slave writes into a frame, resets in the middle of a frame
+     - the programs in ``dv/tests/cases/stack/`` (*Verification*, Stacking
+       programs), ``lockstep_stack_frame.S``, ``foc_stack.c``, and the
+       ``stack_traffic_N``, ``stack_mixed_traffic_N`` and
+       ``stack_float_traffic_N`` programs from ``gen_random.py --stack``
+     - covered
 
 Top-level cover points:
 
@@ -570,7 +580,8 @@ the first difference with the groups our compare found.
    * - error and groups at ``t + 4`` after a flip in either hart's register
        file, the fetch address, a pipeline register of each stage,
        ``mstatus``, ``mepc``, a pending BTIC fill, a locked BTIC entry, the
-       interrupt level, an input and an output delay flop
+       interrupt level, the stacking sequencer's doubleword index, an input
+       and an output delay flop
      - the fault programs in ``dv/tests/cases/lockstep/``
      - covered
    * - a flip that never reaches a compared output raises nothing
@@ -593,7 +604,8 @@ the first difference with the groups our compare found.
    * - build without the checker hart: same commit cycles as the model and
        the default build, error and groups low, test failure one cycle
        behind the request
-     - twelve programs run with ``-GLOCKSTEP=0`` in ``test-top``
+     - fifteen programs run with ``-GLOCKSTEP=0`` in ``test-top``, among
+       them ``foc_stack`` and ``stack_traffic_1``
      - covered
    * - core reset and ``rst_ni`` without an error, each with an access in
        the first cycle after it
@@ -830,6 +842,75 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        the checker hart
    * - the float FOC step, bit for bit against the host build
      - ``foc_float`` and ``foc_float_dma_boot``, and ``make ipc``
+   * - register stacking off: with ``mstack.EN`` clear, as after reset, the
+       hart behaves as it did before stacking
+     - every program that leaves the enable clear, with its cycles against
+       the model,
+       the hart's entry proof with the enable free, and the plain chain of
+       ``stack_chain.S``
+   * - stacked entry: the frame of ten doublewords below x2 (below
+       ``mscratch`` from U-mode, with the exchange), its status word, the
+       handler in EX 10 cycles after the request, its first commit in
+       ``w + 11``, no load or store of the handler in ``w + 7`` or ``w + 8``
+     - ``stack_entry.S``, ``stack_user_entry.S``, ``stack_nested_c.c``
+       (HS-8), ``stack_handler_access.S`` (HS-7), ``stack_float.S``, the
+       stacked entry proof in ``formal/irq/core.sby`` with its simulator form
+       ``ams_stack_frame_checker`` and ``ams_stack_checker`` in every run, and
+       the cover points ``frame_position.written``,
+       ``entry_from_machine_mode`` and ``entry_from_user_mode``
+   * - stacked ``mret``: the reads in ``m`` to ``m + 9``, the registers and
+       CSRs restored at the commit in ``m + 11``, the exchange back to U, the
+       return fetch checked with the frame's MPP
+     - ``stack_entry.S``, ``stack_user_entry.S``,
+       ``stack_context_switch.S``, ``stack_hs2_return_fault.S`` (HS-2),
+       ``ams_stack_checker`` (the reads are not proved), and the cover points
+       ``frame_position.read`` and ``stacked_mret_commit``
+   * - FRAME and PFRAME: traps that do not stack, their plain ``mret``, a
+       preemption with the enable cleared, both bits carried by the frame
+     - ``stack_hs1_exceptions.S`` (HS-1), ``stack_entry.S`` (PFRAME set in
+       the thread), ``stack_chain.S``, and the cover points
+       ``frame_moved_to_pframe``, ``pframe_restored_by_plain_mret``,
+       ``pframe_restored_from_frame`` and ``stacked_mret_with_enable_clear``
+   * - tail chains with stacking: a stacked ``mret`` that chains without
+       reading, no chain from an ``mret`` without a frame while the enable
+       is set, a chain in every cycle of the reads
+     - ``stack_chain.S`` (HS-9), ``stack_chain_arrival.S``,
+       ``stack_mret_sweep.S`` (HS-10), ``stack_hs3_slots.S``, and the cover
+       point ``chain_cycle.chain_during_reads``
+   * - frame faults: a bad base on entry and on return, PMP refusals of
+       frame writes and reads, a vector fault during a stacked entry, double
+       and corrected errors in frame reads, x2 and ``mscratch`` left as they
+       were
+     - ``stack_bad_base.S``, ``stack_hs4_pmp_frame.S`` (HS-4),
+       ``stack_hs5_vector_double.S`` (HS-5), ``stack_frame_ecc.S``, the
+       proof's ``frame_fault_*`` and ``vector_fault_*``, and the cover points
+       ``entry_bad_base``, ``entry_write_denied``, ``entry_vector_fault``,
+       ``entry_frame_fault_taken``, ``mret_bad_base``, ``mret_read_denied``,
+       ``mret_double_error``, ``mret_denied_read_fault_taken``,
+       ``mret_corrected_error`` and ``pframe_from_failed_frame``
+   * - slots held through a stacked take and a stacked ``mret``, owed and
+       taken in the cycles after, two owed at most, the frozen frame check
+       cycle
+     - ``stack_hs3_slots.S`` (HS-3), ``ams_slot_counter_checker`` in every
+       run, the frozen cycle in ``ams_stack_checker`` and in the commit
+       cycles of every stacking program (HS-6), the proof's
+       ``stacked_slots_held`` and ``frame_check_frozen``, the
+       ``stack_traffic_N`` programs in slot mode, and the cover points
+       ``slot_phase.in_stacked_take``, ``slot_phase.in_stacked_mret``,
+       ``two_slots_owed`` and ``slot_due_while_owed_taken``
+   * - stacking against debug, slave writes and resets: a halt held back
+       until the frame check, a step over a stacked ``mret``, a slave write
+       into a frame word, a core reset and ``rst_ni`` during the writes and
+       the reads
+     - ``stack_debug.S``, ``stack_dma_frame.S`` with ``+dma_dtcm_write``,
+       ``stack_core_reset_frame.S``, ``stack_core_reset_reads.S``,
+       ``stack_system_reset_frame.S``, ``stack_system_reset_reads.S``
+   * - stacking in random code with traffic, in the checker hart, and in a
+       C handler
+     - ``stack_traffic_*``, ``stack_mixed_traffic_3``,
+       ``stack_float_traffic_6``, ``lockstep_stack_frame.S`` (the sequencer's
+       index flipped, group 2), ``foc_stack.c`` and ``foc_stack_off.c``
+       through ``make ipc``
    * - testbench models of the peripheral bus, the DMA master, the
        interrupt lines and the debug module, and the C model over DPI
      - ``dv/tb/`` and ``dv/model/``, with the checks that must fail
@@ -840,6 +921,12 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
 The float rows were traced from the description at the head of each program
 and from the float cover points of a coverage run, every one of which was
 hit, rather than by reading each program through.
+
+The stacking rows were traced the same way, from the head of each program,
+the cases of the design review that name it and the stacking cover points
+(*Register stacking cover points*). Their counts are for the coverage run to
+show. The programs run against the reference model alone, since QEMU has no
+register stacking.
 
 Two parts cannot be checked at the top level as the testbench stands.
 Errors that fetch reads, and the timing of an ITCM scrub, leave the capture
