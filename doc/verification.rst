@@ -46,11 +46,11 @@ model on the master port is described under *Peripheral bus* below.
 ``ams_tb_error_port`` checks ``ecc_uncorrectable_o`` in every cycle of every
 program. The model predicts a pulse in the cycle after each trap that an
 uncorrectable TCM word causes (a load, a store's read, an executed packet or
-a frame read of a stacked ``mret``) and four cycles after a take whose vector entry is uncorrectable, and the
-port must be high in exactly those cycles. A SLVERR on the slave port or a
-bad packet that is never executed must therefore give no pulse. When a core
-reset cuts a run, the comparison stops at the cycle after the one in which
-the reset was asserted.
+a frame read of a stacked ``mret``) and four cycles after a take whose vector
+entry is uncorrectable, and the port must be high in exactly those cycles. A
+SLVERR on the slave port or a bad packet that is never executed must
+therefore give no pulse. When a core reset cuts a run, the comparison stops
+at the cycle after the one in which the reset was asserted.
 
 A script item ``hold`` raises the halt request during the next core reset
 and holds it through the release. No commit then comes to place cycle 0, so
@@ -208,23 +208,23 @@ Fault runs flip one bit of one flop, with the sites of
 the IF2, IF3, fetch queue, EX, MEM and WB registers, ``mstatus``, ``mepc``,
 the pending BTIC fills, the BTIC entries, the interrupt controller's current
 level, the FPU stage register, the stacking sequencer's doubleword index
-(``stack_index``), and the first flop of the input delay line and of the
-main side of the output delay line. The flip lands 2 ns after the rising edge
-of its cycle, so the whole cycle sees it. The bound checkers of the disturbed
+(``stack_index``), and the first flop of the input delay line and of the main
+side of the output delay line. The flip lands 2 ns after the rising edge of
+its cycle, so the whole cycle sees it. The bound checkers of the disturbed
 hart are killed just before its first flip, with ``$assertcontrol`` control
 type 5 on its scope for assert directives only, so the cover points keep
 counting. A kill, unlike a switch-off (control type 4, which these runs used
 before stacking), also drops the attempts already under way. Without it an
-attempt that began at a stacked take would go on and report the flipped
-frame that ends early. Verilator applied a scoped ``$assertoff`` to every
-scope in a small test, and a kill was not tried there, so the coverage runs
-of the fault programs may run without any checkers from the fault on. A flip in the main hart leaves the
-reference model behind, so such a run passes ``+lockstep_model_stops``, and
-from the fault on only the program's own end in ``tohost`` is checked. A
-flip in the output delay line makes no hart differ, so the program tells
-our compare which group of which main cycle the compare will see
-(``+lockstep_compare_fault``), from the rule that the main side has three
-flops.
+attempt that began at a stacked take would go on and report the flipped frame
+that ends early. Verilator applied a scoped ``$assertoff`` to every scope in
+a small test, and a kill was not tried there, so the coverage runs of the
+fault programs may run without any checkers from the fault on. A flip in the
+main hart leaves the reference model behind, so such a run passes
+``+lockstep_model_stops``, and from the fault on only the program's own end
+in ``tohost`` is checked. A flip in the output delay line makes no hart
+differ, so the program tells our compare which group of which main cycle the
+compare will see (``+lockstep_compare_fault``), from the rule that the main
+side has three flops.
 
 The same testbench builds without the checker hart with the simulator's
 parameter override ``-GLOCKSTEP=0`` on ``ams_tb``. There the error and the
@@ -982,16 +982,17 @@ Stacking programs (``dv/tests/cases/stack/``)
 These programs set ``mstack.EN`` and check the frame from both sides. Before
 a take the thread puts a pattern into every register of the frame
 (``FILL_FRAME_REGS``, where register ``n`` holds ``seed + 0x01010101 * n``)
-and a value of its own into ``fcsr``. The handler reads its own frame at the new x2. It checks
-the sixteen register words with ``CHECK_FRAME_WORDS``, the ``mepc`` word
-against the CSR and the zero word with ``CHECK_FRAME_MEPC``, and the status
-word with ``CHECK_WORD`` against a value built by ``STATUS_WORD`` from its
-eight fields. Then it clobbers the frame's registers and ``fcsr``, and after
-the ``mret`` the thread checks them all back with ``CHECK_FRAME_REGS``. Where
-a frame must stop early, the words it must not reach are first filled with a
-marker (``FILL_WORDS``) and read back unchanged. ``stack.h`` holds these
-macros, the frame offsets (``FR_RA`` and so on) and the ``mstack`` bits, and
-``stack_reset.h`` the common body of the four reset programs.
+and a value of its own into ``fcsr``. The handler reads its own frame at the
+new x2. It checks the sixteen register words with ``CHECK_FRAME_WORDS``, the
+``mepc`` word against the CSR and the zero word with ``CHECK_FRAME_MEPC``,
+and the status word with ``CHECK_WORD`` against a value built by
+``STATUS_WORD`` from its eight fields. Then it clobbers the frame's registers
+and ``fcsr``, and after the ``mret`` the thread checks them all back with
+``CHECK_FRAME_REGS``. Where a frame must stop early, the words it must not
+reach are first filled with a marker (``FILL_WORDS``) and read back
+unchanged. ``stack.h`` holds these macros, the frame offsets (``FR_RA`` and
+so on) and the ``mstack`` bits, and ``stack_reset.h`` the common body of the
+four reset programs.
 
 Every commit is checked against the reference model as usual, and the frame
 writes reach the memory compare through the model's frame queue (see *Commit
