@@ -974,7 +974,8 @@ M006, M024 and M025 moved with edits above them, and M005, M011, M012, M017,
 M018, M029 and M030 moved when the interrupt synchronizers left the
 interrupt controller and the hart's ports were opened for the lockstep, and
 M006 and M024 moved again when the BTIC miss count of a hit flushed by a
-slave write was added to ``ams_wb_commit``). A
+slave write was added to ``ams_wb_commit``, and M005, M006, M011, M012, M017,
+M018, M023, M024, M029 and M030 moved with register stacking). A
 row leaves the table only when its mutant does not build or its line is
 gone, and the reason is recorded here.
 
@@ -986,13 +987,19 @@ M007   Its line in ``ams_axi_slave_write`` was rewritten when the reads of
        ``want_read || (want_write && slot_ok)`` to
        ``(want_read || want_write) && slot_ok``, so the text it was drawn
        on is gone.
+M002   The slot counter's single held-off flop (``deferred_q``) gave way to
+       a count of owed slots with register stacking, so the line it was
+       drawn on is gone.
 =====  ==================================================================
 
 A row that leaves is replaced by a new draw of one row in the same unit and
 of the same kind, so that the table keeps its spread. M031 replaces M007. It
 was drawn with ``dv/mutants/draw.sh -n 1 slave``, which takes the slave
 port's control lines first and leaves out every line already in the table,
-and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``.
+and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``. M042
+replaces M002, drawn with ``dv/mutants/draw.sh -n 1 tcm``. It inverts the
+condition on the DTCM data grant in ``ams_dtcm``. The script takes a unit's
+control lines first, so M042 is in control logic where M002 was in data.
 
 The lockstep unit came after the first draw, so four rows were drawn on its
 lines with ``dv/mutants/draw.sh -n 4 lockstep``, two in control logic and two

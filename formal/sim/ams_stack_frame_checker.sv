@@ -65,7 +65,10 @@ module ams_stack_frame_checker
     input logic                                        seq_from_user_i,
     input entry_before_t                               seq_before_i,
     // Debug halt, held back by the sequencer
-    input logic                                        halted_i
+    input logic                                        halted_i,
+    // Pipeline facts the induction needs around the sequencer
+    input logic                                        divide_waiting_i,
+    input logic                                        system_without_rd_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -332,6 +335,14 @@ module ams_stack_frame_checker
   not_halted_in_sequence :
   assert property (seq_save_i || seq_restore_i || seq_fault_i |-> !halted_i)
   else $error("hart halted while the sequencer writes or reads a frame or its fault waits");
+
+  system_without_rd :
+  assert property (system_without_rd_i)
+  else $error("system instruction in the pipeline with a register write");
+
+  fault_without_waiting_divide :
+  assert property (seq_fault_i |-> !divide_waiting_i)
+  else $error("divide waiting after WB while a frame fault waits");
 
   fault_state_follows :
   assert property (seq_fault_i == fault_due)

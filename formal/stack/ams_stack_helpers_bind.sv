@@ -46,7 +46,8 @@ bind ams_core ams_stack_props #(
     .seq_restore_i(u_backend.u_wb_ctrl.u_stack.restore_busy_o),
     .wb_mret_i(u_backend.wb_entry[0].valid
                && u_backend.wb_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
-               && u_backend.wb_entry[0].dec.sys_op == ams_pkg::SYS_MRET),
+               && u_backend.wb_entry[0].dec.sys_op == ams_pkg::SYS_MRET
+               && !u_backend.wb_entry[0].exc.valid),
     .younger_empty_i(!u_backend.wb_entry[1].valid && !u_backend.mem_entry[0].valid
                      && !u_backend.mem_entry[1].valid && !u_backend.ex_entry[0].valid
                      && !u_backend.ex_entry[1].valid),
@@ -72,5 +73,18 @@ bind ams_core ams_stack_props #(
       u_backend.u_wb_ctrl.u_stack.before_q.frame,
       u_backend.u_wb_ctrl.u_stack.before_q.pframe
     }),
-    .halted_i(u_backend.u_wb_ctrl.dbg_halted_o)
+    .halted_i(u_backend.u_wb_ctrl.dbg_halted_o),
+    .divide_waiting_i(u_backend.div_entry_q.valid),
+    .system_without_rd_i(!(u_backend.ex_entry[0].valid && u_backend.ex_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
+                            && u_backend.ex_entry[0].dec.rd_en)
+                         && !(u_backend.ex_entry[1].valid && u_backend.ex_entry[1].dec.cls == ams_pkg::CLASS_SYSTEM
+                            && u_backend.ex_entry[1].dec.rd_en)
+                         && !(u_backend.mem_entry[0].valid && u_backend.mem_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
+                            && u_backend.mem_entry[0].dec.rd_en)
+                         && !(u_backend.mem_entry[1].valid && u_backend.mem_entry[1].dec.cls == ams_pkg::CLASS_SYSTEM
+                            && u_backend.mem_entry[1].dec.rd_en)
+                         && !(u_backend.wb_entry[0].valid && u_backend.wb_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
+                            && u_backend.wb_entry[0].dec.rd_en)
+                         && !(u_backend.wb_entry[1].valid && u_backend.wb_entry[1].dec.cls == ams_pkg::CLASS_SYSTEM
+                            && u_backend.wb_entry[1].dec.rd_en))
 );

@@ -7,7 +7,7 @@ module ams_stack_props
   import ams_stack_frame_pkg::*;
 #(
     parameter int unsigned PMP_ENTRIES  = STACK_PMP_ENTRIES,
-    // Off where only the induction helpers are wanted
+    // Off where only the induction helpers and the entry cycles are wanted
     parameter bit          FRAME_CHECKS = 1'b1
 ) (
     input logic                                        clk_i,
@@ -68,7 +68,10 @@ module ams_stack_props
     input logic                                        seq_from_user_i,
     input entry_before_t                               seq_before_i,
     // Debug halt, held back by the sequencer
-    input logic                                        halted_i
+    input logic                                        halted_i,
+    // Pipeline facts the induction needs around the sequencer
+    input logic                                        divide_waiting_i,
+    input logic                                        system_without_rd_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -235,7 +238,7 @@ module ams_stack_props
                    || (issue_cnt_i == 2'd2 && issue_mem_i[1]);
 
   always_comb begin
-    if (FRAME_CHECKS && started && rst_ni) begin
+    if (started && rst_ni) begin
       if (stack_take || (|age)) begin
         stacked_slots_held : assert (slot_hold_i && !freeze_i);
       end
@@ -332,6 +335,17 @@ module ams_stack_props
   always_comb begin
     if (started && rst_ni && (seq_save_i || seq_restore_i || seq_fault_i)) begin
       not_halted_in_sequence : assert (!halted_i);
+    end
+  end
+
+  // A frame fault finds no divide waiting after WB, and no system
+  // instruction in the pipeline writes a register
+  always_comb begin
+    if (started && rst_ni) begin
+      system_without_rd : assert (system_without_rd_i);
+    end
+    if (started && rst_ni && seq_fault_i) begin
+      fault_without_waiting_divide : assert (!divide_waiting_i);
     end
   end
 
