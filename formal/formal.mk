@@ -52,7 +52,8 @@ FORMAL_LONG_TARGETS := $(foreach p,$(FORMAL_LONG_PROOFS),formal-$(subst :,-,$(p)
 # Equivalence of surviving mutants, run by make mutants through the table
 FORMAL_MUTANT_PROOFS := \
   m005:invariant \
-  m005:shadow
+  m005:shadow \
+  m046:miter
 
 FORMAL_MUTANT_TARGETS := $(foreach p,$(FORMAL_MUTANT_PROOFS),formal-$(subst :,-,$(p)))
 
@@ -77,7 +78,7 @@ LOCKSTEP_FAULTS := late pairing unmasked clear_wins inputs_early reset_early tes
 # fail the float latency proof and its simulator form
 FPU_FAULTS := late_valid flushed_flags
 
-.PHONY: formal formal-sva formal-mutant-m005 formal-mutant-m039 formal-lockstep-faults formal-fpu-faults \
+.PHONY: formal formal-sva formal-mutant-m005 formal-mutant-m039 formal-mutant-m046 formal-lockstep-faults formal-fpu-faults \
   $(FORMAL_TARGETS) $(FORMAL_MUTANT_TARGETS)
 
 formal: $(FORMAL_TARGETS) formal-sva formal-lockstep-faults formal-fpu-faults
@@ -103,6 +104,11 @@ formal-sva:
 # so a failed, undecided or unreached result fails the target.
 formal-mutant-m005: formal-m005-invariant formal-m005-shadow
 	@echo "M005: proved equivalent to the unmutated design"
+
+# M046 changes the ECC flag of a frame read only where no read fault uses it.
+# The mutated sequencer beside the real one agrees on every output it drives.
+formal-mutant-m046: formal-m046-miter
+	@echo "M046: proved equivalent to the unmutated design"
 
 # M039 changes the branch of the leading-zero tree that only a width of one
 # less than a power of two builds. The tree is proved equal with and without
