@@ -786,22 +786,36 @@ The proof needs helpers, which are asserted and proved with the rest:
   frame exactly in the ten cycles after a stacked take, its index names the
   doubleword due, and it holds the base, the next address, its stop and
   fault flags and what it saved before the take as the frame rules give
-  them, while ``fcsr`` holds still;
+  them, while x2 and ``mscratch`` hold their new values and ``fcsr`` holds
+  still;
 * ``restore_*``: while it reads a frame back, its ``mret`` waits alone in WB
   with FRAME set, nothing is behind it, the hart is not frozen and holds the
   slots, the divider is idle, and the index counts the cycles since the
   ``mret``'s first WB cycle;
 * ``fault_*``: a frame fault waits in the sequencer's fault state with its
-  ``mtval`` and the x2, ``mscratch`` and PFRAME it will restore.
+  ``mtval`` and the x2, ``mscratch`` and PFRAME it will restore, and no
+  divide waits after WB then;
+* ``not_halted_in_sequence``: the hart is not halted while the sequencer
+  writes, reads or holds a fault, so no debugger write meets the restore of
+  x2;
+* ``system_without_rd``: no ``ecall``, ``ebreak``, ``mret`` or ``wfi`` in the
+  pipeline writes a register.
 
-Without the ``restore_*`` helpers the induction step starts the sequencer in
-its read state beside a waiting peripheral access, and the divider helper
-``no_redirect_while_iterating`` fails. Without the ``fault_*`` helpers it
-starts a frame fault with any ``mtval``. The float latency proof binds the
-same helpers without the frame checks (``FRAME_CHECKS`` off), through
-``formal/stack/ams_stack_helpers_bind.sv``. That proof also leaves the
-sequencer's register writes and a stacked ``mret``'s ``fcsr`` restore out of
-its write and ``fflags`` rules, and counts the frame check cycle as frozen.
+Each of them closed an induction counterexample from an unreachable state.
+Without the ``restore_*`` group the sequencer starts in its read state beside
+a waiting peripheral access, and ``no_redirect_while_iterating`` fails.
+Without the ``fault_*`` group a waiting frame fault restores values of its
+own choosing. With the helpers tied to the sequencer's state, the frame needs
+no deeper trace than the entry, and the task keeps its depth of 9.
+
+The float latency proof binds the same helpers and the entry cycles, without
+the frame checks (``FRAME_CHECKS`` off), through
+``formal/stack/ams_stack_helpers_bind.sv``. It also leaves the sequencer's
+register writes and a stacked ``mret``'s ``fcsr`` restore out of its write
+and ``fflags`` rules, counts the frame check cycle as frozen, lets a stacked
+``mret`` stay in WB past its third cycle, and drops what a frame fault
+flushes from WB as it does for a slave refetch. Its simulator form in
+``formal/sim/ams_fpu_latency_checker.sv`` has the same changes.
 
 The reads and the restore of a stacked ``mret`` are not proved. The helpers
 only tie the sequencer's read state to its ``mret``. The reads are checked in

@@ -1025,3 +1025,41 @@ M034   the ITCM data address is compared only      ``lockstep_itcm_address``
 M035   the walk counts as complete only once it    ``lockstep_self_test``
        was already complete
 =====  ==========================================  ==========================
+
+Register stacking came after the draws too. Six rows were drawn on the
+stacking sequencer's lines, three in control logic and three in data. The
+script draws from every file of a unit, and the sequencer sits in
+``rtl/core/`` with the rest of the back end, so we ran
+``dv/mutants/draw.sh -n 6 core`` on a scratch copy whose index held only
+``ams_stack.sv`` and ``ams_stack_frame.sv`` of that folder, with the table
+as it stood. The rows it wrote name the real files and lines. Each row runs
+against a stacking program, and M046 against its equivalence proof.
+
+=====  ==========================================  ==========================
+row    fault                                       test and result
+=====  ==========================================  ==========================
+M043   every frame access but the first takes      ``stack_entry``, killed by
+       the new base                                ``frame_write_address``
+M044   the index stays put while the frame is      ``stack_entry``, killed by
+       written                                     ``frame_write_data``
+M045   a frame's M and U privilege fields read     ``stack_user_entry``,
+       the other way round                         killed by the model compare
+M046   every frame read that arrives is marked     ``formal-mutant-m046``
+       with a double error                         (see below)
+M047   a read is still made in the cycle of a      ``stack_mret_sweep``,
+       chain during the reads                      survived
+M048   the return stream's privilege flag comes    ``stack_user_entry``,
+       out of reset set, so fetch checks the       killed by the model compare
+       boot code as U-mode
+=====  ==========================================  ==========================
+
+M046 cannot be killed by a program. The mutated flag is read only with a read
+fault, and a read fault comes from a refusal, where the flag stays clear in
+both, or from a double error, where both set it. ``make formal-mutant-m046``
+proves it by k-induction on the sequencer alone: a copy with the row applied
+(``formal/mutant/apply_row.sh``) runs beside the real one on the same free
+inputs, and the two agree on every output, the flag included whenever there
+is a read fault. M047 survived every stacking program. The extra read in the
+chain cycle changes nothing but an ECC report when that doubleword holds a
+corrected error, and no program chains in the reads over such a word. It
+needs a program of its own.

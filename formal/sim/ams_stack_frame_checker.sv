@@ -353,7 +353,7 @@ module ams_stack_frame_checker
   else $error("frame fault waiting with the wrong mtval");
 
   fault_keeps_entry_state :
-  assert property (seq_fault_i |-> seq_old_sp_i == x2_before
+  assert property (seq_fault_i |-> seq_from_user_i == from_user && seq_old_sp_i == x2_before
                    && seq_old_mscratch_i == mscratch_before
                    && seq_fail_pframe_i == frame_before && seq_changed_i == good
                    && regs_i[2] == x2_now_expected && mscratch_i == mscratch_now_expected)

@@ -358,7 +358,7 @@ module ams_stack_props
     if (started && rst_ni && seq_fault_i) begin
       fault_tval_follows : assert (seq_fault_tval_i == fault_tval_due);
       fault_keeps_entry_state :
-      assert (seq_old_sp_i == x2_before
+      assert (seq_from_user_i == from_user && seq_old_sp_i == x2_before
                                         && seq_old_mscratch_i == mscratch_before
                                         && seq_fail_pframe_i == frame_before
                                         && seq_changed_i == good
