@@ -60,7 +60,11 @@ the reader does not accept the ``anyseq`` and ``anyconst`` attributes.
 Properties and results
 ----------------------
 
-Results of one run of ``make -j2 formal``.
+Results of one run of ``make -j2 formal``, before register stacking. With
+the stacking sequencer in the RTL, the hart's entry proof, the float latency
+proof and the two M005 tasks do not close their induction steps yet, and the
+rows of stacking below were run on their own (see *Stacked interrupt
+entry*).
 "Unbounded" means the property holds in every reachable state (abc ``pdr`` or
 k-induction).
 A bounded result holds for every trace of the stated number of cycles,
@@ -163,8 +167,8 @@ counted from the reset cycle.
        ``take_sets_frame``, ``mscratch_takes_x2``, ``vector_fault_*``,
        ``frame_fault_*`` in ``ams_stack_props``
      - same names in ``ams_stack_frame_checker``
-     - see *Stacked interrupt entry*
-     - see there
+     - k-induction at depth 9, whole hart
+     - not closed
    * - slots held and nothing frozen from the take to the frame check, no
        commit before it, no load or store issued in the handler's first two
        cycles, no issue in the frame check cycle
@@ -172,15 +176,15 @@ counted from the reset cycle.
        ``no_entry_during_frame``, ``no_memory_issue_in_handler_start``,
        ``frame_check_frozen``
      - same names in ``ams_stack_frame_checker``
-     - see *Stacked interrupt entry*
-     - see there
+     - k-induction at depth 9, whole hart
+     - not closed
    * - induction helpers of stacking: the sequencer's write, read and fault
        states against the take and the ``mret``
      - ``sequencer_*``, ``save_*``, ``restore_*``, ``fault_*`` in
        ``ams_stack_props``
      - same names in ``ams_stack_frame_checker``
-     - see *Stacked interrupt entry*
-     - see there
+     - k-induction at depth 9, whole hart
+     - not closed
    * - a float op that is not flushed commits in its third moving cycle after
        issue (``fdiv.s`` and ``fsqrt.s`` in the 18th), writing rd through its
        pipe's port and its flags into ``fflags``, and a flushed one writes
@@ -801,12 +805,15 @@ The proof needs helpers, which are asserted and proved with the rest:
 * ``system_without_rd``: no ``ecall``, ``ebreak``, ``mret`` or ``wfi`` in the
   pipeline writes a register.
 
-Each of them closed an induction counterexample from an unreachable state.
+Each of them closed one induction counterexample from an unreachable state,
+but the proof is not closed yet (see the results below).
 Without the ``restore_*`` group the sequencer starts in its read state beside
 a waiting peripheral access, and ``no_redirect_while_iterating`` fails.
 Without the ``fault_*`` group a waiting frame fault restores values of its
-own choosing. With the helpers tied to the sequencer's state, the frame needs
-no deeper trace than the entry, and the task keeps its depth of 9.
+own choosing. With the helpers tied to the sequencer's state, the frame should
+need no deeper trace than the entry, so the task keeps its depth of 9. At
+depth 12 without the held-state helpers one induction step ran for more than
+ten minutes.
 
 The float latency proof binds the same helpers and the entry cycles, without
 the frame checks (``FRAME_CHECKS`` off), through
@@ -816,6 +823,43 @@ and ``fflags`` rules, counts the frame check cycle as frozen, lets a stacked
 ``mret`` stay in WB past its third cycle, and drops what a frame fault
 flushes from WB as it does for a slave refetch. Its simulator form in
 ``formal/sim/ams_fpu_latency_checker.sv`` has the same changes.
+
+Results
+~~~~~~~
+
+These runs were made one task at a time with ``make -f formal/formal.mk``
+on a machine shared with other jobs, not in a whole ``make formal``.
+
+==============================  ===========================================
+task                            result
+==============================  ===========================================
+``core entry_prove``            fails its induction step at depth 9 on
+                                ``restore_index_bound``, from a read state
+                                with the stop flag set and no bad
+                                doubleword on its way, which the helpers do
+                                not yet rule out. The base case passes.
+``fpu_latency prove``           fails its induction step on
+                                ``commit_with_fpu_result`` and
+                                ``flushed_op_never_commits``, not yet
+                                looked into
+``stack cover``                 every cover point reached (take in cycle 47,
+                                last frame write in 57, first commit in
+                                58), 16 minutes, with the frame properties
+                                as first written, before the helpers
+``m005 invariant``              fails its induction step on
+                                ``no_redirect_while_iterating``: the back
+                                end alone has no stacking helpers yet
+``m046 miter``                  undecided, stopped after 4 minutes in its
+                                first step
+==============================  ===========================================
+
+All 22 stacking programs ran with ``ams_stack_frame_checker`` and the
+changed float latency checker, and none of their assertions fired. 21
+programs pass. ``stack_hs3_slots`` fails on the model's compare of a commit
+cycle (one cycle early at pc 0x8000_0498 in cycle 944 at seed 1), which
+involves neither checker. ``fp_irq_divide``, ``fp_timing``,
+``irq_slot_hold`` and ``irq_chain`` pass with both checkers as well. The
+checker caught mutants M043 and M044 (see *Test plan*, Mutants).
 
 The reads and the restore of a stacked ``mret`` are not proved. The helpers
 only tie the sequencer's read state to its ``mret``. The reads are checked in

@@ -1044,8 +1044,8 @@ M044   the index stays put while the frame is      ``stack_entry``, killed by
        written                                     ``frame_write_data``
 M045   a frame's M and U privilege fields read     ``stack_user_entry``,
        the other way round                         killed by the model compare
-M046   every frame read that arrives is marked     ``formal-mutant-m046``
-       with a double error                         (see below)
+M046   every frame read that arrives is marked     ``stack_frame_ecc``,
+       with a double error                         survived (see below)
 M047   a read is still made in the cycle of a      ``stack_mret_sweep``,
        chain during the reads                      survived
 M048   the return stream's privilege flag comes    ``stack_user_entry``,
@@ -1055,11 +1055,12 @@ M048   the return stream's privilege flag comes    ``stack_user_entry``,
 
 M046 cannot be killed by a program. The mutated flag is read only with a read
 fault, and a read fault comes from a refusal, where the flag stays clear in
-both, or from a double error, where both set it. ``make formal-mutant-m046``
-proves it by k-induction on the sequencer alone: a copy with the row applied
-(``formal/mutant/apply_row.sh``) runs beside the real one on the same free
-inputs, and the two agree on every output, the flag included whenever there
-is a read fault. M047 survived every stacking program. The extra read in the
+both, or from a double error, where both set it. ``make formal-mutant-m046`` is
+to prove this by k-induction on the sequencer alone: a copy with the row
+applied (``formal/mutant/apply_row.sh``) runs beside the real one on the same
+free inputs, and the two must agree on every output, the flag included
+whenever there is a read fault. Its one run was still undecided after 4
+minutes and was stopped, so the row stays a survivor until the proof closes. M047 survived every stacking program. The extra read in the
 chain cycle changes nothing but an ECC report when that doubleword holds a
 corrected error, and no program chains in the reads over such a word. It
 needs a program of its own.
