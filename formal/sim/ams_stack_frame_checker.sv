@@ -68,7 +68,9 @@ module ams_stack_frame_checker
     input logic                                        halted_i,
     // Pipeline facts the induction needs around the sequencer
     input logic                                        divide_waiting_i,
-    input logic                                        system_without_rd_i
+    input logic                                        system_without_rd_i,
+    // A stopped read has its refused or bad doubleword on the way
+    input logic                                        seq_stop_cause_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -311,6 +313,10 @@ module ams_stack_frame_checker
   restore_divider_idle :
   assert property (seq_restore_i |-> divider_idle_i)
   else $error("divider busy during the reads of a stacked mret");
+
+  restore_stop_has_cause :
+  assert property (seq_restore_i && seq_stop_i |-> seq_stop_cause_i)
+  else $error("stacked mret's reads stopped with no refused or bad doubleword on the way");
 
   restore_index_bound :
   assert property (seq_restore_i |-> seq_index_i <= 4'd11)

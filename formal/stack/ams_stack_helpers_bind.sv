@@ -86,5 +86,9 @@ bind ams_core ams_stack_props #(
                          && !(u_backend.wb_entry[0].valid && u_backend.wb_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
                             && u_backend.wb_entry[0].dec.rd_en)
                          && !(u_backend.wb_entry[1].valid && u_backend.wb_entry[1].dec.cls == ams_pkg::CLASS_SYSTEM
-                            && u_backend.wb_entry[1].dec.rd_en))
+                            && u_backend.wb_entry[1].dec.rd_en)),
+    .seq_stop_cause_i((u_backend.u_wb_ctrl.u_stack.issue_q.valid
+                       && u_backend.u_wb_ctrl.u_stack.issue_q.denied)
+                      || (u_backend.u_wb_ctrl.u_stack.data_q.valid
+                          && u_backend.u_wb_ctrl.u_stack.data_q.bad))
 );

@@ -71,7 +71,9 @@ module ams_stack_props
     input logic                                        halted_i,
     // Pipeline facts the induction needs around the sequencer
     input logic                                        divide_waiting_i,
-    input logic                                        system_without_rd_i
+    input logic                                        system_without_rd_i,
+    // A stopped read has its refused or bad doubleword on the way
+    input logic                                        seq_stop_cause_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -303,6 +305,7 @@ module ams_stack_props
       restore_not_stalled : assert (!periph_stall_i);
       restore_divider_idle : assert (divider_idle_i);
       restore_index_bound : assert (seq_index_i <= 4'd11);
+      restore_stop_has_cause : assert (!seq_stop_i || seq_stop_cause_i);
     end
   end
 
