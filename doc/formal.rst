@@ -794,8 +794,9 @@ The proof needs helpers, which are asserted and proved with the rest:
   still;
 * ``restore_*``: while it reads a frame back, its ``mret`` waits alone in WB
   with FRAME set, nothing is behind it, the hart is not frozen and holds the
-  slots, the divider is idle, and the index counts the cycles since the
-  ``mret``'s first WB cycle;
+  slots, the divider is idle, the index counts the cycles since the
+  ``mret``'s first WB cycle, and the reads stop only with a refused or bad
+  doubleword on its way;
 * ``fault_*``: a frame fault waits in the sequencer's fault state with its
   ``mtval`` and the x2, ``mscratch`` and PFRAME it will restore, and no
   divide waits after WB then;
