@@ -60,7 +60,11 @@ the reader does not accept the ``anyseq`` and ``anyconst`` attributes.
 Properties and results
 ----------------------
 
-Results of one run of ``make -j2 formal``.
+Results of one run of ``make -j2 formal``, before register stacking. With
+the stacking sequencer in the RTL, the hart's entry proof, the float latency
+proof and the two M005 tasks do not close their induction steps yet, and the
+rows of stacking below were run on their own (see *Stacked interrupt
+entry*).
 "Unbounded" means the property holds in every reachable state (abc ``pdr`` or
 k-induction).
 A bounded result holds for every trace of the stated number of cycles,
@@ -163,8 +167,8 @@ counted from the reset cycle.
        ``take_sets_frame``, ``mscratch_takes_x2``, ``vector_fault_*``,
        ``frame_fault_*`` in ``ams_stack_props``
      - same names in ``ams_stack_frame_checker``
-     - see *Stacked interrupt entry*
-     - see there
+     - k-induction at depth 9, whole hart
+     - not closed
    * - slots held and nothing frozen from the take to the frame check, no
        commit before it, no load or store issued in the handler's first two
        cycles, no issue in the frame check cycle
@@ -172,15 +176,15 @@ counted from the reset cycle.
        ``no_entry_during_frame``, ``no_memory_issue_in_handler_start``,
        ``frame_check_frozen``
      - same names in ``ams_stack_frame_checker``
-     - see *Stacked interrupt entry*
-     - see there
+     - k-induction at depth 9, whole hart
+     - not closed
    * - induction helpers of stacking: the sequencer's write, read and fault
        states against the take and the ``mret``
      - ``sequencer_*``, ``save_*``, ``restore_*``, ``fault_*`` in
        ``ams_stack_props``
      - same names in ``ams_stack_frame_checker``
-     - see *Stacked interrupt entry*
-     - see there
+     - k-induction at depth 9, whole hart
+     - not closed
    * - a float op that is not flushed commits in its third moving cycle after
        issue (``fdiv.s`` and ``fsqrt.s`` in the 18th), writing rd through its
        pipe's port and its flags into ``fflags``, and a flushed one writes
@@ -786,22 +790,77 @@ The proof needs helpers, which are asserted and proved with the rest:
   frame exactly in the ten cycles after a stacked take, its index names the
   doubleword due, and it holds the base, the next address, its stop and
   fault flags and what it saved before the take as the frame rules give
-  them, while ``fcsr`` holds still;
+  them, while x2 and ``mscratch`` hold their new values and ``fcsr`` holds
+  still;
 * ``restore_*``: while it reads a frame back, its ``mret`` waits alone in WB
   with FRAME set, nothing is behind it, the hart is not frozen and holds the
-  slots, the divider is idle, and the index counts the cycles since the
-  ``mret``'s first WB cycle;
+  slots, the divider is idle, the index counts the cycles since the
+  ``mret``'s first WB cycle, and the reads stop only with a refused or bad
+  doubleword on its way;
 * ``fault_*``: a frame fault waits in the sequencer's fault state with its
-  ``mtval`` and the x2, ``mscratch`` and PFRAME it will restore.
+  ``mtval`` and the x2, ``mscratch`` and PFRAME it will restore, and no
+  divide waits after WB then;
+* ``not_halted_in_sequence``: the hart is not halted while the sequencer
+  writes, reads or holds a fault, so no debugger write meets the restore of
+  x2;
+* ``system_without_rd``: no ``ecall``, ``ebreak``, ``mret`` or ``wfi`` in the
+  pipeline writes a register.
 
-Without the ``restore_*`` helpers the induction step starts the sequencer in
-its read state beside a waiting peripheral access, and the divider helper
-``no_redirect_while_iterating`` fails. Without the ``fault_*`` helpers it
-starts a frame fault with any ``mtval``. The float latency proof binds the
-same helpers without the frame checks (``FRAME_CHECKS`` off), through
-``formal/stack/ams_stack_helpers_bind.sv``. That proof also leaves the
-sequencer's register writes and a stacked ``mret``'s ``fcsr`` restore out of
-its write and ``fflags`` rules, and counts the frame check cycle as frozen.
+Each of them closed one induction counterexample from an unreachable state,
+but the proof is not closed yet (see the results below).
+Without the ``restore_*`` group the sequencer starts in its read state beside
+a waiting peripheral access, and ``no_redirect_while_iterating`` fails.
+Without the ``fault_*`` group a waiting frame fault restores values of its
+own choosing. With the helpers tied to the sequencer's state, the frame should
+need no deeper trace than the entry, so the task keeps its depth of 9. At
+depth 12 without the held-state helpers one induction step ran for more than
+ten minutes.
+
+The float latency proof binds the same helpers and the entry cycles, without
+the frame checks (``FRAME_CHECKS`` off), through
+``formal/stack/ams_stack_helpers_bind.sv``. It also leaves the sequencer's
+register writes and a stacked ``mret``'s ``fcsr`` restore out of its write
+and ``fflags`` rules, counts the frame check cycle as frozen, lets a stacked
+``mret`` stay in WB past its third cycle, and drops what a frame fault
+flushes from WB as it does for a slave refetch. Its simulator form in
+``formal/sim/ams_fpu_latency_checker.sv`` has the same changes.
+
+Results
+~~~~~~~
+
+These runs were made one task at a time with ``make -f formal/formal.mk``
+on a machine shared with other jobs, not in a whole ``make formal``.
+
+==============================  ===========================================
+task                            result
+==============================  ===========================================
+``core entry_prove``            fails its induction step at depth 9 on
+                                ``restore_index_bound``, from a read state
+                                with the stop flag set and no bad
+                                doubleword on its way, which the helpers do
+                                not yet rule out. The base case passes.
+``fpu_latency prove``           fails its induction step on
+                                ``commit_with_fpu_result`` and
+                                ``flushed_op_never_commits``, not yet
+                                looked into
+``stack cover``                 every cover point reached (take in cycle 47,
+                                last frame write in 57, first commit in
+                                58), 16 minutes, with the frame properties
+                                as first written, before the helpers
+``m005 invariant``              fails its induction step on
+                                ``no_redirect_while_iterating``: the back
+                                end alone has no stacking helpers yet
+``m046 miter``                  undecided, stopped after 4 minutes in its
+                                first step
+==============================  ===========================================
+
+All 22 stacking programs ran with ``ams_stack_frame_checker`` and the
+changed float latency checker, and none of their assertions fired. 21
+programs pass. ``stack_hs3_slots`` fails on the model's compare of a commit
+cycle (one cycle early at pc 0x8000_0498 in cycle 944 at seed 1), which
+involves neither checker. ``fp_irq_divide``, ``fp_timing``,
+``irq_slot_hold`` and ``irq_chain`` pass with both checkers as well. The
+checker caught mutants M043 and M044 (see *Test plan*, Mutants).
 
 The reads and the restore of a stacked ``mret`` are not proved. The helpers
 only tie the sequencer's read state to its ``mret``. The reads are checked in

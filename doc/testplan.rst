@@ -1061,7 +1061,8 @@ M006, M024 and M025 moved with edits above them, and M005, M011, M012, M017,
 M018, M029 and M030 moved when the interrupt synchronizers left the
 interrupt controller and the hart's ports were opened for the lockstep, and
 M006 and M024 moved again when the BTIC miss count of a hit flushed by a
-slave write was added to ``ams_wb_commit``). A
+slave write was added to ``ams_wb_commit``, and M005, M006, M011, M012, M017,
+M018, M023, M024, M029 and M030 moved with register stacking). A
 row leaves the table only when its mutant does not build or its line is
 gone, and the reason is recorded here.
 
@@ -1073,13 +1074,19 @@ M007   Its line in ``ams_axi_slave_write`` was rewritten when the reads of
        ``want_read || (want_write && slot_ok)`` to
        ``(want_read || want_write) && slot_ok``, so the text it was drawn
        on is gone.
+M002   The slot counter's single held-off flop (``deferred_q``) gave way to
+       a count of owed slots with register stacking, so the line it was
+       drawn on is gone.
 =====  ==================================================================
 
 A row that leaves is replaced by a new draw of one row in the same unit and
 of the same kind, so that the table keeps its spread. M031 replaces M007. It
 was drawn with ``dv/mutants/draw.sh -n 1 slave``, which takes the slave
 port's control lines first and leaves out every line already in the table,
-and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``.
+and it drops the TCM grant from ``sched_read_gnt`` in ``ams_axi_slave``. M042
+replaces M002, drawn with ``dv/mutants/draw.sh -n 1 tcm``. It inverts the
+condition on the DTCM data grant in ``ams_dtcm``. The script takes a unit's
+control lines first, so M042 is in control logic where M002 was in data.
 
 The lockstep unit came after the first draw, so four rows were drawn on its
 lines with ``dv/mutants/draw.sh -n 4 lockstep``, two in control logic and two
@@ -1105,3 +1112,42 @@ M034   the ITCM data address is compared only      ``lockstep_itcm_address``
 M035   the walk counts as complete only once it    ``lockstep_self_test``
        was already complete
 =====  ==========================================  ==========================
+
+Register stacking came after the draws too. Six rows were drawn on the
+stacking sequencer's lines, three in control logic and three in data. The
+script draws from every file of a unit, and the sequencer sits in
+``rtl/core/`` with the rest of the back end, so we ran
+``dv/mutants/draw.sh -n 6 core`` on a scratch copy whose index held only
+``ams_stack.sv`` and ``ams_stack_frame.sv`` of that folder, with the table
+as it stood. The rows it wrote name the real files and lines. Each row runs
+against a stacking program, and M046 against its equivalence proof.
+
+=====  ==========================================  ==========================
+row    fault                                       test and result
+=====  ==========================================  ==========================
+M043   every frame access but the first takes      ``stack_entry``, killed by
+       the new base                                ``frame_write_address``
+M044   the index stays put while the frame is      ``stack_entry``, killed by
+       written                                     ``frame_write_data``
+M045   a frame's M and U privilege fields read     ``stack_user_entry``,
+       the other way round                         killed by the model compare
+M046   every frame read that arrives is marked     ``stack_frame_ecc``,
+       with a double error                         survived (see below)
+M047   a read is still made in the cycle of a      ``stack_mret_sweep``,
+       chain during the reads                      survived
+M048   the return stream's privilege flag comes    ``stack_user_entry``,
+       out of reset set, so fetch checks the       killed by the model compare
+       boot code as U-mode
+=====  ==========================================  ==========================
+
+M046 cannot be killed by a program. The mutated flag is read only with a read
+fault, and a read fault comes from a refusal, where the flag stays clear in
+both, or from a double error, where both set it. ``make formal-mutant-m046`` is
+to prove this by k-induction on the sequencer alone: a copy with the row
+applied (``formal/mutant/apply_row.sh``) runs beside the real one on the same
+free inputs, and the two must agree on every output, the flag included
+whenever there is a read fault. Its one run was still undecided after 4
+minutes and was stopped, so the row stays a survivor until the proof closes. M047 survived every stacking program. The extra read in the
+chain cycle changes nothing but an ECC report when that doubleword holds a
+corrected error, and no program chains in the reads over such a word. It
+needs a program of its own.

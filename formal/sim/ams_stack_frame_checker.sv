@@ -65,7 +65,12 @@ module ams_stack_frame_checker
     input logic                                        seq_from_user_i,
     input entry_before_t                               seq_before_i,
     // Debug halt, held back by the sequencer
-    input logic                                        halted_i
+    input logic                                        halted_i,
+    // Pipeline facts the induction needs around the sequencer
+    input logic                                        divide_waiting_i,
+    input logic                                        system_without_rd_i,
+    // A stopped read has its refused or bad doubleword on the way
+    input logic                                        seq_stop_cause_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -309,6 +314,10 @@ module ams_stack_frame_checker
   assert property (seq_restore_i |-> divider_idle_i)
   else $error("divider busy during the reads of a stacked mret");
 
+  restore_stop_has_cause :
+  assert property (seq_restore_i && seq_stop_i |-> seq_stop_cause_i)
+  else $error("stacked mret's reads stopped with no refused or bad doubleword on the way");
+
   restore_index_bound :
   assert property (seq_restore_i |-> seq_index_i <= 4'd11)
   else $error("sequencer index past the reads of a stacked mret");
@@ -333,6 +342,14 @@ module ams_stack_frame_checker
   assert property (seq_save_i || seq_restore_i || seq_fault_i |-> !halted_i)
   else $error("hart halted while the sequencer writes or reads a frame or its fault waits");
 
+  system_without_rd :
+  assert property (system_without_rd_i)
+  else $error("system instruction in the pipeline with a register write");
+
+  fault_without_waiting_divide :
+  assert property (seq_fault_i |-> !divide_waiting_i)
+  else $error("divide waiting after WB while a frame fault waits");
+
   fault_state_follows :
   assert property (seq_fault_i == fault_due)
   else $error("sequencer's frame fault state differs from the frame rules");
@@ -342,7 +359,7 @@ module ams_stack_frame_checker
   else $error("frame fault waiting with the wrong mtval");
 
   fault_keeps_entry_state :
-  assert property (seq_fault_i |-> seq_old_sp_i == x2_before
+  assert property (seq_fault_i |-> seq_from_user_i == from_user && seq_old_sp_i == x2_before
                    && seq_old_mscratch_i == mscratch_before
                    && seq_fail_pframe_i == frame_before && seq_changed_i == good
                    && regs_i[2] == x2_now_expected && mscratch_i == mscratch_now_expected)

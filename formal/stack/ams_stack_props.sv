@@ -7,7 +7,7 @@ module ams_stack_props
   import ams_stack_frame_pkg::*;
 #(
     parameter int unsigned PMP_ENTRIES  = STACK_PMP_ENTRIES,
-    // Off where only the induction helpers are wanted
+    // Off where only the induction helpers and the entry cycles are wanted
     parameter bit          FRAME_CHECKS = 1'b1
 ) (
     input logic                                        clk_i,
@@ -68,7 +68,12 @@ module ams_stack_props
     input logic                                        seq_from_user_i,
     input entry_before_t                               seq_before_i,
     // Debug halt, held back by the sequencer
-    input logic                                        halted_i
+    input logic                                        halted_i,
+    // Pipeline facts the induction needs around the sequencer
+    input logic                                        divide_waiting_i,
+    input logic                                        system_without_rd_i,
+    // A stopped read has its refused or bad doubleword on the way
+    input logic                                        seq_stop_cause_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -235,7 +240,7 @@ module ams_stack_props
                    || (issue_cnt_i == 2'd2 && issue_mem_i[1]);
 
   always_comb begin
-    if (FRAME_CHECKS && started && rst_ni) begin
+    if (started && rst_ni) begin
       if (stack_take || (|age)) begin
         stacked_slots_held : assert (slot_hold_i && !freeze_i);
       end
@@ -300,6 +305,7 @@ module ams_stack_props
       restore_not_stalled : assert (!periph_stall_i);
       restore_divider_idle : assert (divider_idle_i);
       restore_index_bound : assert (seq_index_i <= 4'd11);
+      restore_stop_has_cause : assert (!seq_stop_i || seq_stop_cause_i);
     end
   end
 
@@ -335,6 +341,17 @@ module ams_stack_props
     end
   end
 
+  // A frame fault finds no divide waiting after WB, and no system
+  // instruction in the pipeline writes a register
+  always_comb begin
+    if (started && rst_ni) begin
+      system_without_rd : assert (system_without_rd_i);
+    end
+    if (started && rst_ni && seq_fault_i) begin
+      fault_without_waiting_divide : assert (!divide_waiting_i);
+    end
+  end
+
   // A frame fault waits in its own state until a moving cycle, with the
   // values it will restore
   always_comb begin
@@ -344,7 +361,7 @@ module ams_stack_props
     if (started && rst_ni && seq_fault_i) begin
       fault_tval_follows : assert (seq_fault_tval_i == fault_tval_due);
       fault_keeps_entry_state :
-      assert (seq_old_sp_i == x2_before
+      assert (seq_from_user_i == from_user && seq_old_sp_i == x2_before
                                         && seq_old_mscratch_i == mscratch_before
                                         && seq_fail_pframe_i == frame_before
                                         && seq_changed_i == good
