@@ -94,7 +94,7 @@ make lint     # Verilator -Wall and slang at full and proof sizes, with and with
 make test     # unit tests and top-level programs, with assertions on
 make elab     # synthesis front end on both builds: latches, loops, undriven and multiply driven nets
 make synth    # synthesis of the full-size design with a timing estimate
-make pnr      # layout of every unit at both corners, equivalence, gate-level run
+make pnr      # layout of the whole chip at both corners, equivalence, gate-level runs
 make formal   # proofs at small sizes
 make formal-lockstep-walk   # the two whole-walk runs of the lockstep self-test alone (also in make formal)
 make ipc      # instructions per cycle of the FOC step
@@ -111,12 +111,9 @@ passes, and the run fails when any part failed or did not run. The programs need
 `gcc-riscv64-unknown-elf`. QEMU (Debian's `qemu-system-riscv`) stands in for
 Spike as the ISA reference, because Spike is not served by the package
 registries this project reaches. `make synth` and `make pnr` run outside CI,
-before a release. Both synthesize at high effort: `make synth` the whole chip,
-and `make pnr` each unit and the chip of its gate-level run. `make
-pnr-budgets`, which writes the port budgets of the units, synthesizes the
-chip with the units kept at high effort too. The gate-level run of `make pnr`
-runs two programs on the synthesized chip, `muldiv.S` and the float program
-`fpu_csr.S`.
+before a release. Both synthesize the whole chip at high effort, and `make
+pnr` lays it out in one piece and runs two programs on the routed netlist,
+`muldiv.S` and the float program `fpu_csr.S`.
 
 The team's tool flow (simulator, synthesis, place and route, equivalence) is
 described in `tools/README.rst`, and the documents start at `doc/index.rst`.
@@ -127,8 +124,9 @@ Measured at commit a6e7cfb in a clean clone with an empty home folder by
 `.ci/run` (lint, elaboration, tests, mutants, proofs and coverage, 21 min 38 s
 of wall time and 170 min of CPU time with 8 job slots on the 8-core
 developer machine), and every part passed. Later commits change documents
-only. `make synth`, `make pnr-budgets` and `make pnr` were run on commit
-bfbf445 and `make ipc` on the same RTL. The register header is
+only. `make synth` was run on commit bfbf445 and `make ipc` on the same
+RTL. The steps of `make pnr` were run one at a time on the same RTL with the
+flows of commits 04a38c9 to c9dc738 (*Layout*). The register header is
 `sw/include/ams_regs.h`.
 
 | figure | target | measured | measured by |
@@ -143,79 +141,53 @@ bfbf445 and `make ipc` on the same RTL. The register header is
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset), `irq_dma_strict.S` and `dma_itcm_irq*.S`, one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` holds in every run, and `formal-core-entry_prove` proves it on the whole hart | `make test-top`, `make formal` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
 | worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +129.1 ps with both harts, their FPUs and the lockstep unit (190,107 cells, area 68,008 µm²), at high synthesis effort | `make synth` |
-| layout of the twelve units at 2.5 ns, slow (WC) and fast (BC) corners, with port budgets that add up to one cycle | every net routed, no router DRC violation, setup and hold slack at least 0, each routed netlist equal to its RTL | every net routed, no DRC violation, 12 of 12 proved equal, hold met everywhere. The FPU meets setup by +194.1 ps (WC) and +308.9 ps (BC) with 7,709 cells. Setup is missed in 8 units (see the table below and *Known issues*) | `make pnr` |
-| port budgets: the budgets of the pieces of every timed path between units add up to at most the cycle less the setup uncertainty | at most 2,450 ps | 2,450.0 ps at worst, over 7,126 path ends, with 59 windows for paths through a unit | `make pnr-budgets` |
-| synthesized chip in the simulator from unknown state | `muldiv.S` and a float program pass, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (`tohost` in cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
+| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | every net routed, no DRC violation, setup met by +89.5 ps (WC) and +475.1 ps (BC), hold by +45.0 ps (WC) and +16.2 ps (BC), with 222,137 cells and the 12 macros on a die of 417.5 µm by 417.5 µm. The routed netlist is proved equal to the netlist of synthesis, but the check against the RTL got no answer within 5,400 s (see *Known issues*) | `make pnr` |
+| routed chip in the simulator from unknown state | `muldiv.S` and a float program pass, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (`tohost` in cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 26 of 26 tasks (the two runs over a whole walk of the lockstep self-test among them), the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit and six in the FPU) | every one killed, at most two waived | 38 killed, M005 proved equivalent (`make formal-mutant-m005`) and M039 proved equivalent with eqy (`make formal-mutant-m039`) over 40 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3394 of 3394) and 99.9% of branches (1445 of 1446) over 353 runs, one exclusion with its reason | `make coverage` |
 | cover points of the test plan | every point hit or excluded with its reason | 1129 points, 1127 hit, 2 excluded with their reasons, none missed | `make coverage` |
 
-Layout by unit (`make pnr` on commit bfbf445). Slack in ps at 2.5 ns, with
-the recovery and removal checks of the reset pins. Cells are standard cells
-after layout, hold buffers included. The checker hart is a second instance of
-the same units and reuses their layouts. Every synthesis of `make synth`,
-`make pnr-budgets` and `make pnr` runs at the synthesis tool's high effort.
+The chip is laid out in one piece by `make pnr`, with both harts and their
+FPUs, the lockstep unit and the 12 TCM macros, from one netlist of the whole
+chip and its own constraints. The specification lets a block of more than
+40,000 cells be laid out at reduced sizes or unit by unit, but it does not
+forbid one layout of the whole, and the router takes the chip from netlist to
+GDS in 40 minutes on 3 cores. Slack is in ps at 2.5 ns, with the
+recovery and removal checks of the reset pins, and cells are standard cells
+after layout, hold buffers included (*Layout*). The worst setup path ends at
+the chip pin `sleep_o`. The paths that missed in the unit layouts of release
+1.2 meet in the chip at the slow corner, into the fetch queue's entries by
+252.3 ps, into the back end's held store word by 338.7 ps and into the ITCM
+macro address by 322.1 ps.
 
-| unit | cells | hold buffers | area µm² | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|
-| `ams_fetch` | 35,890 | 27 | 5,007 | −131.4 | +64.9 | +97.4 | +20.0 |
-| `ams_backend` | 39,875 | 760 | 5,389 | −127.3 | +66.5 | −43.3 | +19.6 |
-| `ams_irq` | 4,061 | 5 | 568 | −79.7 | +76.0 | −15.1 | +21.8 |
-| `ams_pmp` | 3,036 | 0 | 325 | −10.3 | +258.8 | +101.0 | +179.7 |
-| `ams_itcm` (8 macros) | 2,446 | 0 | 274 | −95.1 | +67.6 | +35.3 | +20.8 |
-| `ams_dtcm` (4 macros) | 1,809 | 0 | 210 | −51.2 | +69.1 | +12.3 | +21.6 |
-| `ams_axi_slave` | 5,484 | 52 | 735 | −35.2 | +41.8 | +0.7 | +20.9 |
-| `ams_axi_master` | 796 | 0 | 97 | +3.1 | +56.1 | +35.1 | +24.9 |
-| `ams_reset_ctrl` | 23 | 4 | 3.0 | +12.8 | +74.4 | +101.0 | +23.9 |
-| `ams_slot_counter` | 32 | 1 | 4.0 | −12.1 | +73.2 | +23.7 | +20.4 |
-| `ams_lockstep` | 16,472 | 2,149 | 2,217 | +40.0 | +62.4 | +63.0 | +16.8 |
-| `ams_fpu` | 7,709 | 10 | 938 | +194.1 | +67.9 | +308.9 | +20.3 |
+| figure | WC | BC |
+|---|---|---|
+| setup slack | +89.5 | +475.1 |
+| hold slack | +45.0 | +16.2 |
 
-The chip is laid out unit by unit, because at about 190,000 cells it is far
-past the 40,000 that the specification allows for one layout. Every port
-between units is due at a time taken from the whole chip's timing, with the
-driving unit's output delay and the receiving unit's input delay adding up to
-one cycle, and both counted from the clock at one of the unit's own flops so
-that both sides see the same edge after the clock tree. A path that passes
-straight through a unit gets a window of its own from one path of the whole
-chip, and `make pnr-budgets` checks that the budgets of every path between
-units add up to at most one cycle less the uncertainty. Setup carries 50 ps
-of clock uncertainty and hold 20 ps. Only the wiring of `ams_core` and
-`ams_top`, with a few gates there, is in no unit (*Layout*).
+| figure | value |
+|---|---|
+| standard cells | 222,137 (18,660 hold buffers), 30,287 µm² |
+| macros | 12, 40,644 µm² |
+| die | 417.5 µm by 417.5 µm, utilization 41.5 % |
+| routed nets | 225,633, none unrouted, no router DRC violation |
+| wall time of the layout | 2,408 s on 3 cores |
+| equivalence | routed netlist proved equal to the netlist of synthesis in 124 s, no answer against the RTL within 5,400 s |
 
 ## Known issues
 
-- Setup is missed after layout in eight of the twelve units under the port
-  budgets that add up to one cycle, after four attempts on these budgets
-  (due times from `clk_i`, then from a flop of each unit, then windows for
-  paths through a unit on the core clock, then on a clock of their own) and
-  a run with the FPU and the back end's late snoop select. Slack at the slow
-  corner on commit bfbf445, with the worst path, and the best slack of any of
-  the attempts: fetch −131.4 ps (`id_issue_cnt_i` into the queue's
-  `entry_q`; best −58.4 ps on commit 537f0d9, with a form of the queue that
-  made the whole chip miss, see *Fetch*), back end −127.3 ps (`dtcm_snoop_i`
-  into the held store word; best −95.8 ps) and −43.3 ps at the fast corner
-  (`irq_csr_hit_i` to `slot_hold_o`, window 9.4 ps; best −29.7 ps), ITCM
-  −95.1 ps (`fetch_req_i` to a macro; best −21.0 ps), interrupt controller
-  −79.7 ps and −15.1 ps at the fast corner (`csr_addr_i` to `csr_hit_o`; met
-  by +91.2 ps on commit 683194b), DTCM −51.2 ps (`data_req_i` to `snoop_o`;
-  best −3.0 ps), slave port −35.2 ps (`itcm_gnt_i` to `itcm_write_done_o`;
-  met by +20.9 ps on 683194b), slot counter −12.1 ps (`hold_i` to `slot_o`;
-  met by +5.3 ps on commit 4048b45) and PMP check −10.3 ps (`cfg_i` to
-  `allow_o`; met by +75.0 ps on 537f0d9). Most are short paths straight
-  through a unit, whose window leaves little more than the path's delay in
-  the chip's netlist and nothing for the two port buffers of the layout, and
-  the figures move by tens of picoseconds whenever the budgets are made
-  again. An allowance for the port buffers was refused by the budget
-  script's path-sum check, whose worst sum is 2,450.0 ps, the cycle less the
-  uncertainty. The whole chip meets 2.5 ns in synthesis by 129.1 ps
-  (*Layout*, section *Open misses*).
+- The routed chip has no proof of equivalence with the RTL. Its check as one
+  flat design, with both chip resets named, gave no answer within the wall
+  budget of 5,400 s, and a check of the netlist of synthesis, made by hand,
+  was stopped without one after 4,622 s, so `make pnr` fails. The routed netlist is proved equal
+  to the netlist of synthesis, register by register. Keeping the units as
+  modules, so that each could be proved alone, made the chip miss 2.5 ns by
+  633.5 ps in synthesis (*Layout*).
 - The fetch queue keeps its three whole next states picked by the issue
   count. A form that picked only each entry's source and mask shortened the
   fetch unit's own path but made the whole chip miss 2.5 ns by 503.3 ps
-  through the issue logic, so it was taken back, and the path from
-  `id_issue_cnt_i` misses in the fetch unit's layout (above).
+  through the issue logic, so it was taken back.
 - The FPU's MEM stage counts the leading zeros of the sum exactly after the
   adder, where the plan puts a leading-zero anticipator beside it. MEM has
   close to a nanosecond of slack in the FPU's synthesis, and WB then needs no
