@@ -8,7 +8,5 @@ formal/irq/ams_irq_core_env.sv
 formal/irq/ams_irq_core_env_bind.sv
 formal/fpu/ams_fpu_latency_props.sv
 formal/fpu/ams_fpu_latency_props_bind.sv
-formal/common/ams_stack_frame_pkg.sv
-formal/common/ams_stack_frame_track.sv
-formal/stack/ams_stack_props.sv
-formal/stack/ams_stack_helpers_bind.sv
+formal/stack/ams_stack_off_env.sv
+formal/stack/ams_stack_off_core_bind.sv

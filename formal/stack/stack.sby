@@ -1,7 +1,12 @@
 [tasks]
 cover
+prove
 
 [options]
+# The whole hart with stacking free: the interrupt entry of 10 cycles and the
+# frame's contents by induction. It does not close yet (see the formal page).
+prove: mode prove
+prove: depth 9
 # As in the interrupt entry cover, flops without a reset start at zero and the
 # points are checked only from the cycle the fixed program can first reach
 cover: mode cover
@@ -13,6 +18,7 @@ smtbmc yices
 
 [script]
 ! bash formal/common/slang_compat.sh
+prove: read_slang -f formal/stack/stack_prove.f --top ams_core -G NUM_IRQ=8 -G BTIC_ENTRIES=4 -G FETCH_QUEUE_DEPTH=2
 cover: read_slang -f formal/stack/stack_cover.f --top ams_core -G NUM_IRQ=8 -G BTIC_ENTRIES=4 -G FETCH_QUEUE_DEPTH=2
 prep -top ams_core
 # The program has no multiply, divide or float op, so their results are cut
