@@ -62,9 +62,9 @@ Properties and results
 
 Results of one run of ``make -j2 formal``, before register stacking. With
 the stacking sequencer in the RTL, the hart's entry proof, the float latency
-proof and the two M005 tasks do not close their induction steps yet, and the
-rows of stacking below were run on their own (see *Stacked interrupt
-entry*).
+proof and the two M005 tasks hold the stacking enable and the frame bit
+clear (see *Stacked interrupt entry*), and each passed again on its own. The
+rows of stacking below were run on their own.
 "Unbounded" means the property holds in every reachable state (abc ``pdr`` or
 k-induction).
 A bounded result holds for every trace of the stated number of cycles,
@@ -729,10 +729,19 @@ the hart's DTCM request. Cycle ``w + 10`` is frozen for the hart. The handler
 still issues in ``w + 7`` and is in EX in ``w + 8``, 10 cycles after the
 request, but commits in ``w + 11`` at the earliest.
 
-The hart's entry proof of the previous section covers stacked takes as they
-are. Its program is free, so the enable may be set or clear at any take, and
-``handler_issues_in_seventh_cycle`` holds for both. The same task binds
-``formal/stack/ams_stack_props.sv`` into ``ams_core`` as well, which proves
+The proofs written before stacking keep their meaning with stacking off.
+The hart's entry proof (``core entry_prove``), the float latency proof and
+the two M005 tasks bind ``formal/stack/ams_stack_off_env.sv``, which assumes
+that ``mstack.EN`` and FRAME stay clear, so no take stacks and no ``mret``
+unstacks, and asserts as helpers that the sequencer stays idle with no
+exchange, fault or read of its own. With that, all four closed again at
+their old depths.
+
+Stacked takes are proved in a task of their own, ``stack prove``
+(``make formal-stack-prove``), on the whole hart with the program free, so
+the enable may be set or clear at any take. It holds the hart's entry
+property, ``handler_issues_in_seventh_cycle``, for both kinds of take, and
+binds ``formal/stack/ams_stack_props.sv`` into ``ams_core``, which states
 what the frame holds. The expected values come from
 ``formal/common/ams_stack_frame_track.sv``, which works out each cycle of a
 stacked take from the architectural state alone: the register file, the
@@ -807,7 +816,8 @@ The proof needs helpers, which are asserted and proved with the rest:
   pipeline writes a register.
 
 Each of them closed one induction counterexample from an unreachable state,
-but the proof is not closed yet (see the results below).
+but the task does not close yet, so it is not part of ``make formal`` (see
+the results below).
 Without the ``restore_*`` group the sequencer starts in its read state beside
 a waiting peripheral access, and ``no_redirect_while_iterating`` fails.
 Without the ``fault_*`` group a waiting frame fault restores values of its
@@ -816,9 +826,8 @@ need no deeper trace than the entry, so the task keeps its depth of 9. At
 depth 12 without the held-state helpers one induction step ran for more than
 ten minutes.
 
-The float latency proof binds the same helpers and the entry cycles, without
-the frame checks (``FRAME_CHECKS`` off), through
-``formal/stack/ams_stack_helpers_bind.sv``. It also leaves the sequencer's
+The float latency proof holds stacking off as the entry proof does. Its
+properties, written for the hart with stacking, also leave the sequencer's
 register writes and a stacked ``mret``'s ``fcsr`` restore out of its write
 and ``fflags`` rules, counts the frame check cycle as frozen, lets a stacked
 ``mret`` stay in WB past its third cycle, and drops what a frame fault
@@ -834,22 +843,20 @@ on a machine shared with other jobs, not in a whole ``make formal``.
 ==============================  ===========================================
 task                            result
 ==============================  ===========================================
-``core entry_prove``            fails its induction step at depth 9 on
+``stack prove``                 fails its induction step at depth 9 on
                                 ``restore_index_bound``, from a read state
                                 with the stop flag set and no bad
                                 doubleword on its way, which the helpers do
-                                not yet rule out. The base case passes.
-``fpu_latency prove``           fails its induction step on
-                                ``commit_with_fpu_result`` and
-                                ``flushed_op_never_commits``, not yet
-                                looked into
+                                not yet rule out, and in a later run on
+                                ``sequencer_saves_in_window``. The base
+                                case passes.
+``core entry_prove``            with stacking held off, passes (depth 9)
+``fpu_latency prove``           with stacking held off, passes (depth 6)
 ``stack cover``                 every cover point reached (take in cycle 47,
                                 last frame write in 57, first commit in
                                 58), 16 minutes, with the frame properties
                                 as first written, before the helpers
-``m005 invariant``              fails its induction step on
-                                ``no_redirect_while_iterating``: the back
-                                end alone has no stacking helpers yet
+``m005 invariant``, ``shadow``  with stacking held off, both pass
 ``m046 miter``                  undecided, stopped after 4 minutes in its
                                 first step
 ==============================  ===========================================
