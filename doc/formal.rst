@@ -857,8 +857,8 @@ task                            result
                                 58), 16 minutes, with the frame properties
                                 as first written, before the helpers
 ``m005 invariant``, ``shadow``  with stacking held off, both pass
-``m046 miter``                  undecided, stopped after 4 minutes in its
-                                first step
+``m046 miter``                  passes by 1-induction (bitwuzla), about
+                                a minute
 ==============================  ===========================================
 
 All 22 stacking programs ran with ``ams_stack_frame_checker`` and the

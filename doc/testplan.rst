@@ -1131,10 +1131,10 @@ M044   the index stays put while the frame is      ``stack_entry``, killed by
        written                                     ``frame_write_data``
 M045   a frame's M and U privilege fields read     ``stack_user_entry``,
        the other way round                         killed by the model compare
-M046   every frame read that arrives is marked     ``stack_frame_ecc``,
-       with a double error                         survived (see below)
-M047   a read is still made in the cycle of a      ``stack_mret_sweep``,
-       chain during the reads                      survived
+M046   every frame read that arrives is marked     proved equivalent
+       with a double error                         (see below)
+M047   a read is still made in the cycle of a      ``stack_chain_ecc``,
+       chain during the reads                      killed by the model compare
 M048   the return stream's privilege flag comes    ``stack_user_entry``,
        out of reset set, so fetch checks the       killed by the model compare
        boot code as U-mode
@@ -1142,12 +1142,16 @@ M048   the return stream's privilege flag comes    ``stack_user_entry``,
 
 M046 cannot be killed by a program. The mutated flag is read only with a read
 fault, and a read fault comes from a refusal, where the flag stays clear in
-both, or from a double error, where both set it. ``make formal-mutant-m046`` is
-to prove this by k-induction on the sequencer alone: a copy with the row
+both, or from a double error, where both set it. ``make formal-mutant-m046``
+proves this by 1-induction on the sequencer alone: a copy with the row
 applied (``formal/mutant/apply_row.sh``) runs beside the real one on the same
 free inputs, and the two must agree on every output, the flag included
-whenever there is a read fault. Its one run was still undecided after 4
-minutes and was stopped, so the row stays a survivor until the proof closes. M047 survived every stacking program. The extra read in the
-chain cycle changes nothing but an ECC report when that doubleword holds a
-corrected error, and no program chains in the reads over such a word. It
-needs a program of its own.
+whenever there is a read fault, with their flops equal but for the flag. It
+passes in about a minute with the bitwuzla solver, where yices and abc's
+``pdr`` had not finished after several minutes.
+
+M047 survived every stacking program written before it. The extra read in
+the chain cycle changes nothing but an ECC report when that doubleword holds
+a corrected error, so ``stack_chain_ecc`` chains in every cycle of the reads
+over a doubleword with a corrected error and kills it (the model's compare of
+``mhpmcounter5`` in the chained handler).

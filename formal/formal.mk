@@ -3,7 +3,7 @@
 BUILD_DIR ?= build
 SIM ?= tools/sim
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
+FORMAL_TOOLS := sby yosys yosys-abc yices-smt2 bitwuzla
 
 # Longest first, so that make -j2 keeps both cores busy
 FORMAL_PROOFS := \

@@ -3,10 +3,10 @@ miter
 
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 ! bash formal/common/slang_compat.sh
