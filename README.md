@@ -48,7 +48,7 @@ the split, so both harts see the same synchronized lines.
 
 ## Features
 
-Version 1.2. Every feature below is built, wired into the top level and
+Version 1.3. Every feature below is built, wired into the top level and
 tested there by programs checked commit by commit and cycle by cycle against
 the reference model. The programs named are examples, and the test plan
 (*Test plan*, section *Release traceability*) lists them all.
@@ -140,8 +140,12 @@ flows of commits 04a38c9 to c9dc738 (*Layout*). The register header is
 | float arithmetic of the reference model against Berkeley SoftFloat (RISC-V configuration, through `softfloatpy`) | no mismatch | 374,069 directed and 1,830,000 random cases over every instruction and rounding mode, no mismatch | `make test-softfloat` |
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`), on `btic_loops.S` and `btic_offsets.S` (hits) and on the `btic_short_fill*.S` programs | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset), `irq_dma_strict.S` and `dma_itcm_irq*.S`, one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` holds in every run, and `formal-core-entry_prove` proves it on the whole hart | `make test-top`, `make formal` |
+| interrupt entry with register stacking on, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in every stacking program, and `ams_irq_entry_checker` holds in every run. The whole-hart proof with stacking free does not close yet (*Known issues*) | `make test-top` |
+| stacked entry: frame writes, the handler's loads and stores, its first commit, a frame fault | the fixed cycles of *Timing*, section *Register stacking* (frame in `w+1` to `w+10`, loads and stores from `w+9`, first commit and frame fault in `w+11`) | equal to the model in `stack_entry`, `stack_handler_access`, `stack_hs4_pmp_frame` (each of the ten writes refused), `stack_bad_base` and the random stacking programs; the frame's contents checked by the programs and by `ams_stack_frame_checker` in every run | `make test-top` |
+| stacked `mret`, from its first WB cycle to the first returning instruction's issue | 12 cycles (a plain `mret` 4) | equal to the model in `stack_entry`, `stack_mret_sweep`, `stack_nested_c` and `stack_context_switch`; a chain during the reads enters in 10 cycles (`stack_chain_arrival`, `stack_chain_ecc`) | `make test-top` |
+| the FOC step in a C interrupt handler behind a call and an `mret`, with stacking | no target; the model predicts its cycles | 278.9 cycles a step in the handler; 13 cycles from the request to the handler's first read of `mcycle` and 26 from its last read to the thread's, against 44 and 34 with stacking off and a handler that saves its registers itself | `make ipc` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
-| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +129.1 ps with both harts, their FPUs and the lockstep unit (190,107 cells, area 68,008 µm²), at high synthesis effort | `make synth` |
+| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue | `make synth` (its script, run as the first step of `make pnr`) |
 | layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | every net routed, no DRC violation, setup met by +89.5 ps (WC) and +475.1 ps (BC), hold by +45.0 ps (WC) and +16.2 ps (BC), with 222,137 cells and the 12 macros on a die of 417.5 µm by 417.5 µm. The routed netlist is proved equal to the netlist of synthesis, but the check against the RTL got no answer within 5,400 s (see *Known issues*) | `make pnr` |
 | routed chip in the simulator from unknown state | `muldiv.S` and a float program pass, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (`tohost` in cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 26 of 26 tasks (the two runs over a whole walk of the lockstep self-test among them), the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
@@ -178,6 +182,22 @@ macro address by 322.1 ps.
 
 ## Known issues
 
+- The whole-hart proof with stacking free (`make formal-stack-prove`), which
+  holds the 10-cycle entry for stacked takes and checks every frame
+  doubleword against the register and CSR values after the take, does not
+  close: its base case passes at depth 9 and its induction step fails on
+  unreachable states of the sequencer that its helpers do not yet rule out.
+  It is not part of `make formal`. The same properties run as concurrent
+  assertions (`ams_stack_frame_checker`) in every top-level run and hold in
+  all of them. The reads and the restore of a stacked `mret` have no proof;
+  `ams_stack_checker` and the model's compare of every commit check them in
+  simulation (*Formal proofs*, section *Stacked interrupt entry*).
+- The proofs written before stacking (the hart's interrupt entry, the float
+  latency rule and the two M005 tasks) assume that `mstack.EN` and FRAME stay
+  clear, so they cover the hart with stacking off, as before it existed.
+  With stacking free they did not close.
+- The stacked take's cover from reset (`make formal-stack-cover`, about 16
+  minutes) is left out of `make formal` for its length.
 - The routed chip has no proof of equivalence with the RTL. Its check as one
   flat design, with both chip resets named, gave no answer within the wall
   budget of 5,400 s, and a check of the netlist of synthesis, made by hand,
