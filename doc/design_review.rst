@@ -199,7 +199,8 @@ cycle. Later changes moved the whole-chip figure between -112 ps and +44 ps.
 A path from the BTIC's fill ring through the ITCM grant into the slave port's
 held copy was cut by registering the snoop, and at the current RTL the worst
 path, from the fetch queue's head pointer through issue back to the queue's
-entries, misses by 29 ps. Every unit meets 2.5 ns after its own layout.
+entries, misses by 29 ps. Every unit then met 2.5 ns after its own layout. The chip
+is now laid out in one piece (*Layout*).
 
 Second review
 -------------

@@ -211,5 +211,5 @@ checker.
 
 The unit's proofs and their simulator forms are described in *Formal
 proofs*, the top-level fault runs and self-test programs in *Verification*,
-and the unit's layout, with the gate-level run of the whole chip from X, in
+and the layout of the whole chip, with its gate-level run from X, in
 *Layout*.
