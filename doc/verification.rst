@@ -1281,8 +1281,12 @@ not fail the target, and a listed program that passes is pointed out.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the RISC-V compiler and QEMU when they are missing,
-checks that every tool is there and runs ``make -k -j$(nproc) ci``. The
+``.ci/run`` installs the RISC-V compiler, QEMU and Python's ``venv``
+module when they are missing, checks that every tool is there and runs
+``make -k -j$(nproc) ci``. The one Python package the checks import,
+SoftFloat's binding, goes into a virtual environment in the build folder
+(``make test-softfloat``), because Debian's Python refuses installs of its
+own. The
 ``ci`` target builds every program first, in a make of its own, and then runs
 six parts under one job server: lint, elab, the proofs, coverage, the tests
 and the mutants. Make starts jobs in the order in which it meets them, so the
