@@ -148,7 +148,7 @@ flows of commits 04a38c9 to c9dc738 (*Layout*). The register header is
 | worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue | `make synth` (its script, run as the first step of `make pnr`) |
 | layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | every net routed, no DRC violation, setup met by +89.5 ps (WC) and +475.1 ps (BC), hold by +45.0 ps (WC) and +16.2 ps (BC), with 222,137 cells and the 12 macros on a die of 417.5 µm by 417.5 µm. The routed netlist is proved equal to the netlist of synthesis, but the check against the RTL got no answer within 5,400 s (see *Known issues*) | `make pnr` |
 | routed chip in the simulator from unknown state | `muldiv.S` and a float program pass, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (`tohost` in cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
-| formal proofs | all pass | 26 of 26 tasks (the two runs over a whole walk of the lockstep self-test among them), the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth) | `make formal` |
+| formal proofs | all pass | 24 of 24 tasks of `make formal`, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked take's proof does not close (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit and six in the FPU) | every one killed, at most two waived | 38 killed, M005 proved equivalent (`make formal-mutant-m005`) and M039 proved equivalent with eqy (`make formal-mutant-m039`) over 40 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3394 of 3394) and 99.9% of branches (1445 of 1446) over 353 runs, one exclusion with its reason | `make coverage` |
 | cover points of the test plan | every point hit or excluded with its reason | 1129 points, 1127 hit, 2 excluded with their reasons, none missed | `make coverage` |
