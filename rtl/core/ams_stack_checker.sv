@@ -199,8 +199,28 @@ module ams_stack_checker
   assert property (restore_busy_i |-> (commit_i + chain_i + read_fault_i) <= 1)
   else $error("stacked mret ends twice in one cycle");
 
+  // Reads last from m+1 to m+11 at most. Counted in a flop, because
+  // Verilator does not judge a ranged repetition the way the property means.
+  localparam logic [3:0] READ_CYCLES_MAX = 4'd11;
+
+  logic [3:0] busy_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_cycles_q <= '0;
+    end else if (!restore_busy_i) begin
+      busy_cycles_q <= '0;
+    end else if (busy_cycles_q != '1) begin
+      busy_cycles_q <= busy_cycles_q + 1'b1;
+    end
+  end
+
+  mret_reads_start_at_once :
+  assert property (mret_start_i |=> restore_busy_i)
+  else $error("stacked mret did not start its reads");
+
   mret_ends_by_m_plus_11 :
-  assert property (mret_start_i |=> restore_busy_i [* 1: 11] ##1 !restore_busy_i)
+  assert property (busy_cycles_q <= READ_CYCLES_MAX)
   else $error("stacked mret held WB past m+11");
 
 endmodule
