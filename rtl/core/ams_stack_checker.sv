@@ -199,8 +199,8 @@ module ams_stack_checker
   assert property (restore_busy_i |-> (commit_i + chain_i + read_fault_i) <= 1)
   else $error("stacked mret ends twice in one cycle");
 
-  // Reads last from m+1 to m+11 at most. Counted in a flop, because
-  // Verilator does not judge a ranged repetition the way the property means.
+  // Reads last from m+1 to m+11 at most. They are counted in a flop,
+  // because the coverage simulator misjudges a ranged repetition here.
   localparam logic [3:0] READ_CYCLES_MAX = 4'd11;
 
   logic [3:0] busy_cycles_q;
