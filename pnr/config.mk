@@ -27,9 +27,8 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# Hold repair aims at 10 ps above zero, at both corners. At 20 ps its buffers
-# on the slave port's input paths cost the slow corner 0.3 ps of setup.
-export HOLD_SLACK_MARGIN = 10
+# Hold repair aims at 20 ps above zero, at both corners
+export HOLD_SLACK_MARGIN = 20
 
 export PRE_FLOORPLAN_TCL     = $(PNR_SOURCE)/pnr/before_place.tcl
 export POST_FLOORPLAN_TCL    = $(PNR_SOURCE)/pnr/after_floorplan.tcl
