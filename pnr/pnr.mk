@@ -10,8 +10,10 @@ PNR_NETLIST = $(PNR_RESULTS)/6_final.v
 
 # Gate-level runs of the routed chip, one a program. The float program
 # checks its own results and flags, so its pass means more than known
-# outputs and two harts that agree.
-PNR_GATE_PROGRAMS ?= muldiv fpu_csr
+# outputs and two harts that agree. The stacking program needs no interrupt
+# line: its stacked mret reads a hand-built frame, one doubleword of which the
+# PMP refuses.
+PNR_GATE_PROGRAMS ?= muldiv fpu_csr stack_frame_pmp
 PNR_GATE_DONE = $(foreach program,$(PNR_GATE_PROGRAMS),$(PNR_BUILD)/gates_$(program).done)
 
 .PHONY: pnr pnr-gates
