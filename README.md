@@ -146,42 +146,56 @@ flows of commits 04a38c9 to c9dc738 (*Layout*). The register header is
 | the FOC step in a C interrupt handler behind a call and an `mret`, with stacking | no target; the model predicts its cycles | 278.9 cycles a step in the handler; 13 cycles from the request to the handler's first read of `mcycle` and 26 from its last read to the thread's, against 44 and 34 with stacking off and a handler that saves its registers itself | `make ipc` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
 | worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue | `make synth` (its script, run as the first step of `make pnr`) |
-| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | every net routed, no DRC violation, setup met by +89.5 ps (WC) and +475.1 ps (BC), hold by +45.0 ps (WC) and +16.2 ps (BC), with 222,137 cells and the 12 macros on a die of 417.5 µm by 417.5 µm. The routed netlist is proved equal to the netlist of synthesis, but the check against the RTL got no answer within 5,400 s (see *Known issues*) | `make pnr` |
-| routed chip in the simulator from unknown state | `muldiv.S` and a float program pass, every control output known from reset on, `lockstep_error_o` known and low | `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (`tohost` in cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
+| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.3: every net routed, no DRC violation, hold met (+61.8 ps WC, +17.3 ps BC), setup met at BC (+494.3 ps) and missed at WC by 0.3 ps on a slave port input, with 236,775 cells and the 12 macros on a die of 423.2 µm by 423.2 µm; the routed netlist is proved equal to the netlist of synthesis, and the check against the RTL was not run to its end. Release 1.2's RTL met at both corners (+89.5 ps WC) but had no answer from the RTL check within 5,400 s (see *Known issues*) | `make pnr` |
+| routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.3 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) pass, no unknown control output, `lockstep_error_o` low in every cycle; `stack_frame_pmp.S` see below | `make pnr` |
 | formal proofs | all pass | 24 of 24 tasks of `make formal`, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked take's proof does not close (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit and six in the FPU) | every one killed, at most two waived | 38 killed, M005 proved equivalent (`make formal-mutant-m005`) and M039 proved equivalent with eqy (`make formal-mutant-m039`) over 40 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3394 of 3394) and 99.9% of branches (1445 of 1446) over 353 runs, one exclusion with its reason | `make coverage` |
 | cover points of the test plan | every point hit or excluded with its reason | 1129 points, 1127 hit, 2 excluded with their reasons, none missed | `make coverage` |
 
 The chip is laid out in one piece by `make pnr`, with both harts and their
-FPUs, the lockstep unit and the 12 TCM macros, from one netlist of the whole
-chip and its own constraints. The specification lets a block of more than
-40,000 cells be laid out at reduced sizes or unit by unit, but it does not
-forbid one layout of the whole, and the router takes the chip from netlist to
-GDS in 40 minutes on 3 cores. Slack is in ps at 2.5 ns, with the
-recovery and removal checks of the reset pins, and cells are standard cells
-after layout, hold buffers included (*Layout*). The worst setup path ends at
-the chip pin `sleep_o`. The paths that missed in the unit layouts of release
-1.2 meet in the chip at the slow corner, into the fetch queue's entries by
-252.3 ps, into the back end's held store word by 338.7 ps and into the ITCM
-macro address by 322.1 ps.
+FPUs and stacking sequencers, the lockstep unit and the 12 TCM macros, from
+one netlist of the whole chip and its own constraints. The specification lets
+a block of more than 40,000 cells be laid out at reduced sizes or unit by
+unit, but it does not forbid one layout of the whole, and the router takes
+the chip from netlist to GDS in about 20 minutes on 3 cores. Slack is in ps
+at 2.5 ns, with the recovery and removal checks of the reset pins, and cells
+are standard cells after layout, hold buffers included (*Layout*). The
+figures below are those of the release 1.3 RTL, laid out with the flow of
+commit 7ffb131 (the same RTL as the landed commit), the first of two
+attempts. The second attempt, with hold repair aiming 10 ps above zero
+instead of 20, missed the slow corner by 23.5 ps, so the setting went back.
 
 | figure | WC | BC |
 |---|---|---|
-| setup slack | +89.5 | +475.1 |
-| hold slack | +45.0 | +16.2 |
+| setup slack | −0.3 | +494.3 |
+| hold slack | +61.8 | +17.3 |
 
 | figure | value |
 |---|---|
-| standard cells | 222,137 (18,660 hold buffers), 30,287 µm² |
+| standard cells | 236,775 (16,076 hold buffers), 32,060 µm² |
 | macros | 12, 40,644 µm² |
-| die | 417.5 µm by 417.5 µm, utilization 41.5 % |
-| routed nets | 225,633, none unrouted, no router DRC violation |
-| wall time of the layout | 2,408 s on 3 cores |
-| equivalence | routed netlist proved equal to the netlist of synthesis in 124 s, no answer against the RTL within 5,400 s |
+| die | 423.2 µm by 423.2 µm, utilization 41.4 % |
+| routed nets | 240,169, none unrouted, no router DRC violation |
+| wall time of the layout | 1,168 s on 3 cores |
+| equivalence | routed netlist proved equal to the netlist of synthesis in 32 s; the check against the RTL was stopped after 268 s (on release 1.2 it had no answer within 5,400 s) |
+
+The slow-corner miss is on the path from the chip input `s_axi_awvalid_i`
+(1.5 ns of outside delay) into the slave port, which hold repair padded with
+buffers for the input's 5 % minimum delay. On release 1.2's RTL the same
+flow met at both corners (+89.5 ps and +475.1 ps setup, +45.0 ps and +16.2 ps
+hold, 222,137 cells), and the paths that missed in the unit layouts of
+release 1.2 met in the chip, into the fetch queue's entries by 252.3 ps, into
+the back end's held store word by 338.7 ps and into the ITCM macro address by
+322.1 ps.
 
 ## Known issues
 
+- The one-piece layout of release 1.3 misses setup at the slow corner by
+  0.3 ps, on the path from the chip input `s_axi_awvalid_i` into the slave
+  port, after two attempts (hold repair aiming 20 ps and 10 ps above zero,
+  −0.3 ps and −23.5 ps). Everything else of the layout is met, and release
+  1.2's RTL met at both corners with the same flow (*Layout*).
 - The whole-hart proof with stacking free (`make formal-stack-prove`), which
   holds the 10-cycle entry for stacked takes and checks every frame
   doubleword against the register and CSR values after the take, does not
@@ -198,10 +212,12 @@ macro address by 322.1 ps.
   With stacking free they did not close.
 - The stacked take's cover from reset (`make formal-stack-cover`, about 16
   minutes) is left out of `make formal` for its length.
-- The routed chip has no proof of equivalence with the RTL. Its check as one
-  flat design, with both chip resets named, gave no answer within the wall
-  budget of 5,400 s, and a check of the netlist of synthesis, made by hand,
-  was stopped without one after 4,622 s, so `make pnr` fails. The routed netlist is proved equal
+- The routed chip has no proof of equivalence with the RTL. On release 1.2's
+  RTL its check as one flat design, with both chip resets named, gave no
+  answer within the wall budget of 5,400 s, and a check of the netlist of
+  synthesis, made by hand, was stopped without one after 4,622 s, so `make
+  pnr` fails. On release 1.3 the check was stopped after 268 s to free the
+  machine, so it has no answer either. The routed netlist is proved equal
   to the netlist of synthesis, register by register. Keeping the units as
   modules, so that each could be proved alone, made the chip miss 2.5 ns by
   633.5 ps in synthesis (*Layout*).
