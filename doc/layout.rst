@@ -10,8 +10,8 @@ slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C).
 
 The specification lets a block of more than 40,000 cells be laid out at
 reduced sizes or unit by unit, but it does not require either, and it does not
-forbid one layout of the whole. The router takes the 190,107 cells of the chip
-from netlist to GDS in about 40 minutes on three cores, so we lay the
+forbid one layout of the whole. The router takes the chip's cells from
+netlist to GDS in 20 to 40 minutes on three cores, so we lay the
 chip out whole at full size. Earlier releases read that limit as a cap on one
 layout and laid the chip out as twelve units under port budgets (see *Earlier
 layouts* below).
@@ -165,44 +165,67 @@ on.
 Results
 -------
 
-The figures below come from the steps of ``make pnr``, run one at a time on
-the RTL of release 1.2. Synthesis used the constraints of release 1.2, which
-give the whole chip the same clock, uncertainty and port delays. The layout
-and the gate-level runs used the flow of commit 04a38c9, the check against
-the RTL that of commit 3052014 and the check against synthesis that of
-commit c9dc738. The two reset pins had no port delays in the constraints of
-synthesis and layout, and the false path on both makes that difference
-irrelevant to timing. Slack is in
-picoseconds at 2.5 ns and includes the recovery and removal checks of the
+The figures below come from ``make pnr`` on the RTL of release 1.3 (commit
+7ffb131, whose RTL the release keeps), the first of two attempts. Slack is
+in picoseconds at 2.5 ns and includes the recovery and removal checks of the
 reset pins.
 
 ==============================  ==========  ==========
 figure                          WC          BC
 ==============================  ==========  ==========
-setup slack                          +89.5      +475.1
-hold slack                           +45.0       +16.2
+setup slack                           -0.3      +494.3
+hold slack                           +61.8       +17.3
 ==============================  ==========  ==========
 
 ==============================  ================================================
 figure                          value
 ==============================  ================================================
-die                             417.5 um by 417.5 um, core 170,919 um2
-utilization                     41.5 % (standard cells and macros over the core)
-standard cells                  222,137 with 30,287 um2, 18,660 of them hold
+die                             423.2 um by 423.2 um, core 175,504 um2
+utilization                     41.4 % (standard cells and macros over the core)
+standard cells                  236,775 with 32,060 um2, 16,076 of them hold
                                 buffers
 macros                          12 with 40,644 um2
-nets                            225,633 routed, none unrouted
+nets                            240,169 routed, none unrouted
 router DRC violations           0
+wall time of the layout         1,168 s (netlist to GDS, 3 cores)
+equivalence with the RTL        stopped after 268 s without an answer
+equivalence with synthesis      proved, register by register, in 32 s
+gate-level runs                 ``muldiv.S`` (``tohost`` in cycle 7959),
+                                ``fpu_csr.S`` (cycle 8503) and
+                                ``stack_frame_pmp.S`` (cycle 7747) pass, no
+                                unknown control output, ``lockstep_error_o``
+                                low
+==============================  ================================================
+
+The slow corner misses by 0.3 ps on the path from the chip input
+``s_axi_awvalid_i`` into the slave port. The input has 1.5 ns of outside
+delay, and hold repair padded the same path with buffers for its minimum
+delay of 5 % of the period. A second attempt with ``HOLD_SLACK_MARGIN`` at
+10 ps instead of 20 placed fewer hold buffers (9,676) but missed the slow
+corner by 23.5 ps, so the setting stays at 20 and the miss is listed among
+the README's known issues.
+
+The same flow on the RTL of release 1.2 met at both corners. Synthesis then
+used the constraints of release 1.2, which give the whole chip the same
+clock, uncertainty and port delays, and the layout and the gate-level runs
+the flow of commit 04a38c9.
+
+==============================  ================================================
+figure (release 1.2 RTL)        value
+==============================  ================================================
+setup slack                     +89.5 (WC), +475.1 (BC)
+hold slack                      +45.0 (WC), +16.2 (BC)
+die                             417.5 um by 417.5 um, utilization 41.5 %
+standard cells                  222,137 with 30,287 um2, 18,660 of them hold
+                                buffers
+nets                            225,633 routed, none unrouted, no DRC violation
 wall time of the layout         2,408 s (netlist to GDS, 3 cores)
 equivalence with the RTL        no answer within the budget of 5,400 s
 equivalence with synthesis      proved, register by register, in 124 s
-gate-level runs                 ``muldiv.S`` (``tohost`` in cycle 7959) and
-                                ``fpu_csr.S`` (cycle 8503) pass, no unknown
-                                control output, ``lockstep_error_o`` low
 ==============================  ================================================
 
-The check of the routed netlist against the RTL, with both resets named, ran
-for its whole budget of 5,400 s and gave no answer, so ``make pnr`` fails on
+On release 1.2 the check of the routed netlist against the RTL, with both
+resets named, ran for its whole budget of 5,400 s and gave no answer, so ``make pnr`` fails on
 it. The same check of the netlist of synthesis, with the hints of synthesis,
 made by hand, was stopped without an answer after 4,622 s. Run with both
 designs after the reset instead, the check of the routed netlist found no
@@ -212,7 +235,8 @@ missing is a proof that synthesis kept the logic of the RTL. The unit layouts
 of release 1.2 had that proof for every unit on its own netlist. The gap is
 listed among the README's known issues.
 
-The worst setup path at both corners ends at the chip pin ``sleep_o``. It
+On release 1.2 the worst setup path at both corners ended at the chip pin
+``sleep_o``. It
 starts at a flop of the slave port's write channel, whose state reaches the
 back end's wait for ``wfi`` through the slave refetch, and it has +89.5 ps at
 the slow corner. The clock reaches that flop 417.7 ps after the edge at
