@@ -882,7 +882,8 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        and corrected errors in frame reads, x2 and ``mscratch`` left as they
        were
      - ``stack_bad_base.S``, ``stack_hs4_pmp_frame.S`` (HS-4),
-       ``stack_hs5_vector_double.S`` (HS-5), ``stack_frame_ecc.S``, the
+       ``stack_hs5_vector_double.S`` (HS-5), ``stack_frame_ecc.S``,
+       ``stack_frame_pmp.S``, ``stack_chain_ecc.S``, the
        proof's ``frame_fault_*`` and ``vector_fault_*``, and the cover points
        ``entry_bad_base``, ``entry_write_denied``, ``entry_vector_fault``,
        ``entry_frame_fault_taken``, ``mret_bad_base``, ``mret_read_denied``,

@@ -1061,6 +1061,14 @@ program                         what it shows
                                 address, with only the doublewords before it
                                 restored. DW5 behind the bad DW4 is still read and
                                 corrected, and DW6 is never read
+``stack_frame_pmp``             a hand-built frame whose DW4 a locked PMP entry
+                                refuses to machine-mode reads. The reads end there
+                                with a load access fault at DW4's address, DW1 to
+                                DW3 restored and nothing later
+``stack_chain_ecc``             stacked ``mret`` instructions that chain in each
+                                cycle of their reads over a doubleword with a
+                                corrected error, which is reported only when the
+                                chained handler's own ``mret`` reads it
 ``stack_handler_access``        loads from DTCM, ITCM and a peripheral and stores
                                 to each, every one the first instruction of its
                                 own stacked handler, which must wait for the
