@@ -60,12 +60,14 @@ module ams_stack_cover
     end
   end
 
-  // A chain ends the reads in any of the cycles m to m + 11
+  // A chain ends the reads in any of the cycles m + 1 to m + 11. A chain in
+  // m itself never starts the reads, so the sequencer does not see it, and
+  // the CSR file's chain_keeps_frame covers it.
   covergroup cg_stack_chain_cycle @(posedge clk_i);
     option.per_instance = 0;
     chain_during_reads: coverpoint (mret_start_i ? 4'd0 : read_cycle_q)
         iff (rst_ni && chain_i && (mret_start_i || restore_busy_o)) {
-      bins cycle[] = {[0 : 11]};
+      bins cycle[] = {[1 : 11]};
     }
   endgroup
 
@@ -110,6 +112,7 @@ module ams_stack_csr_cover (
     input logic rst_ni,
     input logic mret_take,
     input logic trap_take,
+    input logic chain_take,
     input logic stack_take_o,
     input logic stack_restore_i,
     input logic stack_fail_i,
@@ -138,6 +141,9 @@ module ams_stack_csr_cover (
   // A stacked mret with the enable cleared since its entry
   stacked_mret_with_enable_clear :
   cover property (mret_take && stack_restore_i && !mstack_en_q);
+  // A tail chain that keeps its frame
+  chain_keeps_frame :
+  cover property (chain_take && mstack_frame_q);
 endmodule
 
 bind ams_csr ams_stack_csr_cover u_stack_csr_cover (
@@ -145,6 +151,7 @@ bind ams_csr ams_stack_csr_cover u_stack_csr_cover (
     .rst_ni         (rst_ni),
     .mret_take      (mret_take),
     .trap_take      (trap_take),
+    .chain_take     (chain_take),
     .stack_take_o   (stack_take_o),
     .stack_restore_i(stack_restore_i),
     .stack_fail_i   (stack_fail_i),
