@@ -140,7 +140,7 @@ commit. The register header is `sw/include/ams_regs.h`.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | unit tests | all pass | all 14 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug, lockstep unit, FPU with 565,556 pipelined ops and about 6,700 divides and square roots a run against the model) | the `test-*` targets of `make test` |
-| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 327 of 327 pass at c269ac0 and none is listed as a known failure, among them 24 stacking programs, 6 random stacking programs with traffic, the stacked FOC step and its stacking-off twin, the float programs, the programs with interrupt, DMA, peripheral and debug traffic, the lockstep programs (one fault run in the stacking sequencer), the runs without the checker hart and the checks that must fail. `stack_frame_pmp` came later and passes on its own | `make test-top` |
+| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 327 of 327 pass at c269ac0 and none is listed as a known failure, among them 23 stacking programs, 6 random stacking programs with traffic, the stacked FOC step and its stacking-off twin, the float programs, the programs with interrupt, DMA, peripheral and debug traffic, the lockstep programs (one fault run in the stacking sequencer), the runs without the checker hart and the checks that must fail. `stack_frame_pmp` came later and passes on its own | `make test-top` |
 | IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
 | the float FOC step in single precision (`-march=rv32imc_zfinx`) | no target; the model predicts its cycles | 2961 instructions in 3725 cycles over 16 steps (232.8 cycles a step), IPC 0.795, equal to the model and bit for bit equal to a host build | `make ipc` |
 | float use latencies | 2 for every float op but `fdiv.s` and `fsqrt.s`, 18 for those | equal to the model on `fpu_timing.S` and `fp_timing.S`; commit and flags in the third moving cycle after issue (the eighteenth for `fdiv.s` and `fsqrt.s`) and nothing from a flushed op, proved on the whole hart by induction | `make test-top`, `make formal-fpu_latency-prove` |
