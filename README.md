@@ -122,25 +122,23 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 ## Measured results
 
 Measured in a clean clone with an empty home folder, on Debian's Python
-without the user's tools first on the path, by `.ci/run` at commit c269ac0:
-35 min 48 s of wall time for the checks (36 min 22 s with the package
-installs) and 210 min of CPU time with 8 job slots on the 8-core developer
-machine, which also ran a layout at the time. Lint, elaboration, the proofs
-and the tests passed there. Coverage failed, because the 29 stacking runs
-failed under Verilator on one property of `ams_stack_checker` (a ranged
-repetition that Verilator misjudges and the simulator passes), and the
-mutants failed, because six rows pointed at lines that the stacking RTL had
-moved. Both are fixed in later commits: the property counts its cycles in a
-flop, and the six rows follow their lines and were killed in a run of
-`dv/mutants/run.sh` of their own. The figures below are from that run unless
-they say otherwise, and *Known issues* says what a later run has to show.
-`make synth`, `make pnr` and `make ipc` were run on the RTL of the landed
-commit. The register header is `sw/include/ams_regs.h`.
+without the user's tools first on the path, by `.ci/run` at commit 159f6f2:
+43 min 37 s of wall time and 257 min of CPU time with 8 job slots on the
+8-core developer machine, which ran a coverage build beside it. Lint,
+elaboration, the proofs, the tests and the mutants passed. Coverage failed
+on three cover points only (see the rows below and *Known issues*); one of
+them is replaced in a later commit, which changes only the cover points and
+the documents. An earlier run at c269ac0, with its package installs, took
+35 min 48 s and found the two faults fixed before 159f6f2: every stacking
+run failed under Verilator on a ranged repetition of `ams_stack_checker`,
+now counted in a flop, and six mutant rows pointed at lines the stacking RTL
+had moved. `make synth`, `make pnr` and `make ipc` were run on the RTL of
+the landed commit. The register header is `sw/include/ams_regs.h`.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
 | unit tests | all pass | all 14 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug, lockstep unit, FPU with 565,556 pipelined ops and about 6,700 divides and square roots a run against the model) | the `test-*` targets of `make test` |
-| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 327 of 327 pass at c269ac0 and none is listed as a known failure, among them 23 stacking programs, 6 random stacking programs with traffic, the stacked FOC step and its stacking-off twin, the float programs, the programs with interrupt, DMA, peripheral and debug traffic, the lockstep programs (one fault run in the stacking sequencer), the runs without the checker hart and the checks that must fail. `stack_frame_pmp` came later and passes on its own | `make test-top` |
+| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 328 of 328 pass and none is listed as a known failure, among them 24 stacking programs, 6 random stacking programs with traffic, the stacked FOC step and its stacking-off twin, the float programs, the programs with interrupt, DMA, peripheral and debug traffic, the lockstep programs (one fault run in the stacking sequencer), the runs without the checker hart and the checks that must fail | `make test-top` |
 | IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
 | the float FOC step in single precision (`-march=rv32imc_zfinx`) | no target; the model predicts its cycles | 2961 instructions in 3725 cycles over 16 steps (232.8 cycles a step), IPC 0.795, equal to the model and bit for bit equal to a host build | `make ipc` |
 | float use latencies | 2 for every float op but `fdiv.s` and `fsqrt.s`, 18 for those | equal to the model on `fpu_timing.S` and `fp_timing.S`; commit and flags in the third moving cycle after issue (the eighteenth for `fdiv.s` and `fsqrt.s`) and nothing from a flushed op, proved on the whole hart by induction | `make test-top`, `make formal-fpu_latency-prove` |
@@ -156,9 +154,9 @@ commit. The register header is `sw/include/ams_regs.h`.
 | layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.3: every net routed, no DRC violation, hold met (+61.8 ps WC, +17.3 ps BC), setup met at BC (+494.3 ps) and missed at WC by 0.3 ps on a slave port input, with 236,775 cells and the 12 macros on a die of 423.2 µm by 423.2 µm; the routed netlist is proved equal to the netlist of synthesis, and the check against the RTL was not run to its end. Release 1.2's RTL met at both corners (+89.5 ps WC) but had no answer from the RTL check within 5,400 s (see *Known issues*) | `make pnr` |
 | routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.3 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 24 of 24 tasks of `make formal`, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked take's proof does not close (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
-| mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed, M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`) proved equivalent over 46 rows, none waived: 37 killed in `make mutants` at c269ac0 and six re-pointed rows (M011, M012, M023, M024, M029, M030) killed by `dv/mutants/run.sh` afterwards | `make mutants` |
-| line and branch coverage of the RTL | at least 90% | 99.9% of lines (3670 of 3672) and 99.6% of branches (1556 of 1562) at c269ac0, where the 29 stacking runs failed under Verilator and their lines counted only up to the failure; one exclusion with its reason | `make coverage` |
-| cover points of the test plan | every point hit or excluded with its reason | not met. At c269ac0 the stacking points were missed with the failed runs. Run again on the stacking programs alone after the fix, every stacking point is hit but the two of owed slots (`two_slots_owed`, `slot_due_while_owed_taken`) and the reads' chain in cycle m, which the sequencer cannot see and which `chain_keeps_frame` now covers | `make coverage` |
+| mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed, M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`) proved equivalent over 46 rows, none waived | `make mutants` |
+| line and branch coverage of the RTL | at least 90% | 100.0% of lines (3672 of 3672) and 99.9% of branches (1561 of 1562) over 386 runs, one exclusion with its reason | `make coverage` |
+| cover points of the test plan | every point hit or excluded with its reason | not met: 1203 points, 1198 hit, 2 excluded with their reasons, 3 missed. Two are the owed-slot points `two_slots_owed` and `slot_due_while_owed_taken` (*Known issues*). The third, a chain in the first cycle of a stacked `mret`, which the sequencer cannot see, was replaced afterwards by `chain_keeps_frame` in the CSR file's cover points, and that point has not been counted in a full run yet | `make coverage` |
 
 The chip is laid out in one piece by `make pnr`, with both harts and their
 FPUs and stacking sequencers, the lockstep unit and the 12 TCM macros, from
@@ -202,8 +200,9 @@ the back end's held store word by 338.7 ps and into the ITCM macro address by
   `two_slots_owed` and `slot_due_while_owed_taken` are not hit and `make
   coverage` fails on them. The model's own slot sweeps (`make model-stack`)
   reach two owed slots, and the design agreed with the model on them when
-  run by hand, but they are not top-level programs. A full `.ci/run` after
-  the fixes above has not been recorded here.
+  run by hand, but they are not top-level programs. `.ci/run` took 43 min
+  37 s at 159f6f2, past its half hour, on a machine that also ran a coverage
+  build.
 - The one-piece layout of release 1.3 misses setup at the slow corner by
   0.3 ps, on the path from the chip input `s_axi_awvalid_i` into the slave
   port, after two attempts (hold repair aiming 20 ps and 10 ps above zero,
