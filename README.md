@@ -127,8 +127,8 @@ without the user's tools first on the path, by `.ci/run` at commit 159f6f2:
 8-core developer machine, which ran a coverage build beside it. Lint,
 elaboration, the proofs, the tests and the mutants passed. Coverage failed
 on three cover points only (see the rows below and *Known issues*); one of
-them is replaced in a later commit, which changes only the cover points and
-the documents. An earlier run at c269ac0, with its package installs, took
+them is replaced in a later commit, which changes only the cover points, the
+list of gate-level programs and the documents. An earlier run at c269ac0, with its package installs, took
 35 min 48 s and found the two faults fixed before 159f6f2: every stacking
 run failed under Verilator on a ranged repetition of `ams_stack_checker`,
 now counted in a flop, and six mutant rows pointed at lines the stacking RTL
