@@ -22,34 +22,38 @@ results of the top-level suite.
 Make targets
 ------------
 
-=====================  ==============================================================
-target                 what it runs
-=====================  ==============================================================
-``lint``               Verilator ``-Wall`` and slang on the full-size and the small
-                       build
-``test``               every unit test and the top-level programs, with assertions
-                       on
-``test-top``           the top-level programs alone
-``elab``               the synthesis front end reads the whole design (latches,
-                       loops, undriven and multiply driven nets)
-``synth``              synthesis of the full-size design with a timing estimate at
-                       the slow corner
-``ipc``                the FOC step, reporting instructions per cycle against 1.25
-``model-*``            the programs of one group on the reference model alone
-``qemu-check``         the ISA, BTIC and PMP programs on the reference model and on
-                       QEMU, commit by commit
-``random-cover``       counts of what the random programs with traffic reached,
-                       against floors
-``formal``             the proofs at small sizes and the simulator forms of their
-                       extra checkers
-``coverage``           line and branch coverage of the RTL under Verilator over the
-                       top-level programs and the unit testbenches, against a 90%
-                       floor
-``mutants``            every row of the mutant table against its test, each row
-                       once its test has passed on the unmutated tree (see
-                       *Mutants*)
-``ci``                 every target that CI runs, under one ``make -k -j``
-=====================  ==============================================================
+========================  ==============================================================
+target                    what it runs
+========================  ==============================================================
+``lint``                  Verilator ``-Wall`` and slang on the full-size and the small
+                          build
+``test``                  every unit test and the top-level programs, with assertions
+                          on
+``test-top``              the top-level programs alone
+``elab``                  the synthesis front end reads the whole design (latches,
+                          loops, undriven and multiply driven nets)
+``synth``                 synthesis of the full-size design with a timing estimate at
+                          the slow corner
+``pnr``                   layout of the whole chip at both corners, equivalence and
+                          the gate-level runs
+``ipc``                   the FOC step, reporting instructions per cycle against 1.25
+``model-*``               the programs of one group on the reference model alone
+``qemu-check``            the ISA, BTIC, PMP and float programs on the reference model
+                          and on QEMU, commit by commit
+``random-cover``          counts of what the random programs with traffic reached,
+                          against floors
+``formal``                the proofs at small sizes and the simulator forms of their
+                          extra checkers
+``formal-stack-prove``,   the stacked take's proof and its cover from reset, outside
+``formal-stack-cover``    ``formal`` (the proof does not close yet)
+``coverage``              line and branch coverage of the RTL under Verilator over the
+                          top-level programs and the unit testbenches, against a 90%
+                          floor
+``mutants``               every row of the mutant table against its test, each row
+                          once its test has passed on the unmutated tree (see
+                          *Mutants*)
+``ci``                    every target that CI runs, under one ``make -k -j``
+========================  ==============================================================
 
 Unit tests
 ----------
@@ -845,17 +849,17 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
    * - register stacking off: with ``mstack.EN`` clear, as after reset, the
        hart behaves as it did before stacking
      - every program that leaves the enable clear, with its cycles against
-       the model,
-       the hart's entry proof with the enable free, and the plain chain of
-       ``stack_chain.S``
+       the model, the hart's entry proof, which holds the enable and FRAME
+       clear, and the plain chain of ``stack_chain.S``
    * - stacked entry: the frame of ten doublewords below x2 (below
        ``mscratch`` from U-mode, with the exchange), its status word, the
        handler in EX 10 cycles after the request, its first commit in
        ``w + 11``, no load or store of the handler in ``w + 7`` or ``w + 8``
      - ``stack_entry.S``, ``stack_user_entry.S``, ``stack_nested_c.c``
-       (HS-8), ``stack_handler_access.S`` (HS-7), ``stack_float.S``, the
-       stacked entry proof in ``formal/irq/core.sby`` with its simulator form
-       ``ams_stack_frame_checker`` and ``ams_stack_checker`` in every run, and
+       (HS-8), ``stack_handler_access.S`` (HS-7), ``stack_float.S``,
+       ``ams_stack_frame_checker`` (the simulator form of the stacked take's
+       proof, which does not close yet) and ``ams_stack_checker`` in every
+       run, and
        the cover points ``frame_position.written``,
        ``entry_from_machine_mode`` and ``entry_from_user_mode``
    * - stacked ``mret``: the reads in ``m`` to ``m + 9``, the registers and
@@ -883,8 +887,8 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        were
      - ``stack_bad_base.S``, ``stack_hs4_pmp_frame.S`` (HS-4),
        ``stack_hs5_vector_double.S`` (HS-5), ``stack_frame_ecc.S``,
-       ``stack_frame_pmp.S``, ``stack_chain_ecc.S``, the
-       proof's ``frame_fault_*`` and ``vector_fault_*``, and the cover points
+       ``stack_frame_pmp.S``, ``stack_chain_ecc.S``, ``frame_fault_*`` and
+       ``vector_fault_*`` of ``ams_stack_frame_checker``, and the cover points
        ``entry_bad_base``, ``entry_write_denied``, ``entry_vector_fault``,
        ``entry_frame_fault_taken``, ``mret_bad_base``, ``mret_read_denied``,
        ``mret_double_error``, ``mret_denied_read_fault_taken``,
@@ -927,7 +931,15 @@ The stacking rows were traced the same way, from the head of each program,
 the cases of the design review that name it and the stacking cover points
 (*Register stacking cover points*). Their counts are for the coverage run to
 show. The programs run against the reference model alone, since QEMU has no
-register stacking.
+register stacking. The names of the stacked take's proof in these rows
+(``stacked_slots_held``, ``frame_check_frozen``, ``frame_fault_*`` and
+``vector_fault_*``) are checked here by their simulator forms in
+``ams_stack_frame_checker``, because the proof does not close yet (*Formal
+proofs*, section *Stacked interrupt entry*).
+
+No top-level program owes two slots at once yet, so ``two_slots_owed`` and
+``slot_due_while_owed_taken`` are not hit, and the largest owed count of
+HS-3 is reached only by the model's own slot sweeps (``make model-stack``).
 
 Two parts cannot be checked at the top level as the testbench stands.
 Errors that fetch reads, and the timing of an ITCM scrub, leave the capture
@@ -941,7 +953,10 @@ Register stacking cover points
 The stacking programs in ``dv/tests/cases/stack/`` run in ``test-top``, and
 ``dv/cov/ams_stack_cover.sv`` counts what they reach. Three cover modules are
 bound there: ``ams_stack_cover`` into the sequencer, ``ams_stack_csr_cover``
-into the CSR file and ``ams_stack_slot_cover`` into ``ams_top``.
+into the CSR file and ``ams_stack_slot_cover`` into ``ams_top``. A chain in
+the first WB cycle ``m`` of a stacked ``mret`` starts no read, so the
+sequencer never sees it, and the CSR file's ``chain_keeps_frame`` counts it
+instead.
 
 ==================================  ============================================
 point                               reached when
@@ -960,7 +975,10 @@ point                               reached when
 ``mret_double_error``,              a read fault from a double error, and from a
 ``mret_denied_read_fault_taken``    refusal
 ``mret_corrected_error``            a corrected error in a frame read
-``chain_cycle.chain_during_reads``  a chain in each cycle ``m`` to ``m + 11``
+``chain_cycle.chain_during_reads``  a chain in each cycle ``m + 1`` to ``m + 11``
+                                    of the reads
+``chain_keeps_frame``               a stacked ``mret`` chains, in ``m`` or during
+                                    its reads
 ``frame_moved_to_pframe``           a trap without a frame inside a stacked
                                     handler moves FRAME into PFRAME
 ``pframe_restored_by_plain_mret``   its ``mret`` gives FRAME back from PFRAME
@@ -980,7 +998,8 @@ Formal properties
 -----------------
 
 The proofs run under SymbiYosys at the small sizes (``BTIC_ENTRIES`` 4,
-``FETCH_QUEUE_DEPTH`` 2, ``NUM_IRQ`` 8) in ``make formal``. Each property is
+``FETCH_QUEUE_DEPTH`` 2, ``NUM_IRQ`` 8) in ``make formal``, except the
+stacked take's, which runs on its own. Each property is
 also written as a concurrent assertion in a bound checker, so simulations
 check it at the full size. *Formal proofs* gives the tasks, their depths and
 their results.
@@ -1015,8 +1034,9 @@ their results.
      - unbounded, the request in cycle 2 for the controller alone and the
        seven cycles from the take or tail chain to the handler's issue for
        the whole hart (``formal/irq/core.sby``), whose surroundings are
-       narrowed to those of ``ams_top``. ``ams_irq_entry_checker`` checks
-       the hart's part in every simulation.
+       narrowed to those of ``ams_top`` and which holds the stacking enable
+       and FRAME clear. ``ams_irq_entry_checker`` checks the hart's part in
+       every simulation, stacked takes included.
    * - stacked interrupt entry
      - With ``mstack.EN`` set, the handler is still in EX 10 cycles after the
        request. DW k of the frame is written in the (k + 1)th cycle after the
@@ -1024,10 +1044,13 @@ their results.
        status word as the take left them, unless a bad base, a PMP refusal or
        a vector fault ended the frame, and a frame fault restores x2 and
        ``mscratch``.
-     - part of the hart's entry proof (``formal/irq/core.sby``), at the
-       small sizes. ``ams_stack_frame_checker`` checks the same rules in
-       every top-level program. The reads of a stacked ``mret`` are checked
-       in simulation only.
+     - not closed. The task of its own (``make formal-stack-prove``, with
+       stacking free on the whole hart at the small sizes) passes its base
+       case at depth 9 and fails its induction step on states that its
+       helpers do not yet rule out, so it is not part of ``make formal``.
+       ``ams_stack_frame_checker`` checks the same rules in every top-level
+       program. The reads of a stacked ``mret`` are checked in simulation
+       only.
    * - single TCM ownership
      - Each TCM grants at most one requester in every cycle, no hart request
        is granted while the hart is blocked, and nothing but the initializer
