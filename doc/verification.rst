@@ -1124,7 +1124,9 @@ program                         what it shows
 ==============================  ==================================================
 
 The model has stacking programs of its own, which run on the model alone
-(``make model-stack``) and are described in the model's notes.
+(``make model-stack``) and are described in the model's notes. Their slot
+sweeps are the only programs that owe two slots at once. They are not part
+of ``make test``, so CI does not run them.
 
 Random programs
 ~~~~~~~~~~~~~~~
@@ -1312,8 +1314,13 @@ its base case and its induction side by side and takes a second slot for that
 from the same job server. The simulator compiles with more than one thread,
 so the load can rise a little above 8 at times.
 
-CPU time of each part, from one run of ``.ci/run`` at commit dfcedd7 (before
-the programs were built ahead of the parts):
+The run at 159f6f2, with both harts, their FPUs and register stacking, took
+43 min 37 s of wall time, 257 min of user CPU time and 15 min of system time
+on the 8-core developer machine, which ran a coverage build beside it. That
+is past the half hour that CI should keep to (see the README's known issues).
+The last split by part comes from a run at
+commit dfcedd7, before the lockstep, the FPU and register stacking, and
+before the programs were built ahead of the parts:
 
 ========  ========  =================================================
 part      CPU time  of which
@@ -1333,65 +1340,69 @@ The machine was shared at the time (load average between 30 and 55 on 8
 cores for most of the run), and the run took 66 minutes of wall time. Even
 CPU time runs long under such load, so the figures are upper bounds. Every
 part passed except lint, which stopped on Verilator's unused-parameter
-warning for ``GROUPS`` in ``ams_lockstep_pkg``. The lockstep merge brings the
-waiver for it.
+warning for ``GROUPS`` in ``ams_lockstep_pkg``. The lockstep merge brought
+the waiver for it.
 
-On a quiet machine we expect about 20 minutes. The 140 minutes of CPU spread
-over 8 cores give 17.5, and the longest job starts first and ends well
-before. As a check, the same CPU times with the old order (one part after
-the other, proofs at ``-j2`` and mutants at 4 jobs) add up to 31 minutes,
-close to the 32 that CI took that way.
-
-The checker hart of the lockstep will double the simulator time of every
-top-level run. That adds about 38 minutes of CPU to the tests and a few to
-coverage and the mutants, and the lockstep programs add their own runs.
-We expect about 25 minutes on a quiet machine then, so there is still some
-margin below half an hour.
+The parts have not been timed one by one since. The checker hart doubles
+the simulator time of every top-level run, and the float and stacking
+programs and the runs without the checker hart have added runs of their own.
 
 Results
 -------
 
-Measured by ``.ci/run`` in a clean clone at the commit named in the README,
-with ``make ipc`` and ``make qemu-check`` run on the same design.
+Measured by ``.ci/run`` in a clean clone at commit 159f6f2, where lint,
+elaboration, the proofs, the tests and the mutants passed and coverage failed
+on three cover points (*Coverage results*). The model and QEMU rows are part
+of ``make test`` in that run, and ``make ipc`` was run on the same RTL.
 
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           293 passed, 0 failed, no known failure, with
+``make test-top``           328 passed, 0 failed, no known failure, with
                             ``lockstep_error_o`` checked in every cycle of every
-                            run. Among them are the 15 float programs, the 31
-                            lockstep programs, the 13 runs without the checker
-                            hart and the 45 programs with traffic (34
-                            ``random_traffic_N``, 5 ``mixed_traffic_N`` and 6
-                            ``float_traffic_N``). A soak over seeds 41 to 400 of
-                            ``--traffic`` and 1 to 120 of ``--mixed``, run
-                            outside CI before the FPU, found four model faults,
-                            which are fixed, and three disagreements that the
-                            specification now settles. The seeds of the
+                            run. Among them are the 24 stacking programs, the 15
+                            float programs, the 31 lockstep programs, the 15
+                            runs without the checker hart, ``foc_stack`` and
+                            ``foc_stack_off``, and the 51 programs with traffic
+                            (34 ``random_traffic_N``, 5 ``mixed_traffic_N``, 6
+                            ``float_traffic_N``, 4 ``stack_traffic_N``,
+                            ``stack_mixed_traffic_3`` and
+                            ``stack_float_traffic_6``). A soak over seeds 41 to
+                            400 of ``--traffic`` and 1 to 120 of ``--mixed``,
+                            run outside CI before the FPU, found four model
+                            faults, which are fixed, and three disagreements
+                            that the specification now settles. The seeds of the
                             disagreements are in the set
-``make random-cover``       every floor met over the 45 programs with traffic:
-                            2275 interrupt entries, 1068 tail chains (54 to a
-                            line that rose just before), 109 nested entries, 95
-                            entries from U-mode, 123 from a waiting ``wfi``, 195
-                            ``wfi`` that waited, 397 threshold writes, 222 debug
-                            halts and 211 steps, 9761 DMA bursts, 24 programs in
-                            slot mode, 21 with ITCM DMA in reset and 25 with
-                            ITCM writes while the hart runs, 2339 peripheral
-                            accesses and 142 error responses, 899 float
-                            instructions, 111 ``fdiv.s`` and ``fsqrt.s``, 101
-                            with a dynamic rounding mode and 10 interrupt
+``make random-cover``       every floor met over the 51 programs with traffic:
+                            2598 interrupt entries, 1212 tail chains (75 to a
+                            line that rose just before), 123 nested entries, 105
+                            entries from U-mode, 136 from a waiting ``wfi``, 211
+                            ``wfi`` that waited, 451 threshold writes, 255 debug
+                            halts and 231 steps, 10905 DMA bursts, 27 programs
+                            in slot mode, 22 with ITCM DMA in reset and 27 with
+                            ITCM writes while the hart runs, 2607 peripheral
+                            accesses and 152 error responses, 1105 float
+                            instructions, 121 ``fdiv.s`` and ``fsqrt.s``, 127
+                            with a dynamic rounding mode and 14 interrupt
                             entries behind a float op
 ``make ipc``                2725 instructions in 2088 cycles over 16 steps, IPC
                             1.305, above the 1.25 target. The steps hold 2 BTIC
                             misses and 19 mispredicts or ``jalr``. The float
                             step: 2961 instructions in 3725 cycles, IPC 0.795,
-                            with 1 BTIC miss and 51 mispredicts or ``jalr``
+                            with 1 BTIC miss and 51 mispredicts or ``jalr``. The
+                            step in a stacked handler: 278.9 cycles a step in
+                            the handler, 13 cycles from the request to the
+                            handler's first ``mcycle`` read and 26 from its last
+                            read to the thread's, against 44 and 34 with
+                            stacking off and a handler that saves its registers
 ``make model-isa``,         every program passes on the model alone
 ``model-btic``,
 ``model-irq``,
 ``model-pmp``,
 ``model-periph``,
+``model-fpu``,
 ``model-random``
+``make model-stack``        not part of ``make test`` and not run by CI
 ``make qemu-check``,        every program agrees with QEMU up to its end or to
 ``qemu-check-random``       the first transfer that depends on a value QEMU
                             implements differently, the PMP programs other than
@@ -1400,6 +1411,8 @@ unit tests                  all 14 pass (decoder, fetch, issue, load-store unit,
                             CSR file, multiply and divide, TCM, slave, master,
                             interrupt controller, PMP, debug, lockstep unit,
                             FPU), and ``make test-softfloat`` finds no mismatch
+``make mutants``            43 rows killed and 3 proved equivalent (M005, M039
+                            and M046) over 46 rows, none waived
 ==========================  ======================================================
 
 Every disagreement between the model and the design found this way was
@@ -1495,31 +1508,25 @@ edge, so bound checkers fail on random state there. The simulator runs of
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured with ``make -j3 coverage`` on the design with the FPU wired into the
-hart (1109f26) and the float cover points of ``ams_float_cover`` added: 353
-runs (269 top-level and 84 unit runs), all passing. The run took 23 minutes
-of wall time, 11 of them in the Verilator builds, on a machine shared with
-other jobs (a load average between 10 and 18 on 8 cores). The divide and
-square-root unit then dropped its own copy of ``round_up`` for the package's,
-whose five ``case`` arms ending in ``return`` Verilator had never counted,
-and the figures below leave those five lines and branches out.
+Measured by ``make coverage`` in the CI run at 159f6f2: 386 runs, all
+passing, over the design with both harts, their FPUs and register stacking.
 
 ==========  =====  ===================  ===================
 folder      files  lines                branches
 ==========  =====  ===================  ===================
-core        21     1403 / 1403, 100%    630 / 631, 99.8%
+core        24     1677 / 1677, 100%    743 / 744, 99.9%
 debug       2      132 / 132, 100%      62 / 62, 100%
-fetch       6      778 / 778, 100%      257 / 257, 100%
-fpu         10     416 / 416, 100%      197 / 197, 100%
-irq         2      117 / 117, 100%      66 / 66, 100%
+fetch       6      756 / 756, 100%      251 / 251, 100%
+fpu         10     414 / 414, 100%      197 / 197, 100%
+irq         2      123 / 123, 100%      67 / 67, 100%
 lib         2      14 / 14, 100%        4 / 4, 100%
 lockstep    4      55 / 55, 100%        22 / 22, 100%
 master      1      49 / 49, 100%        35 / 35, 100%
 pmp         1      8 / 8, 100%          6 / 6, 100%
 slave       4      263 / 263, 100%      117 / 117, 100%
-tcm         10     173 / 173, 100%      51 / 51, 100%
+tcm         10     171 / 171, 100%      53 / 53, 100%
 top         2      10 / 10, 100%        4 / 4, 100%
-total       65     3418 / 3418, 100%    1451 / 1452, 99.9%
+total       68     3672 / 3672, 100%    1561 / 1562, 99.9%
 ==========  =====  ===================  ===================
 
 ``ams_fpu_align.sv``, ``ams_fpu_normalize.sv``, ``ams_lockstep.sv``,
@@ -1531,25 +1538,34 @@ counts such an arm (we checked this on a small module, where every arm of
 such a function read 0 although every value of its selector came along),
 though the function runs in every issue cycle.
 
-The one arm still missed is in ``ams_wb_commit.sv`` (line 299), debug logic
-that the float work did not change. It takes the debug cause from pipe 1, so
-it needs a debug stop (an ``ebreak`` or a breakpoint that enters debug mode)
-by the instruction in pipe 1.
+The one arm still missed is in ``ams_wb_commit.sv`` (line 350), debug logic
+that neither the FPU nor stacking changed. It takes the debug cause from
+pipe 1, so it needs a debug stop (an ``ebreak`` or a breakpoint that enters
+debug mode) by the instruction in pipe 1.
 
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-The same run counted 1129 points, 1127 hit and 2 excluded, none missed. Of
-them, 71 are the float points of ``ams_float_cover`` (35 cover statements and
-36 covergroup bins), all hit. The other 1058 are those of the design as it
-came with the FPU, 1056 hit and the same 2 excluded. The float points with
-the fewest hits were ``cg_float_rs3.rs3_producer.from_wb`` (4, an FMA whose
-``rs3`` comes from WB) and ``dynamic_rm_behind_frm_read`` (6). The
-interrupt points ``irq_float_in_ex``, ``irq_float_in_mem`` and
-``irq_float_in_wb`` were hit 14, 16 and 22 times, 8 of each in
-``fpu_irq_pipeline`` and the rest in the ``float_traffic`` programs (and
-``fpu_irq_divide`` for WB). Counts are summed over both harts, so every event
-of a program counts twice.
+The same run counted 1203 points, 1198 hit, 2 excluded and 3 missed, so
+``make coverage`` failed. Two of the missed points are the owed slots of
+``ams_stack_slot_cover``, ``two_slots_owed`` and
+``slot_due_while_owed_taken``, which no top-level program reaches yet
+(*Test plan*, section *Release traceability*). The third was the bin of a chain in
+the first WB cycle of a stacked ``mret`` in ``cg_stack_chain_cycle``, which
+the sequencer never sees because such a chain starts no read. That bin was
+dropped afterwards, and ``chain_keeps_frame`` of ``ams_stack_csr_cover``
+counts the case. The changed cover file has not been through a full
+coverage run yet.
+
+Counts are summed over both harts, so every event of a program counts twice.
+The stacking points with the fewest hits were ``mret_read_denied``,
+``pframe_restored_from_frame``, ``pframe_from_failed_frame``,
+``stacked_mret_with_enable_clear`` and the chain in ``m + 11`` of
+``chain_during_reads``, at 2 each, and ``mret_bad_base`` at 4. The stacked
+takes reached every slot phase of their window at least 8 times, and the
+stacked ``mret`` instructions at least 11 times.
+
+The two excluded points and their reasons:
 
 =======================================================  ====================================
 excluded point                                           reason
