@@ -1352,8 +1352,8 @@ Results
 
 Measured by ``.ci/run`` in a clean clone at commit 159f6f2, where lint,
 elaboration, the proofs, the tests and the mutants passed and coverage failed
-on three cover points (*Coverage results*). The model and QEMU rows are part
-of ``make test`` in that run, and ``make ipc`` was run on the same RTL.
+on three cover points (*Coverage results*). The model and QEMU targets ran
+as part of ``make test``, and ``make ipc`` was run on the same RTL.
 
 ==========================  ======================================================
 target                      result
