@@ -258,3 +258,5 @@ model-stack: $(MODEL_BIN) $(MODEL_STACK_HEX)
 	    echo "FAIL $$program: `cat $(MODEL_BUILD)/$$program.model.txt`"; status=1; \
 	  fi; \
 	done; exit $$status
+
+TOP_TESTS += model-stack
