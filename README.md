@@ -113,8 +113,9 @@ passes, and the run fails when any part failed or did not run. The programs need
 Spike as the ISA reference, because Spike is not served by the package
 registries this project reaches. `make synth` and `make pnr` run outside CI,
 before a release. Both synthesize the whole chip at high effort, and `make
-pnr` lays it out in one piece and runs two programs on the routed netlist,
-`muldiv.S` and the float program `fpu_csr.S`.
+pnr` lays it out in one piece and runs three programs on the routed netlist,
+`muldiv.S`, the float program `fpu_csr.S` and the stacking program
+`stack_frame_pmp.S`.
 
 The team's tool flow (simulator, synthesis, place and route, equivalence) is
 described in `tools/README.rst`, and the documents start at `doc/index.rst`.
@@ -212,7 +213,7 @@ the back end's held store word by 338.7 ps and into the ITCM macro address by
   holds the 10-cycle entry for stacked takes and checks every frame
   doubleword against the register and CSR values after the take, does not
   close: its base case passes at depth 9 and its induction step fails on
-  unreachable states of the sequencer that its helpers do not yet rule out.
+  states of the sequencer that its helpers do not yet rule out.
   It is not part of `make formal`. The same properties run as concurrent
   assertions (`ams_stack_frame_checker`) in every top-level run and hold in
   all of them. The reads and the restore of a stacked `mret` have no proof;
