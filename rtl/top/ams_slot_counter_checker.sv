@@ -1,5 +1,4 @@
-// Slot counter: owed slots stay within the two that windows can hold, and
-// no slot is taken during a hold
+// Owed slot checks
 module ams_slot_counter_checker (
     input logic       clk_i,
     input logic       rst_ni,
@@ -10,7 +9,10 @@ module ams_slot_counter_checker (
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); owed_count_in_range :
+  default disable iff (!rst_ni);
+
+  // At most two owed
+  owed_count_in_range :
   assert property (owed_q <= 2'd2)
   else $error("%0d slots owed", owed_q);
 
