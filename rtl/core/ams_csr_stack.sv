@@ -1,7 +1,4 @@
-// mstack: the register stacking enable, the frame bit of the trap being
-// handled and the previous-frame bit, which moves with traps and mret as
-// MPIE does with MIE. A write in the take cycle of an interrupt is applied
-// before the take, as for mstatus, so the take sees the written bits.
+// mstack CSR
 module ams_csr_stack
   import ams_pkg::*;
 (
@@ -9,13 +6,13 @@ module ams_csr_stack
     input  logic       rst_ni,
     input  logic       we_i,
     input  logic [2:0] wdata_i,
-    // Trap entry of this cycle, and whether it is an interrupt take
+    // Trap of this cycle
     input  logic       trap_i,
     input  logic       interrupt_i,
-    // A failed frame clears FRAME and puts back PFRAME
+    // Failed frame
     input  logic       fail_i,
     input  logic       fail_pframe_i,
-    // mret that returns, with the frame's bits for a stacked one
+    // Returning mret and the frame's bits
     input  logic       mret_i,
     input  logic       restore_i,
     input  logic       restore_frame_i,
@@ -35,6 +32,8 @@ module ams_csr_stack
   logic written_frame;
   logic written_pframe;
 
+  // A write in the take cycle is applied before the take, as for mstatus,
+  // because the take must see the written bits.
   always_comb begin
     written_en     = en_q;
     written_frame  = frame_q;
@@ -56,8 +55,7 @@ module ams_csr_stack
     end
   end
 
-  // Every trap that does not stack moves FRAME into PFRAME, a chain and a
-  // debug entry leave both alone
+  // FRAME and PFRAME, left alone by a chain or a debug entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_q  <= 1'b0;

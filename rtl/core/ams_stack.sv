@@ -1,20 +1,20 @@
-// Hardware register stacking. After a stacked interrupt take the sequencer
-// moves x2 down by one frame and writes the ten doublewords of the frame in
-// the ten cycles after the take, through the core's DTCM port, each behind
-// its own base and PMP check. A stacked mret is held in WB while the frame is
-// read back in the same order, one doubleword a cycle, and the sequencer sends
-// fetch to the saved mepc, restores the registers through both write ports
-// and hands mepc, the status word and fcsr to the CSR file at the commit.
+// Register stacking sequencer. After a stacked interrupt take we lower x2 by
+// one frame and write the frame's ten doublewords to DTCM in the next ten
+// cycles, each behind its own base and PMP check. A stacked mret waits in WB
+// while we read the frame back in the same order, one doubleword a cycle. We
+// send fetch to the saved mepc once DW0 is in, restore the registers through
+// both write ports and hand mepc, the status word and fcsr to the CSR file at
+// the commit.
 module ams_stack
   import ams_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
-    // Slot and peripheral freeze, without the frame check cycle
+    // The frame check cycle is left out of this freeze, because the
+    // sequencer makes the last frame write in it.
     input logic freeze_i,
 
-    // Entry: a stacked take, what it saves from before the take, a bad vector
-    // table entry, and the state as the take leaves it
+    // Stacked take
     input logic                                   take_i,
     input stack_before_t                          before_i,
     input logic          [         3:0]           saved_level_i,
@@ -26,15 +26,15 @@ module ams_stack
     input logic          [         7:0]           fcsr_i,
     input logic          [NUM_REGS-1:1][XLEN-1:0] regs_i,
 
-    // mret: the reads start, or a chain ends them
+    // Stacked mret
     input logic mret_start_i,
     input logic chain_i,
 
-    // Frame PMP check, machine mode
+    // PMP registers
     input logic [15:0][ 7:0] pmp_cfg_i,
     input logic [15:0][31:0] pmp_addr_i,
 
-    // DTCM through the core data port
+    // DTCM data port
     output tcm_req_t                         dtcm_req_o,
     input  logic            [TCM_WORD_W-1:0] dtcm_rdata_i,
     output tcm_ecc_report_t                  dtcm_ecc_o,
@@ -48,14 +48,14 @@ module ams_stack
     output logic                    fail_o,
     output logic                    fail_pframe_o,
 
-    // Entry window, the frame check cycle and the frame fault
+    // Entry status
     output logic        save_o,
     output logic        mem_wait_o,
     output logic        frame_freeze_o,
     output logic        entry_fault_o,
     output logic [31:0] entry_fault_tval_o,
 
-    // mret reads, the return redirect, the commit and a read fault
+    // Return status
     output logic                  restore_busy_o,
     output logic                  return_redirect_o,
     output logic           [31:0] return_target_o,
@@ -64,7 +64,7 @@ module ams_stack
     output logic                  read_fault_o,
     output logic           [31:0] read_fault_tval_o,
     output logic                  read_fault_ecc_o,
-    // Privilege of the return stream's fetch checks
+    // Return stream privilege
     output logic                  return_priv_valid_o,
     output priv_e                 return_priv_o
 );
@@ -83,11 +83,11 @@ module ams_stack
   localparam logic [FRAME_INDEX_W-1:0] FCSR_INDEX = FRAME_INDEX_W'(FRAME_DW_FCSR);
   localparam logic [14:0] LAST_BASE = 15'(DTCM_BYTES - FRAME_BYTES);
 
-  // Loads and stores of the handler issue from w+9, the write of DW8, so
-  // that their first request comes after the frame check cycle
+  // Handler loads and stores may issue again from w+9, because their first
+  // DTCM request then falls after the frame check cycle.
   localparam logic [FRAME_INDEX_W-1:0] MEM_WAIT_END = FRAME_INDEX_W'(FRAME_WORDS - 2);
 
-  // Read in flight: requested last cycle, data this cycle
+  // Read requested last cycle
   typedef struct packed {
     logic                     valid;
     logic                     denied;
@@ -95,7 +95,7 @@ module ams_stack
     logic [TCM_WORD_AW-1:0]   word_addr;
   } read_issue_t;
 
-  // Read data, corrected and registered
+  // Corrected read data
   typedef struct packed {
     logic                     valid;
     logic                     bad;
@@ -133,8 +133,7 @@ module ams_stack
 
   assign step_en = !freeze_i;
 
-  // Frame address of this cycle's access. The first one comes straight from
-  // the stack pointer, every later one from the address register.
+  // Frame address of this cycle
   logic        save_first;
   logic        restore_first;
   logic        entry_from_user;
@@ -161,7 +160,7 @@ module ams_stack
     end
   end
 
-  // PMP check of both words of the doubleword
+  // PMP check of both words
   logic [1:0] pmp_allow;
   logic       access_write;
 
@@ -199,7 +198,7 @@ module ams_stack
   assign restore_read = step_en && restore_access && access_allowed;
   assign access_denied = step_en && (save_access || restore_access) && !access_allowed;
 
-  // Status word as the take left the CSRs, with what was latched before it
+  // Status word to save
   frame_status_t                   status;
   logic          [ TCM_WORD_W-1:0] write_word;
   logic          [ TCM_DATA_W-1:0] read_data;
@@ -245,7 +244,7 @@ module ams_stack
     end
   end
 
-  // Read data, reported like a load's
+  // ECC report, as for a load
   logic read_arrives;
   logic read_bad;
 
@@ -261,7 +260,7 @@ module ams_stack
     dtcm_ecc_o.data          = read_data;
   end
 
-  // The registered doubleword of the mret, two cycles after its request
+  // Registered read doubleword
   logic restoring;
   logic data_use;
   logic data_fault;
@@ -321,7 +320,7 @@ module ams_stack
     end
   end
 
-  // Address of the next access and the base of the frame
+  // Next address and frame base
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_q <= '0;
@@ -334,9 +333,8 @@ module ams_stack
     end
   end
 
-  // A denial, a bad base or a bad vector table entry ends the writes, and a
-  // denial or a double error ends the reads. After a double error the read
-  // already requested in its data cycle is still made.
+  // Stop after a failure. The read already requested when a double error
+  // arrives is still made.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stop_q <= 1'b0;
@@ -349,7 +347,7 @@ module ams_stack
     end
   end
 
-  // What the entry keeps for its status word and for a failed frame
+  // Status fields from before the take
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       before_q       <= '0;
@@ -360,6 +358,7 @@ module ams_stack
     end
   end
 
+  // Old x2 and mscratch for a failed frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       changed_q      <= 1'b0;
@@ -376,8 +375,7 @@ module ams_stack
     end
   end
 
-  // First failure of the frame, taken as a store access fault after the
-  // frame check cycle
+  // First frame fault
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q      <= 1'b0;
@@ -408,7 +406,7 @@ module ams_stack
     end
   end
 
-  // DW0 of the mret, kept to its commit
+  // DW0 kept until the commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_word_q <= '0;
@@ -431,8 +429,7 @@ module ams_stack
   assign frame_to_user = frame_priv(frame_status.mpp) == PRIV_U;
   assign frame_top     = base_q + FRAME_SIZE;
 
-  // Register writes: x2 and its restore on entry, the frame's registers two
-  // a cycle on the mret and x2 at its commit
+  // Register and mscratch writes
   always_comb begin
     regfile_we_o     = '0;
     regfile_waddr_o  = '0;
@@ -482,8 +479,8 @@ module ams_stack
   // mret outputs
   assign restore_busy_o      = state_q == STACK_RESTORE;
   assign return_redirect_o   = data_status;
-  // mepc holds no bit 0, so a hand-made frame's odd mepc returns as the CSR
-  // would read it
+  // Clear bit 0 as the mepc CSR does, because a hand-made frame can hold an
+  // odd mepc.
   assign return_target_o     = {status_word_q[31:1], 1'b0};
   assign commit_o            = data_last;
   assign restore_o.mepc      = status_word_q[31:0];

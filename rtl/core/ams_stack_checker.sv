@@ -1,6 +1,4 @@
-// Register stacking in the back end: the frame writes of a stacked take, the
-// wait of the handler, the restore of x2 and mscratch after a failed frame,
-// and the reads of a stacked mret
+// Register stacking checks
 module ams_stack_checker
   import ams_pkg::*;
 (
@@ -39,7 +37,7 @@ module ams_stack_checker
   assign stack_read  = stack_req_i.req && !stack_req_i.we;
   assign commits     = commit_trace_i.lane0.valid || commit_trace_i.lane1.valid;
 
-  // Entry window: ten cycles after the take, the last one frozen for the hart
+  // Entry window
   entry_window_is_ten_cycles :
   assert property (take_i |=> save_i [* 10] ##1 !save_i)
   else $error("stacked take without ten frame cycles after it");
@@ -60,8 +58,7 @@ module ams_stack_checker
   assert property (stack_read |-> mret_start_i || restore_busy_i)
   else $error("frame read outside a stacked mret");
 
-  // Writes: DW0 first, then one doubleword a cycle at consecutive addresses
-  // until a fault stops them
+  // Frame writes
   logic [3:0] writes_q;
   logic       writes_stopped_q;
 
@@ -92,8 +89,7 @@ module ams_stack_checker
   assert property (save_i && writes_stopped_q |-> !stack_write)
   else $error("frame write after a missing one or a bad vector table entry");
 
-  // A frame that ends without a fault and without a bad vector table entry
-  // has all ten doublewords, and a frame fault follows a missing one
+  // Ten writes or a fault
   logic vector_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,8 +110,7 @@ module ams_stack_checker
   assert property ($fell(save_i) && fault_state_i |-> writes_q != 4'd10)
   else $error("frame fault after ten writes");
 
-  // The handler waits for the frame: no DTCM request, no bus access and no
-  // commit before the frame's checks are known
+  // Handler held off during the frame
   no_handler_dtcm_request_in_frame :
   assert property ((save_i || fault_state_i) |-> !lsu_req_i.req)
   else $error("DTCM request of the handler during the frame");
@@ -132,7 +127,7 @@ module ams_stack_checker
   assert property ((save_i || restore_busy_i || mret_start_i) |-> slot_hold_i && !hart_freeze_i)
   else $error("frame cycle without the slot hold, or frozen");
 
-  // A failed frame leaves x2 and mscratch as the take found them
+  // x2 and mscratch after a failed frame
   logic        take_q;
   logic [31:0] entry_sp_q;
   logic [31:0] entry_mscratch_q;
@@ -160,9 +155,7 @@ module ams_stack_checker
       regs_i[2] == entry_sp_q && mscratch_i == entry_mscratch_q)
   else $error("failed frame left x2 or mscratch changed");
 
-  // Reads of a stacked mret: DW0 at its first cycle, one a cycle at
-  // consecutive addresses, none after a missing one, and all ten before the
-  // commit unless a chain ends them
+  // Frame reads of a stacked mret
   logic [3:0] reads_q;
   logic       reads_stopped_q;
 
@@ -199,8 +192,8 @@ module ams_stack_checker
   assert property (restore_busy_i |-> (commit_i + chain_i + read_fault_i) <= 1)
   else $error("stacked mret ends twice in one cycle");
 
-  // Reads last from m+1 to m+11 at most. They are counted in a flop,
-  // because the coverage simulator misjudges a ranged repetition here.
+  // Reads end by m+11. We count their cycles in a flop, because the coverage
+  // simulator misjudges a ranged repetition here.
   localparam logic [3:0] READ_CYCLES_MAX = 4'd11;
 
   logic [3:0] busy_cycles_q;

@@ -1,7 +1,4 @@
-// Data path of the stacking sequencer. On entry it picks the doubleword
-// being written, from mepc and the status word, two fixed registers of the
-// flop register file or fcsr, and encodes it as a whole DTCM word. On an
-// mret it corrects the word read back.
+// Frame doubleword select and SECDED code
 module ams_stack_frame
   import ams_pkg::*;
 (
