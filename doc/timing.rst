@@ -315,19 +315,20 @@ disabled from the step's resume until the hart halts again.
 Register stacking
 -----------------
 
-This section gives the cycles of register stacking. The frame, the
-``mstack`` bits and the outcome of every fault are specified in *Interface
-specification*, section *Register stacking*. While ``mstack.EN`` is clear
-and no ``mret`` finds FRAME set, nothing on this page changes. Cycles count
-from the take cycle ``w`` of a stacked entry and from the first WB cycle
-``m`` of an ``mret`` with FRAME set, and, as everywhere on this page, they
-count only cycles in which the hart moves.
+With stacking enabled, an interrupt entry writes a frame to DTCM beside
+the vector read, and an ``mret`` that finds FRAME set holds WB while it reads
+the frame back. While ``mstack.EN`` is clear and no ``mret`` finds FRAME
+set, nothing on this page changes. The frame, the ``mstack`` bits and the
+outcome of every fault are specified in *Interface specification*, section
+*Register stacking*. Cycles count from the take cycle ``w`` of a stacked
+entry and from the first WB cycle ``m`` of an ``mret`` with FRAME set, and,
+as everywhere on this page, they count only cycles in which the hart moves.
 
 Stacked entry
 ~~~~~~~~~~~~~
 
-A take with EN set is the take of *Interrupts*, and the handler still issues
-in ``w+7`` and is in EX in ``w+8``, so the entry stays at 10 cycles. The
+A take with EN set is the take of *Interrupts*. The handler still issues
+in ``w+7`` and is in EX in ``w+8``, and the entry stays at 10 cycles. The
 frame is written beside the vector read, one doubleword a cycle, from the
 registers as the commits of ``w`` left them.
 
@@ -362,8 +363,8 @@ peripheral access that issues in ``w+9`` reaches the bus in ``w+13``.
 For example, the two-instruction handler of the interface page starts with
 a ``jal`` to the C function, which issues in ``w+7``. On a BTIC hit the
 function's first instruction issues in ``w+8``. On a miss it needs two
-unfrozen cycles after ``w+7``, which are ``w+8`` and ``w+9``, but ``w+10``
-is frozen, so it issues in ``w+11``. Were that instruction a store, a hit
+unfrozen cycles after ``w+7``, which are ``w+8`` and ``w+9``, and because
+``w+10`` is frozen it issues in ``w+11``. Were that instruction a store, a hit
 would have it wait until ``w+9``.
 
 A bad base or a refused frame write is taken as a store access fault at WB
@@ -403,7 +404,7 @@ m+12        the first returning instruction issues
 ==========  ================================================================
 
 The ``mret`` holds WB from ``m`` to ``m+11``, and nothing else can freeze the
-hart in those cycles, so its cost is 12 cycles from ``m`` to the first
+hart in those cycles. Its cost is 12 cycles from ``m`` to the first
 returning instruction's issue, where a plain ``mret`` takes 4. Owed slots
 are taken from ``m+12`` on and delay that issue by one cycle each. The
 return stream's fetch uses the frame's MPP from ``m+2`` until the ``mret``
@@ -429,7 +430,7 @@ condition is checked again in every WB cycle ``c`` from ``m`` to ``m+11``,
 on the CSRs, which do not change during the reads. When it holds, the
 ``mret`` chains in ``c``: the reads end, no register is written in ``c``,
 and the handler issues in ``c+7``. A source whose cycle 0 falls in ``m`` to
-``m+9`` is requested by ``m+11`` at the latest, so it still enters in 10
+``m+9`` is requested by ``m+11`` at the latest and still enters in 10
 cycles. A chain in ``c`` wins over a read fault due in ``c``.
 
 While EN is set, an ``mret`` with FRAME clear never chains. It returns in
@@ -460,7 +461,7 @@ and that cycle is ``m``.
 The slot counter keeps a count of owed slots, 0 to 2, which it takes one a
 cycle in consecutive cycles from the first cycle that no window holds. An
 owed slot is a slot cycle in every other respect. A slot that falls due
-while owed slots are being taken adds one to the count, so slots are never
+while owed slots are being taken adds one to the count, and no slot is
 merged or lost. ``mslotcnt`` reads the free-running counter, which the owed
 slots do not disturb.
 
