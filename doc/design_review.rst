@@ -570,8 +570,8 @@ the addition.
 Hardware register stacking
 --------------------------
 
-Register stacking was reviewed before its design started by a reviewer who
-had only the requirements and the plan, and who looked for faults in
+Register stacking was reviewed before its design started, with only the
+requirements and the plan to go on. The review looked for faults in
 ordinary operation, at limits, in errors and mode changes, and against the
 budgets.
 
@@ -624,13 +624,15 @@ budgets.
        and one is lost or they land in an order the model cannot know.
      - medium
      - The slot counter counts owed slots and takes them in consecutive
-       cycles once no window holds them. The timing page gives the windows
-       and the largest count, and the model follows them.
-     - ``stack_hs3_slots.S`` (slot mode, a preemption as early as the frame
-       check allows and chains during the reads, at every slot phase on
-       four seeds) and ``ams_slot_counter_checker`` in every simulation (at
-       most two owed slots, none taken during a hold, and each taken in the
-       first cycle without one)
+       cycles once no window holds them. *Timing*, section *Owed slots*,
+       gives the windows and the largest count, and the model follows
+       them.
+     - ``stack_hs3_slots.S`` (slot mode on four seeds, a preemption as early
+       as the frame check allows at every slot phase, and chains during the
+       reads at four or more of the 16 steps) and
+       ``ams_slot_counter_checker`` in every simulation (at most two owed
+       slots, none taken during a hold, and each taken in the first cycle
+       without one). No program yet makes two slots owed at once.
    * - HS-4
      - The tenth frame write is checked by the PMP in ``w+10``, when a
        handler's store to a peripheral can be in MEM, where the data side's
