@@ -91,8 +91,9 @@ reset control, where ``rst_ni`` clears both flops of a reset synchronizer and
 and that false path is the only timing exception. Every reset inside the chip
 comes from a flop (a reset synchronizer, the hart reset flop of the reset
 control or the checker hart's delay line) and is timed like data, recovery
-and removal included, from placement on. Before placement the reset nets are not buffered
-yet, so the floorplan step times data pins only (``pnr/before_place.tcl``).
+and removal included, from placement on. Before placement the reset nets
+are not buffered yet, so the floorplan step times data pins only
+(``pnr/before_place.tcl``).
 The floorplan's constraints, as written for the later steps, carry that
 setting along, so ``pnr/after_floorplan.tcl`` turns the checks on again
 before they are written.
@@ -135,32 +136,38 @@ second cycle of reset on, and ``lockstep_error_o`` must be known and low in
 every one of those cycles. The netlist holds both harts and the lockstep
 unit.
 
-``make pnr`` makes this run once for each program of ``PNR_GATE_PROGRAMS``:
-``muldiv.S`` and the float program ``fpu_csr.S``. The run judges a program
-only by the code that it writes to ``tohost``, so the float program must check
-its own results. ``fpu_csr.S`` checks the reset values and field widths of
+``make pnr`` makes this run once for each of the three programs of
+``PNR_GATE_PROGRAMS``: ``muldiv.S``, the float program ``fpu_csr.S`` and the
+stacking program ``stack_frame_pmp.S``. The run judges a program only by the
+code that it writes to ``tohost``, and every program must therefore check its
+own results. ``fpu_csr.S`` checks the reset values and field widths of
 ``fflags``, ``frm`` and ``fcsr``, the flags that float instructions raise and
 accrue, and the float instructions and CSRs in U-mode. ``fpu_arith.S`` was not
 chosen, because it checks no result of its own (the top-level testbench
-compares every result with the model) and runs for 26,584 cycles. To see that
-the check can fail, a copy of the testbench once forced ``lockstep_error_o``
-to x for three cycles and to 1 for three more (commit 451ac43), and that run
-reported each of the six cycles and failed.
+compares every result with the model) and runs for 26,584 cycles.
+``stack_frame_pmp.S`` runs a stacked ``mret`` whose read of DW4 a locked PMP
+entry refuses. It checks the load access fault and its ``mtval``, the
+registers of DW1 to DW3 restored and those of DW4 on left alone, ``x2`` still
+at the frame and ``fcsr`` not restored.
+
+To see that the check can fail, a copy of the testbench once forced
+``lockstep_error_o`` to x for three cycles and to 1 for three more (commit
+451ac43), and that run reported each of the six cycles and failed.
 
 Running it
 ----------
 
 ``make pnr`` synthesizes the chip, places and routes it, proves the routed
-netlist equal to the RTL and to the netlist of synthesis, runs both programs
-on the routed netlist, and prints the figures. It fails when a report or one of its sections is missing,
-when a line of it does not parse, or when the layout misses one of these:
-every net routed, no DRC violation left by the router, setup and hold slack
-of zero or more at both corners, both equivalence proofs, and a pass of both
-gate-level runs. ``PNR_CORES`` sets the cores (3 by default). Outputs go to
-``build/pnr``, and the flow's reports to ``build/pnr/flow/reports``. Cells
-are counted in the finished layout without fillers, taps and antenna diodes.
-Hold buffers are the cells that hold repair names ``hold1``, ``hold2`` and so
-on.
+netlist equal to the RTL and to the netlist of synthesis, runs the three
+programs on the routed netlist, and prints the figures. It fails when a report
+or one of its sections is missing, when a line of it does not parse, or when
+the layout misses one of these: every net routed, no DRC violation left by the
+router, setup and hold slack of zero or more at both corners, both equivalence
+proofs, and a pass of every gate-level run. ``PNR_CORES`` sets the cores (3 by
+default). Outputs go to ``build/pnr``, and the flow's reports to
+``build/pnr/flow/reports``. Cells are counted in the finished layout without
+fillers, taps and antenna diodes. Hold buffers are the cells that hold repair
+names ``hold1``, ``hold2`` and so on.
 
 Results
 -------
@@ -225,26 +232,25 @@ equivalence with synthesis      proved, register by register, in 124 s
 ==============================  ================================================
 
 On release 1.2 the check of the routed netlist against the RTL, with both
-resets named, ran for its whole budget of 5,400 s and gave no answer, so ``make pnr`` fails on
-it. The same check of the netlist of synthesis, with the hints of synthesis,
-made by hand, was stopped without an answer after 4,622 s. Run with both
-designs after the reset instead, the check of the routed netlist found no
-partner for 2,410 registers and had no answer after 5,389 s either. The
-routed netlist is proved equal to the netlist of synthesis, so what is
+resets named, ran for its whole budget of 5,400 s and gave no answer, and
+``make pnr`` fails on it. The same check of the netlist of synthesis, with the
+hints of synthesis, made by hand, was stopped without an answer after 4,622 s.
+Run with both designs after the reset instead, the check of the routed netlist
+found no partner for 2,410 registers and had no answer after 5,389 s either.
+The routed netlist is proved equal to the netlist of synthesis, so what is
 missing is a proof that synthesis kept the logic of the RTL. The unit layouts
 of release 1.2 had that proof for every unit on its own netlist. The gap is
 listed among the README's known issues.
 
 On release 1.2 the worst setup path at both corners ended at the chip pin
-``sleep_o``. It
-starts at a flop of the slave port's write channel, whose state reaches the
-back end's wait for ``wfi`` through the slave refetch, and it has +89.5 ps at
-the slow corner. The clock reaches that flop 417.7 ps after the edge at
-``clk_i``, and the chip pin's budget counts from that edge, so the tree's
-insertion delay is part of the path. The next paths end at
+``sleep_o``. It starts at a flop of the slave port's write channel, whose
+state reaches the back end's wait for ``wfi`` through the slave refetch, and
+it has +89.5 ps at the slow corner. The clock reaches that flop 417.7 ps after
+the edge at ``clk_i``, and the chip pin's budget counts from that edge, so the
+tree's insertion delay is part of the path. The next paths end at
 ``m_axi_wdata_o``, with +117.7 ps. The worst hold path at the fast corner is
-between the two flops of an interrupt synchronizer (+16.2 ps), where the
-first flop drives the second alone.
+between the two flops of an interrupt synchronizer (+16.2 ps), where the first
+flop drives the second alone.
 
 Hold repair added 18,660 buffers. The chip inputs have a minimum delay of 5 %
 of the period from the edge at ``clk_i``, while the flops behind them see the
