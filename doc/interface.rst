@@ -575,12 +575,13 @@ runs, so the frame goes below the old ``mscratch`` and ``mscratch`` keeps
 the user's ``x2``. Calling that stack pointer ``sp0``, the frame's base is
 ``sp0 - 80`` and ``x2`` becomes the base.
 
-The base is good when ``sp0`` is 16-byte aligned and the whole frame, base
-to base + 79, lies in DTCM. Each frame write is also checked by the PMP as a
+The base is good when ``sp0`` is 16-byte aligned and the whole frame, base to
+base + 79, lies in DTCM. Each frame write is also checked by the PMP as a
 machine-mode store (``mstatus.MPRV`` does not apply), so only a locked entry
-can refuse it. Both words of the doubleword must be allowed. ``x2`` and ``mscratch`` change only when the base is good and
-all ten writes were allowed. An entry whose frame fails leaves both as they
-were before it, and takes the fault given under *Stacking errors* below.
+can refuse it. Both words of the doubleword must be allowed. ``x2`` and
+``mscratch`` change only when the base is good and all ten writes were
+allowed. An entry whose frame fails leaves both as they were before it, and
+takes the fault given under *Stacking errors* below.
 
 For example, with ``x2`` = 0x8010_7F00 in M-mode the frame fills
 0x8010_7EB0 to 0x8010_7EFF, ``mepc`` lands at 0x8010_7EB0 and ``a0`` at
@@ -591,18 +592,18 @@ same and ``mscratch`` becomes 0x8010_2000.
 Stacked mret
 ~~~~~~~~~~~~
 
-An ``mret`` with FRAME set reads the frame at the ``x2`` it finds, which
-need not be the frame its entry wrote. A handler that moves ``x2`` to
-another task's frame therefore returns into that task. The ``mret`` holds WB
-while it reads DW0 to DW9 in order, each read checked by the PMP as a
-machine-mode load of both words, and writes ``ra``, ``t0`` to ``t6`` and ``a0`` to ``a7``
-as their doublewords arrive. When the last doubleword is in, the ``mret``
-commits and sets, all in its commit cycle:
+An ``mret`` with FRAME set reads the frame at the ``x2`` it finds, which need
+not be the frame its entry wrote. A handler that moves ``x2`` to another
+task's frame therefore returns into that task. The ``mret`` holds WB while it
+reads DW0 to DW9 in order, each read checked by the PMP as a machine-mode load
+of both words, and writes ``ra``, ``t0`` to ``t6`` and ``a0`` to ``a7`` as
+their doublewords arrive. When the last doubleword is in, the ``mret`` commits
+and sets, all in its commit cycle:
 
 * ``mepc`` to the frame's ``mepc``, and the status word's fields as its
   table gives. ``mstatus.MPRV`` is cleared when the new privilege is U, and
-  the controller's tree is emptied as at every ``mret``;
-* ``fcsr`` to bits 7:0 of DW9;
+  the controller's tree is emptied as at every ``mret``.
+* ``fcsr`` to bits 7:0 of DW9.
 * ``x2`` to ``x2 + 80``, and then, when the frame's MPP is U, ``x2`` and
   ``mscratch`` are exchanged, so user code gets its own ``x2`` back and
   ``mscratch`` holds the machine stack pointer again.
@@ -679,14 +680,14 @@ replacing ``mcause`` and ``mtval`` (the uncorrectable error has been
 captured and has pulsed ``ecc_uncorrectable_o`` by then). *Timing* gives
 the cycles.
 
-A failed entry keeps what its take did to ``mstatus``, the level,
-``mirqid`` and the pending bit, as a bad vector table entry always has.
-Nothing is written for a bad base. A refused write is not made and no write
-follows it, and a bad vector table entry stops the frame after DW2. The
-doublewords written before the failure stay in DTCM, in the free space below
-the machine stack pointer. The fault handler's plain ``mret`` then puts FRAME back
-as it was before the entry and returns to the interrupted code with ``x2``
-and ``mscratch`` intact.
+A failed entry keeps what its take did to ``mstatus``, the level, ``mirqid``
+and the pending bit, as a bad vector table entry always has. Nothing is
+written for a bad base. A refused write is not made and no write follows it,
+and a bad vector table entry stops the frame after DW2. The doublewords
+written before the failure stay in DTCM, in the free space below the machine
+stack pointer. The fault handler's plain ``mret`` then puts FRAME back as it
+was before the entry and returns to the interrupted code with ``x2`` and
+``mscratch`` intact.
 
 A failed stacked ``mret`` is an exception like any other for ``mstatus``
 and the level. The registers of the doublewords before the failing one stay
