@@ -284,10 +284,10 @@ Later findings
 
 The first row was found by the fetch unit testbench. DR-19 to DR-25 come from
 a third review, of the rules for BTIC short fills and for slave writes into
-ITCM while the hart runs, by a reviewer who had only the requirements, the
-plan and the specification pages. DR-26 to DR-31 come from a review of the
-interface page by a verification engineer who read only the documents, and
-from random programs with traffic run over several hundred seeds.
+ITCM while the hart runs, made from the requirements, the plan and the
+specification pages alone. DR-26 to DR-31 come from a review of the
+interface page made from the documents alone, and from random programs with
+traffic run over several hundred seeds.
 
 .. list-table::
    :header-rows: 1
@@ -447,9 +447,9 @@ from random programs with traffic run over several hundred seeds.
 Delayed lockstep
 ----------------
 
-The checker hart was reviewed before its design started by a reviewer who had
-only the requirements and the plan, and who looked for faults of every kind
-across the addition.
+The checker hart was reviewed before its design started, from the
+requirements and the plan alone, for faults of every kind across the
+addition.
 
 .. list-table::
    :header-rows: 1
@@ -522,9 +522,8 @@ across the addition.
 Floating point on integer registers
 -----------------------------------
 
-The FPU was reviewed before its design started by a reviewer who had only
-the requirements and the plan, and who looked for faults of every kind across
-the addition.
+The FPU was reviewed before its design started, from the requirements and
+the plan alone, for faults of every kind across the addition.
 
 .. list-table::
    :header-rows: 1
