@@ -899,6 +899,12 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        ``stack_traffic_N`` programs in slot mode, and the cover points
        ``slot_phase.in_stacked_take``, ``slot_phase.in_stacked_mret``,
        ``two_slots_owed`` and ``slot_due_while_owed_taken``
+   * - two slots owed at once, and a slot due while an owed one is taken,
+       after a stacked ``mret`` whose reads chain in ``m + 11`` (in
+       ``m + 10`` when a slot delays ``m``), at all 16 slot phases in every
+       seed, with the partial restore seen by the chained handler
+     - ``stack_owed_slots.S``, and the cover points ``two_slots_owed`` and
+       ``slot_due_while_owed_taken``
    * - stacking against debug, slave writes and resets: a halt held back
        until the frame check, a step over a stacked ``mret``, a slave write
        into a frame word, a core reset and ``rst_ni`` during the writes and
