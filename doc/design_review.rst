@@ -631,7 +631,9 @@ budgets.
        reads at four or more of the 16 steps) and
        ``ams_slot_counter_checker`` in every simulation (at most two owed
        slots, none taken during a hold, and each taken in the first cycle
-       without one). No program yet makes two slots owed at once.
+       without one). ``stack_owed_slots.S`` owes two slots at once at three of
+       the 16 slot phases, and has a slot fall due while an owed one is
+       taken at a fourth, on every seed.
    * - HS-4
      - The tenth frame write is checked by the PMP in ``w+10``, when a
        handler's store to a peripheral can be in MEM, where the data side's

@@ -943,10 +943,6 @@ register stacking. The names of the stacked take's proof in these rows
 ``ams_stack_frame_checker``, because the proof does not close yet (*Formal
 proofs*, section *Stacked interrupt entry*).
 
-No top-level program owes two slots at once yet, so ``two_slots_owed`` and
-``slot_due_while_owed_taken`` are not hit, and the largest owed count of
-HS-3 is reached only by the model's own slot sweeps (``make model-stack``).
-
 Two parts cannot be checked at the top level as the testbench stands.
 Errors that fetch reads, and the timing of an ITCM scrub, leave the capture
 and the corrected count unknown to the model, as above. The debug model can
