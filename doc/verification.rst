@@ -1091,6 +1091,12 @@ program                         what it shows
                                 frame check allows and a third source around the
                                 second handler's reads, so that its ``mret``
                                 chains during the reads at several steps
+``stack_owed_slots``            slot mode at all 16 slot phases on four seeds, a
+                                stacked ``mret`` whose reads chain in ``m+10`` or
+                                ``m+11``, which owes two slots at three phases
+                                and has a slot fall due while an owed one is
+                                taken at a fourth, and the chained handler's
+                                check of every frame word
 ``stack_hs4_pmp_frame``         a locked PMP region refusing each of the ten frame
                                 writes in turn, at both alignments. The handler's
                                 first instruction is a peripheral store that must
