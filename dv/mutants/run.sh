@@ -47,6 +47,26 @@ build_check() {
     "${search[@]}" "${package[@]}" -f "$list") >"$log" 2>&1
 }
 
+# The unmutated copy must build with the row's file list. Rows with the same
+# list over the same RTL share one check, which the first of them runs while
+# the others wait for its result.
+clean_check() {
+  local tree="$1" list="$2" log="$3" key status
+  key="$( (cd "$tree" && find rtl -type f -print0 | sort -z | xargs -0 sha256sum && echo "$list" &&
+    verilator --version) | sha256sum | cut -c1-32)"
+  mkdir -p "$work/clean"
+  exec 8>"$work/clean/$key.lock"
+  flock 8
+  if [ ! -f "$work/clean/$key.status" ]; then
+    status=0
+    build_check "$tree" "$list" "$work/clean/$key.log" || status=1
+    echo "$status" >"$work/clean/$key.status"
+  fi
+  exec 8>&-
+  cp "$work/clean/$key.log" "$log"
+  [ "$(cat "$work/clean/$key.status")" = 0 ]
+}
+
 run_test() {
   local tree="$1" test="$2" log="$3" words
   read -r -a words <<<"$test"
@@ -133,7 +153,7 @@ for id in "${ids[@]}"; do
     failed=$((failed + 1))
     continue
   fi
-  if ! build_check "$tree" "$list" "$work/$id/build_clean.log"; then
+  if ! clean_check "$tree" "$list" "$work/$id/build_clean.log"; then
     echo "$id: $list does not build without the mutant (see $work/$id/build_clean.log)"
     failed=$((failed + 1))
     continue
