@@ -13,6 +13,10 @@ COV_BUILD_JOBS ?= 8
 COV_VERILATOR_FLAGS = --cc --exe --timing --assert --coverage-line --coverage-user -Wno-fatal \
                       -j $(COV_BUILD_JOBS)
 
+# Verilator's library sources compile once for every build here, through a
+# compiler wrapper that keeps their objects
+COV_RUNTIME = COV_RUNTIME_CACHE=$(abspath $(COV_BUILD)/runtime) OBJCACHE=$(abspath dv/cov/runtime_cache.sh)
+
 # Verilator runs its own dependency check and skips work when nothing changed,
 # so the builds are always started. The C++ build is a sub-make of ours rather
 # than Verilator's --build, which forces its own -j and so would ignore the job
@@ -29,7 +33,8 @@ $(COV_TOP_BINARY): cov-force $(TB_MODEL_OBJ)
 	  -CFLAGS "-DVM_PREFIX=Vams_tb -DVM_PREFIX_INCLUDE='<Vams_tb.h>'" \
 	  dv/cov/coverage_main.cpp -f $(RTL_SIM_FILES) -f $(TB_FILES) $(abspath $(TB_MODEL_OBJ)) \
 	  > $(COV_BUILD)/top/build.log 2>&1 && \
-	  $(MAKE) --no-print-directory -C $(@D) -f Vams_tb.mk >> $(COV_BUILD)/top/build.log 2>&1 || \
+	  $(MAKE) --no-print-directory -C $(@D) -f Vams_tb.mk $(COV_RUNTIME) \
+	    >> $(COV_BUILD)/top/build.log 2>&1 || \
 	  { tail -n 40 $(COV_BUILD)/top/build.log; exit 1; }
 
 # Every program of test-top with its own plusargs and seeds, except the checks
@@ -85,7 +90,8 @@ $(COV_BUILD)/unit/$(1)/V$(1): cov-force $$(COV_BENCH_OBJECTS_$(1))
 	  -CFLAGS "-DVM_PREFIX=V$(1) -DVM_PREFIX_INCLUDE='<V$(1).h>'" \
 	  dv/cov/coverage_main.cpp -f $(2) $$(abspath $$(COV_BENCH_OBJECTS_$(1))) \
 	  > $(COV_BUILD)/unit/$(1).build.log 2>&1 && \
-	  $$(MAKE) --no-print-directory -C $$(@D) -f V$(1).mk >> $(COV_BUILD)/unit/$(1).build.log 2>&1 || \
+	  $$(MAKE) --no-print-directory -C $$(@D) -f V$(1).mk $$(COV_RUNTIME) \
+	    >> $(COV_BUILD)/unit/$(1).build.log 2>&1 || \
 	  { tail -n 40 $(COV_BUILD)/unit/$(1).build.log; exit 1; }
 endef
 $(foreach bench,$(COV_BENCHES),$(eval $(call COV_BENCH_RULE,$(word 1,$(subst :, ,$(bench))),$(word 2,$(subst :, ,$(bench))))))
