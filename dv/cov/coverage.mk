@@ -17,6 +17,11 @@ COV_VERILATOR_FLAGS = --cc --exe --timing --assert --coverage-line --coverage-us
 # compiler wrapper that keeps their objects
 COV_RUNTIME = COV_RUNTIME_CACHE=$(abspath $(COV_BUILD)/runtime) OBJCACHE=$(abspath dv/cov/runtime_cache.sh)
 
+# The models compile at -O1 in place of Verilator's -Os. Their runs are as
+# fast and write the same coverage data, while the builds take about half the
+# CPU time (tb_tcm alone took about 15 CPU minutes at -Os).
+COV_OPT = -O1
+
 # Verilator runs its own dependency check and skips work when nothing changed,
 # so the builds are always started. The C++ build is a sub-make of ours rather
 # than Verilator's --build, which forces its own -j and so would ignore the job
@@ -33,7 +38,7 @@ $(COV_TOP_BINARY): cov-force $(TB_MODEL_OBJ)
 	  -CFLAGS "-DVM_PREFIX=Vams_tb -DVM_PREFIX_INCLUDE='<Vams_tb.h>'" \
 	  dv/cov/coverage_main.cpp -f $(RTL_SIM_FILES) -f $(TB_FILES) $(abspath $(TB_MODEL_OBJ)) \
 	  > $(COV_BUILD)/top/build.log 2>&1 && \
-	  $(MAKE) --no-print-directory -C $(@D) -f Vams_tb.mk $(COV_RUNTIME) \
+	  $(MAKE) --no-print-directory -C $(@D) -f Vams_tb.mk $(COV_RUNTIME) OPT_FAST=$(COV_OPT) \
 	    >> $(COV_BUILD)/top/build.log 2>&1 || \
 	  { tail -n 40 $(COV_BUILD)/top/build.log; exit 1; }
 
@@ -90,7 +95,7 @@ $(COV_BUILD)/unit/$(1)/V$(1): cov-force $$(COV_BENCH_OBJECTS_$(1))
 	  -CFLAGS "-DVM_PREFIX=V$(1) -DVM_PREFIX_INCLUDE='<V$(1).h>'" \
 	  dv/cov/coverage_main.cpp -f $(2) $$(abspath $$(COV_BENCH_OBJECTS_$(1))) \
 	  > $(COV_BUILD)/unit/$(1).build.log 2>&1 && \
-	  $$(MAKE) --no-print-directory -C $$(@D) -f V$(1).mk $$(COV_RUNTIME) \
+	  $$(MAKE) --no-print-directory -C $$(@D) -f V$(1).mk $$(COV_RUNTIME) OPT_FAST=$$(COV_OPT) \
 	    >> $(COV_BUILD)/unit/$(1).build.log 2>&1 || \
 	  { tail -n 40 $(COV_BUILD)/unit/$(1).build.log; exit 1; }
 endef
