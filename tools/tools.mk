@@ -10,3 +10,4 @@ SYNTH_CHIP := SYNTH_EFFORT=high gatesyn tools/synth.tcl
 LAYOUT_EXE := $(shell command -v laypnr)
 EQUIV := tools/equiv
 EQUIV_GATES := tools/equiv_gates
+EQUIV_UNITS := tools/equiv_units
