@@ -7,6 +7,12 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SECTIONS = ("floorplan", "cells", "routing", "timing", "end")
+# Links of the equivalence chain from the RTL to the routed netlist
+EQUIV_LINKS = {
+    "equiv_units": "RTL against the netlist with the units kept, unit by unit",
+    "equiv_flat": "netlist with the units kept against the flat netlist",
+    "equiv_gates": "flat netlist against the routed netlist",
+}
 FIGURE_LINE = re.compile(
     r"^(?:(standard_cells|hold_buffers|macros|routed_nets|unrouted_nets) (\d+)"
     r"|(die_width_um|die_height_um|core_area_um2|utilization_percent|standard_cell_area_um2|macro_area_um2)"
@@ -82,8 +88,7 @@ def main():
         figures = read_figures(reports / "layout_figures.rpt")
         drc = count_drc(reports / "5_route_drc.rpt")
         (wall,) = read_number(build / "layout.time", r"wall_s (\d+)\n?")
-        equiv, equiv_wall = read_number(build / "equiv.status", r"equiv_exit (\d+) (\d+)\n?")
-        gates, gates_wall = read_number(build / "equiv_gates.status", r"equiv_exit (\d+) (\d+)\n?")
+        links = {link: read_number(build / f"{link}.status", r"equiv_exit (\d+) (\d+)\n?") for link in EQUIV_LINKS}
         named_paths = reports / "named_paths.rpt"
         if not named_paths.is_file():
             raise ReportError(f"{named_paths}: missing")
@@ -103,9 +108,8 @@ def main():
     for line in named_paths.read_text().splitlines():
         print(f"worst path into {line}")
     print(f"layout wall time {wall} s")
-    print(f"routed netlist against the RTL: {'proved' if equiv == 0 else f'exit {equiv}'} in {equiv_wall} s")
-    print(f"routed netlist against the netlist of synthesis: {'proved' if gates == 0 else f'exit {gates}'} "
-          f"in {gates_wall} s")
+    for link, (code, seconds) in links.items():
+        print(f"{EQUIV_LINKS[link]}: {'proved' if code == 0 else f'exit {code}'} in {seconds} s")
 
     failures = []
     if figures["unrouted_nets"]:
@@ -117,10 +121,9 @@ def main():
             slack = figures[(corner, f"{kind}_ps")]
             if slack < 0:
                 failures.append(f"{corner} {kind} slack {slack:.1f} ps")
-    if equiv:
-        failures.append(f"equivalence check against the RTL exit {equiv}")
-    if gates:
-        failures.append(f"equivalence check against the netlist of synthesis exit {gates}")
+    for link, (code, _) in links.items():
+        if code:
+            failures.append(f"equivalence, {EQUIV_LINKS[link]}, exit {code}")
     for failure in failures:
         print(f"FAIL {failure}")
     sys.exit(1 if failures else 0)

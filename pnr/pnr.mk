@@ -17,8 +17,9 @@ PNR_GATE_PROGRAMS ?= muldiv fpu_csr stack_frame_pmp
 PNR_GATE_DONE = $(foreach program,$(PNR_GATE_PROGRAMS),$(PNR_BUILD)/gates_$(program).done)
 
 .PHONY: pnr pnr-gates
-.PRECIOUS: $(PNR_BUILD)/synth.done $(PNR_BUILD)/layout.done $(PNR_BUILD)/equiv.done $(PNR_BUILD)/equiv_gates.done
-pnr: $(PNR_BUILD)/equiv.done $(PNR_BUILD)/equiv_gates.done $(PNR_GATE_DONE)
+.PRECIOUS: $(PNR_BUILD)/synth.done $(PNR_BUILD)/layout.done $(PNR_BUILD)/equiv.done $(PNR_BUILD)/equiv_gates.done \
+  $(PNR_BUILD)/synth_units.done $(PNR_BUILD)/equiv_units.done $(PNR_BUILD)/equiv_flat.done
+pnr: $(PNR_BUILD)/equiv.done $(PNR_GATE_DONE)
 	status=0; pnr/layout_summary.py $(PNR_BUILD) $(TOP) > $(PNR_BUILD)/summary.txt || status=$$?; \
 	  cat $(PNR_BUILD)/summary.txt; \
 	  for program in $(PNR_GATE_PROGRAMS); do \
@@ -52,27 +53,68 @@ $(PNR_BUILD)/layout.done: $(PNR_BUILD)/synth.done $(PNR_FLOW_DEPS)
 	  echo "wall_s $$(( $$(date +%s) - start ))" > $(@D)/layout.time
 	touch $@
 
-# The routed netlist against the RTL, as one flat design with a wall budget
-# of its own for each attempt. The chip's registers relate to those of the
-# RTL only after both resets, so the check is told of them. The exit code is
-# kept for the summary, which fails on anything but a proof.
-PNR_EQUIV_WALL_S ?= 5400
+# The routed netlist against the RTL, as a chain of three proofs. The RTL of
+# every unit is proved against a synthesis of the chip that keeps the units
+# as modules, each module on its own with the units below it as black boxes.
+# That netlist is proved against the flat netlist of the layout, and the
+# flat netlist against the routed one. Each link has a wall budget of its
+# own, and the exit code of each is kept for the summary, which fails on
+# anything but three proofs.
+PNR_EQUIV_UNITS = ams_core ams_fetch ams_backend ams_irq ams_pmp ams_fpu ams_itcm ams_dtcm \
+  ams_axi_slave ams_axi_master ams_reset_ctrl ams_slot_counter ams_lockstep
+PNR_EQUIV_UNIT_WALL_S ?= 1800
+PNR_EQUIV_FLAT_WALL_S ?= 3600
+PNR_EQUIV_ROUTED_WALL_S ?= 1800
 PNR_EQUIV_RESET = rst_ni=0 core_rst_ni=0
+PNR_UNITS_NETLIST = $(PNR_BUILD)/units/netlist/$(TOP).v
 
-$(PNR_BUILD)/equiv.done: $(PNR_BUILD)/layout.done
-	status=0; start=$$(date +%s); \
-	  EQUIV_WALL_S=$(PNR_EQUIV_WALL_S) EQUIV_RESET="$(PNR_EQUIV_RESET)" $(EQUIV) $(@D)/equiv $(TOP) $(RTL_FILES) $(PNR_NETLIST) $(@D)/stages > $(@D)/equiv.log 2>&1 || status=$$?; \
-	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv.status
+# Synthesis of the chip with the units kept, for the proof alone. It waits
+# for the flat synthesis, so that the two never run at once.
+$(PNR_BUILD)/synth_units.done: $(PNR_DEPS) | $(PNR_BUILD)/synth.done
+	@mkdir -p $(@D)/units
+	$(SYNTH) $(@D)/units/netlist $(RTL_FILES) $(TOP) syn/ams_top.sdc $(PNR_CORES) $(@D)/units/stages \
+	  "$(PNR_EQUIV_UNITS)" > $(@D)/units/synth.log
 	touch $@
 
-# The routed netlist against the netlist of synthesis, register by register.
-# It shows apart from the check above that the layout kept the logic, and it
-# needs no reset, since both netlists have the same registers.
+# First link: each module of the netlist with the units kept against its RTL
+$(PNR_BUILD)/equiv_units.done: $(PNR_BUILD)/synth_units.done
+	status=0; start=$$(date +%s); \
+	  EQUIV_WALL_S=$(PNR_EQUIV_UNIT_WALL_S) $(EQUIV_UNITS) $(@D)/equiv_units $(TOP) $(RTL_FILES) \
+	    $(PNR_UNITS_NETLIST) $(@D)/units/stages $(PNR_EQUIV_UNITS) > $(@D)/equiv_units.log 2>&1 || status=$$?; \
+	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv_units.status
+	touch $@
+
+# Second link: the netlist with the units kept against the flat one. The
+# flat synthesis merged, dropped or kept constant some registers that the
+# units keep at their ports, so registers are free and both designs start
+# from both resets. The list of registers found on one side alone goes with
+# the log.
+$(PNR_BUILD)/equiv_flat.done: $(PNR_BUILD)/synth_units.done $(PNR_BUILD)/synth.done
+	pnr/netlist_modules.py compare $(PNR_UNITS_NETLIST) $(TOP) $(@D)/netlist/$(TOP).v $(TOP) \
+	  $(@D)/stages/ladder.txt > $(@D)/equiv_flat_registers.txt
+	status=0; start=$$(date +%s); \
+	  EQUIV_WALL_S=$(PNR_EQUIV_FLAT_WALL_S) EQUIV_RESET="$(PNR_EQUIV_RESET)" $(EQUIV_GATES) $(@D)/equiv_flat $(TOP) \
+	    $(PNR_UNITS_NETLIST) $(@D)/netlist/$(TOP).v $(@D)/stages > $(@D)/equiv_flat.log 2>&1 || status=$$?; \
+	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv_flat.status
+	touch $@
+
+# Third link: the routed netlist against the flat one, register by register.
+# The layout keeps every register under its name, so this needs no reset.
 $(PNR_BUILD)/equiv_gates.done: $(PNR_BUILD)/layout.done
 	status=0; start=$$(date +%s); \
-	  $(EQUIV_GATES) $(@D)/equiv_gates $(TOP) $(@D)/netlist/$(TOP).v $(PNR_NETLIST) \
+	  EQUIV_WALL_S=$(PNR_EQUIV_ROUTED_WALL_S) $(EQUIV_GATES) $(@D)/equiv_gates $(TOP) $(@D)/netlist/$(TOP).v $(PNR_NETLIST) \
 	    > $(@D)/equiv_gates.log 2>&1 || status=$$?; \
 	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv_gates.status
+	touch $@
+
+# The chain passes only when every link is proved
+$(PNR_BUILD)/equiv.done: $(PNR_BUILD)/equiv_units.done $(PNR_BUILD)/equiv_flat.done $(PNR_BUILD)/equiv_gates.done
+	status=0; total=0; for link in equiv_units equiv_flat equiv_gates; do \
+	  read -r word code seconds < $(@D)/$$link.status; \
+	  [ "$$code" = 0 ] || status=1; total=$$(( total + seconds )); \
+	  echo "$$link exit $$code $$seconds s"; \
+	done > $(@D)/equiv.log; \
+	  echo "equiv_exit $$status $$total" > $(@D)/equiv.status
 	touch $@
 
 # Each run starts from unknown state, on the kit's cell models and a model of
