@@ -35,6 +35,12 @@ foreach line [split [read $fh] "\n"] {
 close $fh
 
 set_design_rules -same_polarity
+# With SYNTH_KEEP_REGISTERS set, registers that are constant or equal to
+# others stay, so that two syntheses of the chip, flat and with the units
+# kept, have the same registers under the same names and can be paired
+if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS)} {
+  set_keep_registers
+}
 if {$keep ne ""} {
   set_keep_hierarchy -in_place $keep
 }
