@@ -34,10 +34,13 @@ pnr-gates: $(PNR_GATE_DONE)
 	  grep -q "^ams_gates_tb: PASS" $(PNR_BUILD)/gates_$$program.log || status=1; \
 	done; [ $$status -eq 0 ]
 
-# Synthesis of the whole chip, keeping its steps for the equivalence check
+# Synthesis of the whole chip, keeping its steps for the equivalence check.
+# Registers that are constant or equal to others stay, as in the synthesis
+# with the units kept below, so that the two netlists pair register by
+# register.
 $(PNR_BUILD)/synth.done: $(PNR_DEPS)
 	@mkdir -p $(@D)
-	$(SYNTH) $(@D)/netlist $(RTL_FILES) $(TOP) syn/ams_top.sdc $(PNR_CORES) $(@D)/stages > $(@D)/synth.log
+	SYNTH_KEEP_REGISTERS=1 $(SYNTH) $(@D)/netlist $(RTL_FILES) $(TOP) syn/ams_top.sdc $(PNR_CORES) $(@D)/stages > $(@D)/synth.log
 	touch $@
 
 # Place and route under the flow scripts, from a clean folder every time
@@ -65,14 +68,13 @@ PNR_EQUIV_UNITS = ams_core ams_fetch ams_backend ams_irq ams_pmp ams_fpu ams_itc
 PNR_EQUIV_UNIT_WALL_S ?= 1800
 PNR_EQUIV_FLAT_WALL_S ?= 3600
 PNR_EQUIV_ROUTED_WALL_S ?= 1800
-PNR_EQUIV_RESET = rst_ni=0 core_rst_ni=0
 PNR_UNITS_NETLIST = $(PNR_BUILD)/units/netlist/$(TOP).v
 
 # Synthesis of the chip with the units kept, for the proof alone. It waits
 # for the flat synthesis, so that the two never run at once.
 $(PNR_BUILD)/synth_units.done: $(PNR_DEPS) | $(PNR_BUILD)/synth.done
 	@mkdir -p $(@D)/units
-	$(SYNTH) $(@D)/units/netlist $(RTL_FILES) $(TOP) syn/ams_top.sdc $(PNR_CORES) $(@D)/units/stages \
+	SYNTH_KEEP_REGISTERS=1 $(SYNTH) $(@D)/units/netlist $(RTL_FILES) $(TOP) syn/ams_top.sdc $(PNR_CORES) $(@D)/units/stages \
 	  "$(PNR_EQUIV_UNITS)" > $(@D)/units/synth.log
 	touch $@
 
@@ -84,17 +86,18 @@ $(PNR_BUILD)/equiv_units.done: $(PNR_BUILD)/synth_units.done
 	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv_units.status
 	touch $@
 
-# Second link: the netlist with the units kept against the flat one. The
-# flat synthesis merged, dropped or kept constant some registers that the
-# units keep at their ports, so registers are free and both designs start
-# from both resets. The list of registers found on one side alone goes with
-# the log.
+# Second link: the netlist with the units kept against the flat one,
+# register by register. Both syntheses keep registers that are constant or
+# equal to others, so the flat netlist lacks only registers that nothing
+# reads in the chip, which the other keeps where a unit's port still reads
+# them. Those are listed with their fate in the flat synthesis, before the
+# check runs.
 $(PNR_BUILD)/equiv_flat.done: $(PNR_BUILD)/synth_units.done $(PNR_BUILD)/synth.done
 	pnr/netlist_modules.py compare $(PNR_UNITS_NETLIST) $(TOP) $(@D)/netlist/$(TOP).v $(TOP) \
 	  $(@D)/stages/ladder.txt > $(@D)/equiv_flat_registers.txt
 	status=0; start=$$(date +%s); \
-	  EQUIV_WALL_S=$(PNR_EQUIV_FLAT_WALL_S) EQUIV_RESET="$(PNR_EQUIV_RESET)" $(EQUIV_GATES) $(@D)/equiv_flat $(TOP) \
-	    $(PNR_UNITS_NETLIST) $(@D)/netlist/$(TOP).v $(@D)/stages > $(@D)/equiv_flat.log 2>&1 || status=$$?; \
+	  EQUIV_WALL_S=$(PNR_EQUIV_FLAT_WALL_S) $(EQUIV_GATES) $(@D)/equiv_flat $(TOP) \
+	    $(PNR_UNITS_NETLIST) $(@D)/netlist/$(TOP).v > $(@D)/equiv_flat.log 2>&1 || status=$$?; \
 	  echo "equiv_exit $$status $$(( $$(date +%s) - start ))" > $(@D)/equiv_flat.status
 	touch $@
 
