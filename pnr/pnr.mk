@@ -104,6 +104,7 @@ $(PNR_BUILD)/equiv_flat.done: $(PNR_BUILD)/synth_units.done $(PNR_BUILD)/synth.d
 # Third link: the routed netlist against the flat one, register by register.
 # The layout keeps every register under its name, so this needs no reset.
 $(PNR_BUILD)/equiv_gates.done: $(PNR_BUILD)/layout.done
+	pnr/netlist_modules.py compare $(@D)/netlist/$(TOP).v $(TOP) $(PNR_NETLIST) $(TOP) > $(@D)/equiv_gates_registers.txt
 	status=0; start=$$(date +%s); \
 	  EQUIV_WALL_S=$(PNR_EQUIV_ROUTED_WALL_S) $(EQUIV_GATES) $(@D)/equiv_gates $(TOP) $(@D)/netlist/$(TOP).v $(PNR_NETLIST) \
 	    > $(@D)/equiv_gates.log 2>&1 || status=$$?; \
