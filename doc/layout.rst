@@ -22,15 +22,18 @@ Synthesis
 Synthesis reads the whole design with ``ams_top`` as the top module, at the
 slow corner with RVT cells, at high effort, and writes one flat netlist.
 Registers keep the polarity of the RTL, so that the equivalence check can pair
-them. The steps of synthesis are kept as hints for that check.
+them. Registers that are constant or equal to another are kept as well, so
+that the flat netlist and the netlist with the units kept (see
+*Equivalence*) hold the same registers. That costs 527 flops, and the
+estimate of the flat chip meets 2.5 ns by 91.0 ps instead of 193.0 ps. The
+steps of synthesis are kept as hints for the equivalence check.
 
-We also tried to keep the units as modules of their own through synthesis, so
-that the equivalence check could take the chip unit by unit. With
-``ams_core`` and the seven other units of ``ams_top`` kept at their ports, the
-synthesis estimate missed 2.5 ns by 633.5 ps, on a path from the fetch
-queue's ``head_ptr_q`` back to itself. The flat netlist of the same RTL meets
-it by 129.1 ps, so the chip stays flat, and the routed netlist is proved
-against the RTL as a whole (see *Equivalence*).
+We also tried to lay out the chip with the units kept as modules of their
+own. With ``ams_core`` and the seven other units of ``ams_top`` kept at their
+ports, the synthesis estimate missed 2.5 ns by 633.5 ps, on a path from the
+fetch queue's ``head_ptr_q`` back to itself. The flat netlist of the same RTL
+met it by 129.1 ps, so the chip is laid out flat, and the netlist with the
+units kept serves the equivalence proof alone.
 
 Floorplan
 ---------
@@ -100,27 +103,65 @@ before they are written.
 Equivalence
 -----------
 
-The routed netlist (``6_final.v``) is proved equal to the RTL as a whole, with
-the macros compared at their pins and registers free to move. Both chip
-resets (``rst_ni`` and ``core_rst_ni`` low for 4 cycles) are named to the
-check, so the claim covers every state that the chip reaches after them. We
-give them because the chip's registers relate to those of the RTL only after
-a reset. Without them the check of the synthesized chip found no relation
-after 2,950 s, since a power-up state of the netlist may be one that the RTL
-never reaches. The chip's check has a wall budget of its own
-(``PNR_EQUIV_WALL_S``, 5,400 s by default). Only a proof passes. A
-difference, no answer within the budget or a refused input fails ``make
-pnr``.
+The routed netlist (``6_final.v``) is proved equal to the RTL by a chain of
+three proofs, each with a wall budget of its own. A single check of the
+routed netlist against the RTL of the whole chip gave no answer within
+5,400 s (see *Results*), so the chain goes through a second netlist of the
+same RTL in which the units stay modules.
 
-The RTL holds unknown values (a constant ``'x`` or an index past the end of
-an array), and the check lets each of them stand for any value.
+====  ===========================  =========================  ===========================  ======================================
+link  golden                       netlist                    registers                    wall budget
+====  ===========================  =========================  ===========================  ======================================
+1     RTL of each kept module      netlist with units kept    free, any power-up state     ``PNR_EQUIV_UNIT_WALL_S``, 1,800 s
+                                                                                           for each module
+2     netlist with units kept      flat netlist of synthesis  paired by name               ``PNR_EQUIV_FLAT_WALL_S``, 3,600 s
+3     flat netlist of synthesis    routed netlist             paired by name               ``PNR_EQUIV_ROUTED_WALL_S``, 1,800 s
+====  ===========================  =========================  ===========================  ======================================
 
-A second check proves the routed netlist equal to the netlist of synthesis
-that it was made from, register by register. The layout adds buffers, resizes
-cells and remaps some logic, but it keeps every register under its name, so
-this check needs no reset and takes about two minutes. It shows that the
-layout kept the logic, whatever the first check concludes, and ``make pnr``
-fails without it too.
+The netlist with the units kept comes from a second synthesis of the chip,
+with the same constraints and effort, in which ``ams_core`` and the units
+``ams_fetch``, ``ams_backend``, ``ams_irq``, ``ams_pmp``, ``ams_fpu``,
+``ams_itcm``, ``ams_dtcm``, ``ams_axi_slave``, ``ams_axi_master``,
+``ams_reset_ctrl``, ``ams_slot_counter`` and ``ams_lockstep`` keep the ports
+of their RTL and nothing is optimized across them. It serves the proof alone
+and is never laid out, since keeping the units costs far more than the
+timing allows (see *Synthesis*). Both harts share one ``ams_core`` module,
+while ``ams_pmp`` comes out in thirteen variants because its copies were
+built apart.
+
+Link 1 proves every module of that netlist against the RTL of its own
+module, with every other kept module as a black box on both sides, so the top
+and ``ams_core`` are proved as the logic and wiring between their units, with
+the boxes compared at their pins. Each variant is proved on its own, and in
+the module above it the variant is then taken as its base module. The reset
+control clears some flops from its own synchronizer, so it is compared
+register by register instead, and every clear must come from an input or a
+synchronizer.
+
+Both syntheses keep every register that is constant or equal to another, so
+the two netlists hold the same registers under the same names, and link 2
+pairs them one to one. The flat netlist lacks only registers that nothing
+in the chip reads, which the other keeps where they reach a unit's output
+port. The back end's ``cycle_q``, for example, feeds the hart's commit trace,
+which reaches no chip output. Before the check runs, the registers of both
+netlists are matched by their RTL bit names, and those found in one netlist
+alone are listed in ``build/pnr/equiv_flat_registers.txt`` with their fate
+in the record of the flat synthesis. Without that setting the flat synthesis
+merged 283 registers and held 530 at zero, some of them across unit ports
+and a few pairs the other way round from the kept netlist, and link 2 with
+registers free, from both resets, found no relation between the registers
+within 2,144 s. Link 3 pairs every register by name as well, because the
+layout adds buffers, resizes cells and remaps some logic but keeps every
+register under its name.
+
+Links 2 and 3 hold from any state. Link 1 shows that whatever state a
+module's netlist powers up in, it acts as its RTL from some state. Together
+they prove that the routed chip, from any power-up state, acts as the RTL from
+some state, and so after a reset it acts as the RTL after that reset. We
+name no reset to any link. The RTL holds unknown values (a constant ``'x`` or an index past the end of an array), and the
+check lets each of them stand for any value. Only a proof passes. A
+difference, no answer within the budget or a refused input in any link fails
+``make pnr``.
 
 Gate-level runs
 ---------------
@@ -150,13 +191,14 @@ reported each of the six cycles and failed.
 Running it
 ----------
 
-``make pnr`` synthesizes the chip, places and routes it, proves the routed
-netlist equal to the RTL and to the netlist of synthesis, runs both programs
-on the routed netlist, and prints the figures. It fails when a report or one of its sections is missing,
-when a line of it does not parse, or when the layout misses one of these:
-every net routed, no DRC violation left by the router, setup and hold slack
-of zero or more at both corners, both equivalence proofs, and a pass of both
-gate-level runs. ``PNR_CORES`` sets the cores (3 by default). Outputs go to
+``make pnr`` synthesizes the chip twice (flat, and with the units kept),
+places and routes the flat netlist, proves the routed netlist equal to the
+RTL by the chain of three links, runs the gate-level programs on the routed
+netlist, and prints the figures. It fails when a report or one of its
+sections is missing, when a line of it does not parse, or when the layout
+misses one of these: every net routed, no DRC violation left by the router,
+setup and hold slack of zero or more at both corners, a proof from every
+link of the chain, and a pass of every gate-level run. ``PNR_CORES`` sets the cores (3 by default). Outputs go to
 ``build/pnr``, and the flow's reports to ``build/pnr/flow/reports``. Cells
 are counted in the finished layout without fillers, taps and antenna diodes.
 Hold buffers are the cells that hold repair names ``hold1``, ``hold2`` and so
@@ -165,45 +207,65 @@ on.
 Results
 -------
 
-The figures below come from ``make pnr`` on the RTL of release 1.3 (commit
-7ffb131, whose RTL the release keeps), the first of two attempts. Slack is
-in picoseconds at 2.5 ns and includes the recovery and removal checks of the
-reset pins.
+The figures below come from ``make pnr`` on the RTL of release 1.3, with
+both syntheses keeping constant and equal registers. The column *before*
+gives the first layout of release 1.3 (commit 7ffb131), whose synthesis
+merged and dropped such registers and whose check against the RTL was one
+flat check. Slack is in picoseconds at 2.5 ns and includes the recovery and
+removal checks of the reset pins.
 
-==============================  ==========  ==========
-figure                          WC          BC
-==============================  ==========  ==========
-setup slack                           -0.3      +494.3
-hold slack                           +61.8       +17.3
-==============================  ==========  ==========
+==============================  ================  ================
+figure                          this layout       before
+==============================  ================  ================
+WC setup slack                            -65.2             -0.3
+BC setup slack                           +475.7           +494.3
+WC hold slack                             +51.9            +61.8
+BC hold slack                             +16.6            +17.3
+die (um)                          423.9 x 423.9    423.2 x 423.2
+core (um2)                              176,138          175,504
+utilization                              41.4 %           41.4 %
+standard cells                          237,779          236,775
+standard cell area (um2)                 32,363           32,060
+hold buffers                             15,078           16,076
+macros                           12, 40,644 um2   12, 40,644 um2
+nets routed, unrouted                241,194, 0       240,169, 0
+router DRC violations                         0                0
+wall time of the layout (s)               1,301            1,168
+==============================  ================  ================
 
-==============================  ================================================
-figure                          value
-==============================  ================================================
-die                             423.2 um by 423.2 um, core 175,504 um2
-utilization                     41.4 % (standard cells and macros over the core)
-standard cells                  236,775 with 32,060 um2, 16,076 of them hold
-                                buffers
-macros                          12 with 40,644 um2
-nets                            240,169 routed, none unrouted
-router DRC violations           0
-wall time of the layout         1,168 s (netlist to GDS, 3 cores)
-equivalence with the RTL        stopped after 268 s without an answer
-equivalence with synthesis      proved, register by register, in 32 s
-gate-level runs                 ``muldiv.S`` (``tohost`` in cycle 7959),
-                                ``fpu_csr.S`` (cycle 8503) and
-                                ``stack_frame_pmp.S`` (cycle 7747) pass, no
-                                unknown control output, ``lockstep_error_o``
-                                low
-==============================  ================================================
+The equivalence chain of this layout was proved link by link. Each link ran
+on its own with the thread counts given, while other jobs shared the
+machine's cores, so the times are only a guide.
 
-The slow corner misses by 0.3 ps on the path from the chip input
-``s_axi_awvalid_i`` into the slave port. The input has 1.5 ns of outside
-delay, and hold repair padded the same path with buffers for its minimum
-delay of 5 % of the period. A second attempt with ``HOLD_SLACK_MARGIN`` at
-10 ps instead of 20 placed fewer hold buffers (9,676) but missed the slow
-corner by 23.5 ps, so the setting stays at 20 and the miss is listed among
-the README's known issues.
+====  =========================================================  =========  ===========
+link  result                                                     threads    wall time
+====  =========================================================  =========  ===========
+1     26 modules proved (the top, ``ams_core``, twelve units      1          850 s
+      and twelve more variants of ``ams_pmp``); the longest
+      were ``ams_fetch`` (421 s) and ``ams_backend`` (117 s)
+2     proved, 30,710 registers and the 12 macros paired by        2          551 s
+      name; the netlist with the units kept has 150 more
+      registers, every one of them listed as unused in the
+      record of the flat synthesis, and nothing compared
+      reads them
+3     proved, all 30,710 registers and the 12 macros paired       2          101 s
+      by name
+====  =========================================================  =========  ===========
+
+The gate-level runs pass on this layout, with no unknown control output and
+``lockstep_error_o`` low: ``muldiv.S`` writes ``tohost`` in cycle 7959,
+``fpu_csr.S`` in cycle 8503 and ``stack_frame_pmp.S`` in cycle 7747, the
+same cycles as before.
+
+The slow corner misses by 65.2 ps on the path from the chip input
+``s_axi_awlen_i[0]`` into the slave port's ``burst_q``. The input has 1.5 ns
+of outside delay, and hold repair padded the same path with buffers for its
+minimum delay of 5 % of the period. The first layout of release 1.3 missed by
+0.3 ps on the same kind of path (from ``s_axi_awvalid_i``), and a second
+attempt there with ``HOLD_SLACK_MARGIN`` at 10 ps instead of 20 placed fewer
+hold buffers (9,676) but missed by 23.5 ps, so the setting stays at 20. The
+miss is listed among the README's known issues. Only one layout was run with
+the kept registers.
 
 The same flow on the RTL of release 1.2 met at both corners. Synthesis then
 used the constraints of release 1.2, which give the whole chip the same
@@ -225,15 +287,14 @@ equivalence with synthesis      proved, register by register, in 124 s
 ==============================  ================================================
 
 On release 1.2 the check of the routed netlist against the RTL, with both
-resets named, ran for its whole budget of 5,400 s and gave no answer, so ``make pnr`` fails on
-it. The same check of the netlist of synthesis, with the hints of synthesis,
+resets named, ran for its whole budget of 5,400 s and gave no answer, so
+``make pnr`` failed on it. The same check of the netlist of synthesis, with the hints of synthesis,
 made by hand, was stopped without an answer after 4,622 s. Run with both
 designs after the reset instead, the check of the routed netlist found no
 partner for 2,410 registers and had no answer after 5,389 s either. The
 routed netlist is proved equal to the netlist of synthesis, so what is
-missing is a proof that synthesis kept the logic of the RTL. The unit layouts
-of release 1.2 had that proof for every unit on its own netlist. The gap is
-listed among the README's known issues.
+missing was a proof that synthesis kept the logic of the RTL. The chain
+described under *Equivalence* gives that proof.
 
 On release 1.2 the worst setup path at both corners ended at the chip pin
 ``sleep_o``. It
