@@ -1,16 +1,14 @@
 #!/usr/bin/env python3
-"""Modules and registers of a gate-level netlist with kept modules.
-
-  netlist_modules.py list NETLIST
-  netlist_modules.py extract NETLIST MODULE
-  netlist_modules.py registers NETLIST TOP
-  netlist_modules.py compare GOLDEN GOLDEN_TOP NETLIST NETLIST_TOP [RECORD]
-"""
+"""Modules and registers of a gate-level netlist with kept modules."""
 
 import re
 import sys
 from pathlib import Path
 
+USAGE = """usage: netlist_modules.py list NETLIST
+       netlist_modules.py extract NETLIST MODULE
+       netlist_modules.py registers NETLIST TOP
+       netlist_modules.py compare GOLDEN GOLDEN_TOP NETLIST NETLIST_TOP [RECORD]"""
 MODULE_START = re.compile(r"^module\s+(\S+?)\s*\(")
 INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 # Flip-flops and latches of the ASAP7 library, and the TCM macro
@@ -125,7 +123,7 @@ def main(argv):
     elif len(argv) in (6, 7) and argv[1] == "compare":
         compare(*argv[2:])
     else:
-        raise SystemExit(__doc__)
+        raise SystemExit(USAGE)
 
 
 if __name__ == "__main__":
