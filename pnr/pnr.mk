@@ -89,8 +89,8 @@ $(PNR_BUILD)/equiv_units.done: $(PNR_BUILD)/synth_units.done
 # Second link: the netlist with the units kept against the flat one,
 # register by register. Both syntheses keep registers that are constant or
 # equal to others, so the flat netlist lacks only registers that nothing
-# reads in the chip, which the other keeps where a unit's port still reads
-# them. Those are listed with their fate in the flat synthesis, before the
+# in the chip reads, which the other keeps where they reach a unit's output
+# port. Those are listed with their fate in the flat synthesis before the
 # check runs.
 $(PNR_BUILD)/equiv_flat.done: $(PNR_BUILD)/synth_units.done $(PNR_BUILD)/synth.done
 	pnr/netlist_modules.py compare $(PNR_UNITS_NETLIST) $(TOP) $(@D)/netlist/$(TOP).v $(TOP) \
