@@ -233,24 +233,24 @@ router DRC violations                         0                0
 wall time of the layout (s)               1,301            1,168
 ==============================  ================  ================
 
-The equivalence chain of this layout was proved link by link. Each link ran
-on its own with the thread counts given, while other jobs shared the
-machine's cores, so the times are only a guide.
+Every link of the chain ended in a proof. The times are those of ``make
+pnr``, which runs the links one after another with 3 threads each, on a
+machine that other jobs shared.
 
-====  =========================================================  =========  ===========
-link  result                                                     threads    wall time
-====  =========================================================  =========  ===========
-1     26 modules proved (the top, ``ams_core``, twelve units      1          850 s
+====  =========================================================  ===========
+link  result                                                     wall time
+====  =========================================================  ===========
+1     26 modules proved (the top, ``ams_core``, twelve units      294 s
       and twelve more variants of ``ams_pmp``); the longest
-      were ``ams_fetch`` (421 s) and ``ams_backend`` (117 s)
-2     proved, 30,710 registers and the 12 macros paired by        2          551 s
+      were ``ams_fetch`` (93 s) and ``ams_backend`` (54 s)
+2     proved, 30,710 registers and the 12 macros paired by        214 s
       name; the netlist with the units kept has 150 more
       registers, every one of them listed as unused in the
       record of the flat synthesis, and nothing compared
       reads them
-3     proved, all 30,710 registers and the 12 macros paired       2          101 s
+3     proved, all 30,710 registers and the 12 macros paired       35 s
       by name
-====  =========================================================  =========  ===========
+====  =========================================================  ===========
 
 The gate-level runs pass on this layout, with no unknown control output and
 ``lockstep_error_o`` low: ``muldiv.S`` writes ``tohost`` in cycle 7959,
