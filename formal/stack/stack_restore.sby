@@ -1,0 +1,20 @@
+[tasks]
+prove
+
+[options]
+# The whole hart with the stacking enable held clear and FRAME free, so that
+# every mret that finds FRAME set reads a frame the program stored
+prove: mode prove
+prove: depth 9
+
+[engines]
+smtbmc yices
+
+[script]
+! bash formal/common/slang_compat.sh
+read_slang -f formal/stack/stack_restore.f --top ams_core -G NUM_IRQ=8 -G BTIC_ENTRIES=4 -G FETCH_QUEUE_DEPTH=2
+prep -top ams_core
+
+[files]
+rtl
+formal
