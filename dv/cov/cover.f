@@ -18,3 +18,6 @@ formal/common/ams_stack_frame_pkg.sv
 formal/common/ams_stack_frame_track.sv
 formal/sim/ams_stack_frame_checker.sv
 formal/sim/ams_stack_frame_bind.sv
+formal/common/ams_stack_restore_track.sv
+formal/sim/ams_stack_restore_checker.sv
+formal/sim/ams_stack_restore_bind.sv
