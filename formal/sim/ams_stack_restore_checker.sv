@@ -70,7 +70,11 @@ module ams_stack_restore_checker
     input logic                                   divider_idle_i,
     input logic                                   divide_waiting_i,
     input logic                                   halted_i,
-    input logic                                   system_without_rd_i
+    input logic                                   system_without_rd_i,
+    // and the issue of the return: slot A could issue but for the hold of
+    // the reads, and that hold
+    input logic                                   return_ready_i,
+    input logic                                   issue_blocked_i
 );
 
   localparam logic [1:0] STATE_RESTORE = 2'd3;
@@ -345,6 +349,14 @@ module ams_stack_restore_checker
   assert property (issue_due && !hart_freeze_i && !debug_enter_i |-> issue_cnt_i != 2'd0)
   else $error("returning instruction did not issue in the moving cycle after the commit");
 
+  return_fetched_by_commit :
+  assert property (commit_expected |-> return_ready_i)
+  else $error("returning instruction not ready in ID at the commit of a stacked mret");
+
+  return_waits_in_id :
+  assert property (issue_due |-> return_ready_i && !issue_blocked_i)
+  else $error("returning instruction not free to issue after the commit of a stacked mret");
+
   // Induction helpers of the proof. Stacked takes use the sequencer as well
   // in simulation, so its state is compared in the window only.
   sequencer_starts_with_mret :
@@ -425,5 +437,10 @@ module ams_stack_restore_checker
   system_without_rd :
   assert property (system_without_rd_i)
   else $error("system instruction in the pipeline with a register write");
+
+  modes_legal :
+  assert property ((priv_i == MODE_MACHINE || priv_i == MODE_USER)
+                   && (mpp_i == MODE_MACHINE || mpp_i == MODE_USER))
+  else $error("privilege or mstatus.MPP holds a mode other than M or U");
 
 endmodule

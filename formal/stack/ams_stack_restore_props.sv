@@ -72,7 +72,11 @@ module ams_stack_restore_props
     input logic                                   divider_idle_i,
     input logic                                   divide_waiting_i,
     input logic                                   halted_i,
-    input logic                                   system_without_rd_i
+    input logic                                   system_without_rd_i,
+    // and the issue of the return: slot A could issue but for the hold of
+    // the reads, and that hold
+    input logic                                   return_ready_i,
+    input logic                                   issue_blocked_i
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -301,10 +305,23 @@ module ams_stack_restore_props
     if (started && rst_ni && commit_expected) begin
       mret_commits_after_last_read : assert (commit_i == 2'b01);
     end
+  end
+
+  // The return's issue needs a deeper induction than the rest, so it is
+  // proved in a task of its own
+`ifndef STACK_RESTORE_NO_RETURN_ISSUE
+  always_comb begin
     if (started && rst_ni && issue_due && !hart_freeze_i && !debug_enter_i) begin
       return_issues_next : assert (issue_cnt_i != 2'd0);
     end
+    if (started && rst_ni && commit_expected) begin
+      return_fetched_by_commit : assert (return_ready_i);
+    end
+    if (started && rst_ni && issue_due) begin
+      return_waits_in_id : assert (return_ready_i && !issue_blocked_i);
+    end
   end
+`endif
 
   // Induction helpers. The sequencer reads exactly in the window, and its
   // index, addresses, stop flag, reads in flight and DW0 follow the reads due.
@@ -363,6 +380,9 @@ module ams_stack_restore_props
     end
     if (started && rst_ni) begin
       system_without_rd : assert (system_without_rd_i);
+      modes_legal :
+      assert ((priv_i == MODE_MACHINE || priv_i == MODE_USER)
+              && (mpp_i == MODE_MACHINE || mpp_i == MODE_USER));
     end
   end
 

@@ -78,5 +78,12 @@ bind ams_core ams_stack_restore_props u_stack_restore_props (
                          && !(u_backend.wb_entry[0].valid && u_backend.wb_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
                             && u_backend.wb_entry[0].dec.rd_en)
                          && !(u_backend.wb_entry[1].valid && u_backend.wb_entry[1].dec.cls == ams_pkg::CLASS_SYSTEM
-                            && u_backend.wb_entry[1].dec.rd_en))
+                            && u_backend.wb_entry[1].dec.rd_en)),
+    .return_ready_i(u_backend.u_issue.run_i && !u_backend.u_issue.redirect_valid_i
+                    && u_backend.u_issue.released_o && !u_backend.u_issue.frozen_o
+                    && u_backend.u_issue.fetch_instr_i[0].valid && u_backend.u_issue.ready[0]
+                    && u_backend.u_issue.rm_ready[0]
+                    && !(u_backend.u_issue.mem_op[0]
+                         && (u_backend.u_issue.store_issued_q || u_backend.u_issue.mem_hold_i))),
+    .issue_blocked_i(u_backend.u_issue.div_busy_i)
 );

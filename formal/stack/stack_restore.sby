@@ -1,18 +1,22 @@
 [tasks]
 prove
+return_issue
 
 [options]
 # The whole hart with the stacking enable held clear and FRAME free, so that
 # every mret that finds FRAME set reads a frame the program stored
 prove: mode prove
 prove: depth 9
+return_issue: mode prove
+return_issue: depth 14
 
 [engines]
 smtbmc yices
 
 [script]
 ! bash formal/common/slang_compat.sh
-read_slang -f formal/stack/stack_restore.f --top ams_core -G NUM_IRQ=8 -G BTIC_ENTRIES=4 -G FETCH_QUEUE_DEPTH=2
+prove: read_slang -D STACK_RESTORE_NO_RETURN_ISSUE -f formal/stack/stack_restore.f --top ams_core -G NUM_IRQ=8 -G BTIC_ENTRIES=4 -G FETCH_QUEUE_DEPTH=2
+return_issue: read_slang -f formal/stack/stack_restore.f --top ams_core -G NUM_IRQ=8 -G BTIC_ENTRIES=4 -G FETCH_QUEUE_DEPTH=2
 prep -top ams_core
 
 [files]
