@@ -49,6 +49,8 @@ module ams_stack_restore_track
     output logic                   faulted_o,
     output logic                   chained_o,
     output logic                   issue_due_o,
+    // A fault's last doubleword may wait over frozen cycles
+    output logic                   fault_settling_o,
     // Held from m
     output logic [           31:0] base_o,
     output logic [           31:0] mscratch_o,
@@ -294,6 +296,7 @@ module ams_stack_restore_track
       faulted_o <= 1'b0;
       chained_o <= 1'b0;
       issue_due_o <= 1'b0;
+      fault_settling_o <= 1'b0;
       fault_tval_held_o <= '0;
     end else begin
       if (fault_expected_o && !freeze_i) begin
@@ -306,6 +309,11 @@ module ams_stack_restore_track
         issue_due_o <= 1'b1;
       end else if (!freeze_i) begin
         issue_due_o <= 1'b0;
+      end
+      if (fault_expected_o && !freeze_i) begin
+        fault_settling_o <= 1'b1;
+      end else if (!freeze_i) begin
+        fault_settling_o <= 1'b0;
       end
     end
   end

@@ -23,6 +23,7 @@ bind ams_core ams_stack_restore_checker u_stack_restore_checker (
     .mpp_i(u_backend.u_wb_ctrl.u_csr.mstatus_mpp_q),
     .mprv_i(u_backend.u_wb_ctrl.u_csr.mstatus_mprv_q),
     .priv_i(u_backend.u_wb_ctrl.u_csr.priv_q),
+    .debug_priv_i(u_backend.u_wb_ctrl.u_debug.dcsr_prv_q),
     .level_i(u_irq.level_q),
     .saved_level_i(u_irq.saved_q),
     .fcsr_i({u_backend.u_wb_ctrl.u_csr.u_float.frm_q, u_backend.u_wb_ctrl.u_csr.u_float.fflags_q}),

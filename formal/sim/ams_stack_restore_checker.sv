@@ -30,6 +30,7 @@ module ams_stack_restore_checker
     input logic     [            1:0]             mpp_i,
     input logic                                   mprv_i,
     input logic     [            1:0]             priv_i,
+    input logic     [            1:0]             debug_priv_i,
     input logic     [            3:0]             level_i,
     input logic     [            3:0]             saved_level_i,
     input logic     [            7:0]             fcsr_i,
@@ -102,6 +103,7 @@ module ams_stack_restore_checker
   logic                   faulted;
   logic                   chained;
   logic                   issue_due;
+  logic                   fault_settling;
   logic [           31:0] base;
   logic [           31:0] mscratch_held;
   logic [           31:0] mret_pc_held;
@@ -154,6 +156,7 @@ module ams_stack_restore_checker
       .faulted_o          (faulted),
       .chained_o          (chained),
       .issue_due_o        (issue_due),
+      .fault_settling_o   (fault_settling),
       .base_o             (base),
       .mscratch_o         (mscratch_held),
       .mret_pc_o          (mret_pc_held),
@@ -392,7 +395,7 @@ module ams_stack_restore_checker
   else $error("frame read in flight outside the window of a stacked mret");
 
   data_in_window :
-  assert property (use_valid |-> window || faulted)
+  assert property (use_valid |-> window || fault_settling)
   else $error("frame doubleword registered outside the window of a stacked mret");
 
   sequencer_issue_fields :
@@ -434,13 +437,19 @@ module ams_stack_restore_checker
   assert property (window |-> !halted_i)
   else $error("hart halted during the reads of a stacked mret");
 
+  reads_keep_state :
+  assert property (window |-> regs_i[2] == base && mscratch_i == mscratch_held
+                   && mret_pc_i == mret_pc_held)
+  else $error("x2, mscratch or the mret's pc changed during its reads");
+
   system_without_rd :
   assert property (system_without_rd_i)
   else $error("system instruction in the pipeline with a register write");
 
   modes_legal :
   assert property ((priv_i == MODE_MACHINE || priv_i == MODE_USER)
-                   && (mpp_i == MODE_MACHINE || mpp_i == MODE_USER))
-  else $error("privilege or mstatus.MPP holds a mode other than M or U");
+                   && (mpp_i == MODE_MACHINE || mpp_i == MODE_USER)
+                   && (debug_priv_i == MODE_MACHINE || debug_priv_i == MODE_USER))
+  else $error("privilege, mstatus.MPP or dcsr.prv holds a mode other than M or U");
 
 endmodule

@@ -30,6 +30,7 @@ module ams_stack_restore_props
     input logic     [            1:0]             mpp_i,
     input logic                                   mprv_i,
     input logic     [            1:0]             priv_i,
+    input logic     [            1:0]             debug_priv_i,
     input logic     [            3:0]             level_i,
     input logic     [            3:0]             saved_level_i,
     input logic     [            7:0]             fcsr_i,
@@ -117,6 +118,7 @@ module ams_stack_restore_props
   logic                   faulted;
   logic                   chained;
   logic                   issue_due;
+  logic                   fault_settling;
   logic [           31:0] base;
   logic [           31:0] mscratch_held;
   logic [           31:0] mret_pc_held;
@@ -169,6 +171,7 @@ module ams_stack_restore_props
       .faulted_o          (faulted),
       .chained_o          (chained),
       .issue_due_o        (issue_due),
+      .fault_settling_o   (fault_settling),
       .base_o             (base),
       .mscratch_o         (mscratch_held),
       .mret_pc_o          (mret_pc_held),
@@ -343,7 +346,7 @@ module ams_stack_restore_props
       reads_in_flight_in_window : assert (window);
     end
     if (started && rst_ni && use_valid) begin
-      data_in_window : assert (window || faulted);
+      data_in_window : assert (window || fault_settling);
     end
     if (started && rst_ni && arrive_valid) begin
       sequencer_issue_fields :
@@ -377,12 +380,15 @@ module ams_stack_restore_props
       reads_slots_held : assert (slot_hold_i && !hart_freeze_i && !periph_stall_i);
       reads_divider_idle : assert (divider_idle_i && !divide_waiting_i);
       reads_not_halted : assert (!halted_i);
+      reads_keep_state :
+      assert (regs_i[2] == base && mscratch_i == mscratch_held && mret_pc_i == mret_pc_held);
     end
     if (started && rst_ni) begin
       system_without_rd : assert (system_without_rd_i);
       modes_legal :
       assert ((priv_i == MODE_MACHINE || priv_i == MODE_USER)
-              && (mpp_i == MODE_MACHINE || mpp_i == MODE_USER));
+              && (mpp_i == MODE_MACHINE || mpp_i == MODE_USER)
+              && (debug_priv_i == MODE_MACHINE || debug_priv_i == MODE_USER));
     end
   end
 
