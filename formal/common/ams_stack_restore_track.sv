@@ -53,6 +53,7 @@ module ams_stack_restore_track
     output logic                   fault_settling_o,
     // Held from m
     output logic [           31:0] base_o,
+    output logic                   good_o,
     output logic [           31:0] mscratch_o,
     output logic [           31:0] mret_pc_o,
     output logic [           63:0] dword0_o,
@@ -320,6 +321,7 @@ module ams_stack_restore_track
 
   assign age_o               = age_q;
   assign base_o              = base_q;
+  assign good_o              = good_q;
   assign mscratch_o          = mscratch_q;
   assign mret_pc_o           = mret_pc_q;
   assign dword0_o            = dword0_q;

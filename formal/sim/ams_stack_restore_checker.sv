@@ -105,6 +105,7 @@ module ams_stack_restore_checker
   logic                   issue_due;
   logic                   fault_settling;
   logic [           31:0] base;
+  logic                   good;
   logic [           31:0] mscratch_held;
   logic [           31:0] mret_pc_held;
   logic [           63:0] dword0;
@@ -158,6 +159,7 @@ module ams_stack_restore_checker
       .issue_due_o        (issue_due),
       .fault_settling_o   (fault_settling),
       .base_o             (base),
+      .good_o             (good),
       .mscratch_o         (mscratch_held),
       .mret_pc_o          (mret_pc_held),
       .dword0_o           (dword0),
@@ -401,7 +403,7 @@ module ams_stack_restore_checker
   sequencer_issue_fields :
   assert property (arrive_valid |-> seq_issue_denied_i == arrive_refused
                    && seq_issue_index_i == arrive_index
-                   && seq_issue_addr_i == TCM_WORD_AW'(base[14:3] + 12'(arrive_index)))
+                   && seq_issue_addr_i == TCM_WORD_AW'(12'(base[14:3] + 12'(arrive_index))))
   else $error("sequencer's read in flight has other fields than the read due");
 
   sequencer_data_fields :
@@ -414,7 +416,25 @@ module ams_stack_restore_checker
     assert property (age[cycle-1] |-> seq_index_i == 4'(cycle)
                      && seq_addr_i == base + 32'(8 * cycle))
     else $error("sequencer's index or address differs from the cycle of the stacked mret");
+
+    tracker_read_follows :
+    assert property (age[cycle-1] && !stopped |-> arrive_valid == (cycle <= LAST_READ + 1)
+                     && (cycle > LAST_READ + 1 || arrive_index == 4'(cycle - 1)))
+    else $error("tracker's read in flight differs from the cycle of the stacked mret");
+
+    tracker_data_follows :
+    assert property (age[cycle-1] && !stopped |-> cycle == 1
+                     || (use_valid && !use_bad && use_index == 4'(cycle - 2)))
+    else $error("tracker's doubleword differs from the cycle of the stacked mret");
   end
+
+  tracker_base_checked :
+  assert property (window |-> good == base_good(base, DTCM_BASE, DTCM_BYTES) && (good || stopped))
+  else $error("tracker's frame base check differs from x2 in the mret's first cycle");
+
+  tracker_stop_has_cause :
+  assert property (window && stopped |-> (arrive_valid && arrive_refused) || (use_valid && use_bad))
+  else $error("tracker's reads stopped with no refused or bad doubleword on the way");
 
   reads_hold_mret :
   assert property (window |-> wb_mret_i && (mret_ready_i || fault_expected) && stack_frame_i

@@ -120,6 +120,7 @@ module ams_stack_restore_props
   logic                   issue_due;
   logic                   fault_settling;
   logic [           31:0] base;
+  logic                   good;
   logic [           31:0] mscratch_held;
   logic [           31:0] mret_pc_held;
   logic [           63:0] dword0;
@@ -173,6 +174,7 @@ module ams_stack_restore_props
       .issue_due_o        (issue_due),
       .fault_settling_o   (fault_settling),
       .base_o             (base),
+      .good_o             (good),
       .mscratch_o         (mscratch_held),
       .mret_pc_o          (mret_pc_held),
       .dword0_o           (dword0),
@@ -351,7 +353,7 @@ module ams_stack_restore_props
     if (started && rst_ni && arrive_valid) begin
       sequencer_issue_fields :
       assert (seq_issue_denied_i == arrive_refused && seq_issue_index_i == arrive_index
-              && seq_issue_addr_i == TCM_WORD_AW'(base[14:3] + 12'(arrive_index)));
+              && seq_issue_addr_i == TCM_WORD_AW'(12'(base[14:3] + 12'(arrive_index))));
     end
     if (started && rst_ni && use_valid) begin
       sequencer_data_fields :
@@ -366,6 +368,24 @@ module ams_stack_restore_props
         sequencer_index_follows :
         assert (seq_index_i == 4'(cycle) && seq_addr_i == base + 32'(8 * cycle));
       end
+      if (started && rst_ni && age[cycle-1] && !stopped) begin
+        tracker_read_follows :
+        assert (arrive_valid == (cycle <= LAST_READ + 1)
+                && (cycle > LAST_READ + 1 || arrive_index == 4'(cycle - 1)));
+        tracker_data_follows :
+        assert (cycle == 1 || (use_valid && !use_bad && use_index == 4'(cycle - 2)));
+      end
+    end
+  end
+
+  // Stopped reads have their refused or bad doubleword on the way
+  always_comb begin
+    if (started && rst_ni && window) begin
+      tracker_base_checked :
+      assert (good == base_good(base, DTCM_BASE, DTCM_BYTES) && (good || stopped));
+    end
+    if (started && rst_ni && window && stopped) begin
+      tracker_stop_has_cause : assert ((arrive_valid && arrive_refused) || (use_valid && use_bad));
     end
   end
 
