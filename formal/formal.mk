@@ -48,6 +48,10 @@ FORMAL_WALK_TARGETS := $(foreach p,$(FORMAL_WALK_PROOFS),formal-$(subst :,-,$(p)
 # make formal
 FORMAL_LONG_PROOFS := stack:cover stack:prove
 
+# The stacked mret's reads and restore, and the return's issue after it, each
+# longer than five minutes of induction on the shared machine
+FORMAL_LONG_PROOFS += stack_restore:prove stack_restore:return_issue
+
 FORMAL_LONG_TARGETS := $(foreach p,$(FORMAL_LONG_PROOFS),formal-$(subst :,-,$(p)))
 
 # Equivalence of surviving mutants, run by make mutants through the table

@@ -66,6 +66,9 @@ bind ams_core ams_stack_restore_checker u_stack_restore_checker (
     .divider_idle_i(u_backend.u_ex_stage.u_div.state_q == '0),
     .divide_waiting_i(u_backend.div_entry_q.valid),
     .halted_i(u_backend.u_wb_ctrl.dbg_halted_o),
+    .vector_busy_i(u_backend.redirect_vector_q || u_fetch.u_if1.if1_vector_q
+                   || u_fetch.if2_vector_q || u_fetch.if3_vector_q
+                   || fetch_backend_vector_done),
     .system_without_rd_i(!(u_backend.ex_entry[0].valid && u_backend.ex_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
                             && u_backend.ex_entry[0].dec.rd_en)
                          && !(u_backend.ex_entry[1].valid && u_backend.ex_entry[1].dec.cls == ams_pkg::CLASS_SYSTEM

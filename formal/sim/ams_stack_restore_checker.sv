@@ -71,6 +71,7 @@ module ams_stack_restore_checker
     input logic                                   divider_idle_i,
     input logic                                   divide_waiting_i,
     input logic                                   halted_i,
+    input logic                                   vector_busy_i,
     input logic                                   system_without_rd_i,
     // and the issue of the return: slot A could issue but for the hold of
     // the reads, and that hold
@@ -456,6 +457,10 @@ module ams_stack_restore_checker
   reads_not_halted :
   assert property (window |-> !halted_i)
   else $error("hart halted during the reads of a stacked mret");
+
+  reads_without_vector :
+  assert property (start || window |-> !vector_busy_i)
+  else $error("vector table read under way during the reads of a stacked mret");
 
   reads_keep_state :
   assert property (window |-> regs_i[2] == base && mscratch_i == mscratch_held

@@ -73,6 +73,7 @@ module ams_stack_restore_props
     input logic                                   divider_idle_i,
     input logic                                   divide_waiting_i,
     input logic                                   halted_i,
+    input logic                                   vector_busy_i,
     input logic                                   system_without_rd_i,
     // and the issue of the return: slot A could issue but for the hold of
     // the reads, and that hold
@@ -402,6 +403,9 @@ module ams_stack_restore_props
       reads_not_halted : assert (!halted_i);
       reads_keep_state :
       assert (regs_i[2] == base && mscratch_i == mscratch_held && mret_pc_i == mret_pc_held);
+    end
+    if (started && rst_ni && (start || window)) begin
+      reads_without_vector : assert (!vector_busy_i);
     end
     if (started && rst_ni) begin
       system_without_rd : assert (system_without_rd_i);

@@ -6,7 +6,7 @@ return_issue
 # The whole hart with the stacking enable held clear and FRAME free, so that
 # every mret that finds FRAME set reads a frame the program stored
 prove: mode prove
-prove: depth 9
+prove: depth 5
 return_issue: mode prove
 return_issue: depth 14
 
