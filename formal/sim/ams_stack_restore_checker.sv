@@ -72,6 +72,15 @@ module ams_stack_restore_checker
     input logic                                   divide_waiting_i,
     input logic                                   halted_i,
     input logic                                   vector_busy_i,
+    // Interrupt entries and the vector read through fetch
+    input logic                                   take_i,
+    input logic                                   entry_chain_i,
+    input logic                                   vector_done_i,
+    input logic                                   redirect_vector_i,
+    input logic                                   redirect_valid_i,
+    input logic                                   if1_vector_i,
+    input logic                                   if2_vector_i,
+    input logic                                   if3_vector_i,
     input logic                                   system_without_rd_i,
     // and the issue of the return: slot A could issue but for the hold of
     // the reads, and that hold
@@ -362,6 +371,56 @@ module ams_stack_restore_checker
   return_waits_in_id :
   assert property (issue_due |-> return_ready_i && !issue_blocked_i)
   else $error("returning instruction not free to issue after the commit of a stacked mret");
+
+  // The vector read of an interrupt entry, as the entry proof has it
+  localparam int unsigned VECTOR_CYCLES = 3;
+
+  logic                   entry;
+  logic [VECTOR_CYCLES:1] entry_age_q;
+
+  assign entry = take_i || entry_chain_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_age_q <= '0;
+    end else begin
+      entry_age_q <= {entry_age_q[VECTOR_CYCLES-1:1], entry};
+    end
+  end
+
+  entry_slots_held :
+  assert property (entry |-> !hart_freeze_i && slot_hold_i)
+  else $error("interrupt entry frozen or without the slot hold");
+
+  vector_redirect_after_entry :
+  assert property (redirect_vector_i == entry_age_q[1])
+  else $error("vector redirect not in the cycle after the entry");
+
+  vector_redirect_valid :
+  assert property (redirect_vector_i |-> redirect_valid_i)
+  else $error("vector redirect without a valid redirect");
+
+  vector_read_granted :
+  assert property (!if1_vector_i)
+  else $error("vector read waiting in IF1");
+
+  vector_in_if2 :
+  assert property (if2_vector_i == entry_age_q[2])
+  else $error("vector read not in IF2 in the second cycle after the entry");
+
+  vector_in_if3 :
+  assert property (if3_vector_i == entry_age_q[3])
+  else $error("vector read not in IF3 in the third cycle after the entry");
+
+  vector_read_in_third_cycle :
+  assert property (vector_done_i == entry_age_q[VECTOR_CYCLES])
+  else $error("vector read not done in the third cycle after the entry");
+
+  for (genvar k = 1; k <= VECTOR_CYCLES; k++) begin : gen_entry_cycle
+    entry_not_frozen :
+    assert property (entry_age_q[k] |-> slot_hold_i && !hart_freeze_i)
+    else $error("interrupt entry frozen or without the slot hold before its vector read");
+  end
 
   // Induction helpers of the proof. Stacked takes use the sequencer as well
   // in simulation, so its state is compared in the window only.

@@ -74,6 +74,15 @@ module ams_stack_restore_props
     input logic                                   divide_waiting_i,
     input logic                                   halted_i,
     input logic                                   vector_busy_i,
+    // Interrupt entries and the vector read through fetch
+    input logic                                   take_i,
+    input logic                                   entry_chain_i,
+    input logic                                   vector_done_i,
+    input logic                                   redirect_vector_i,
+    input logic                                   redirect_valid_i,
+    input logic                                   if1_vector_i,
+    input logic                                   if2_vector_i,
+    input logic                                   if3_vector_i,
     input logic                                   system_without_rd_i,
     // and the issue of the return: slot A could issue but for the hold of
     // the reads, and that hold
@@ -328,6 +337,44 @@ module ams_stack_restore_props
     end
   end
 `endif
+
+  // The vector read of an interrupt entry, as the entry proof has it. The
+  // reads rule out a vector read under way with these alone, so the entry
+  // proof's own properties, which need a deeper induction, stay out.
+  localparam int unsigned VECTOR_CYCLES = 3;
+
+  logic                   entry;
+  logic [VECTOR_CYCLES:1] entry_age_q;
+
+  assign entry = take_i || entry_chain_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_age_q <= '0;
+    end else begin
+      entry_age_q <= {entry_age_q[VECTOR_CYCLES-1:1], entry};
+    end
+  end
+
+  always_comb begin
+    if (started && rst_ni) begin
+      entry_slots_held : assert (!entry || (!hart_freeze_i && slot_hold_i));
+      vector_redirect_after_entry : assert (redirect_vector_i == entry_age_q[1]);
+      vector_redirect_valid : assert (!redirect_vector_i || redirect_valid_i);
+      vector_read_granted : assert (!if1_vector_i);
+      vector_in_if2 : assert (if2_vector_i == entry_age_q[2]);
+      vector_in_if3 : assert (if3_vector_i == entry_age_q[3]);
+      vector_read_in_third_cycle : assert (vector_done_i == entry_age_q[VECTOR_CYCLES]);
+    end
+  end
+
+  for (genvar k = 1; k <= VECTOR_CYCLES; k++) begin : gen_entry_cycle
+    always_comb begin
+      if (started && rst_ni && entry_age_q[k]) begin
+        entry_not_frozen : assert (slot_hold_i && !hart_freeze_i);
+      end
+    end
+  end
 
   // Induction helpers. The sequencer reads exactly in the window, and its
   // index, addresses, stop flag, reads in flight and DW0 follow the reads due.

@@ -71,6 +71,14 @@ bind ams_core ams_stack_restore_props u_stack_restore_props (
     .vector_busy_i(u_backend.redirect_vector_q || u_fetch.u_if1.if1_vector_q
                    || u_fetch.if2_vector_q || u_fetch.if3_vector_q
                    || fetch_backend_vector_done),
+    .take_i(backend_irq_take),
+    .entry_chain_i(backend_irq_chain_take),
+    .vector_done_i(fetch_backend_vector_done),
+    .redirect_vector_i(u_backend.redirect_vector_q),
+    .redirect_valid_i(u_backend.redirect_q.valid),
+    .if1_vector_i(u_fetch.u_if1.if1_vector_q),
+    .if2_vector_i(u_fetch.if2_vector_q),
+    .if3_vector_i(u_fetch.if3_vector_q),
     .system_without_rd_i(!(u_backend.ex_entry[0].valid && u_backend.ex_entry[0].dec.cls == ams_pkg::CLASS_SYSTEM
                             && u_backend.ex_entry[0].dec.rd_en)
                          && !(u_backend.ex_entry[1].valid && u_backend.ex_entry[1].dec.cls == ams_pkg::CLASS_SYSTEM
