@@ -30,7 +30,8 @@ FORMAL_PROOFS := \
   btic:prove \
   btic:cover \
   irq:prove \
-  irq:cover
+  irq:cover \
+  stack_restore:prove_pmp_off
 
 FORMAL_TARGETS := $(foreach p,$(FORMAL_PROOFS),formal-$(subst :,-,$(p)))
 
@@ -48,9 +49,9 @@ FORMAL_WALK_TARGETS := $(foreach p,$(FORMAL_WALK_PROOFS),formal-$(subst :,-,$(p)
 # make formal
 FORMAL_LONG_PROOFS := stack:cover stack:prove
 
-# The stacked mret's reads and restore, and the return's issue after it, each
-# longer than five minutes of induction on the shared machine
-FORMAL_LONG_PROOFS += stack_restore:prove stack_restore:return_issue
+# The stacked mret's reads with the PMP free, which does not close yet, and
+# the return's issue after them, which needs a deeper induction
+FORMAL_LONG_PROOFS += stack_restore:prove stack_restore:return_issue_pmp_off
 
 FORMAL_LONG_TARGETS := $(foreach p,$(FORMAL_LONG_PROOFS),formal-$(subst :,-,$(p)))
 
