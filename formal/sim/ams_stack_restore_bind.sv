@@ -95,5 +95,7 @@ bind ams_core ams_stack_restore_checker u_stack_restore_checker (
                     && u_backend.u_issue.rm_ready[0]
                     && !(u_backend.u_issue.mem_op[0]
                          && (u_backend.u_issue.store_issued_q || u_backend.u_issue.mem_hold_i))),
-    .issue_blocked_i(u_backend.u_issue.div_busy_i)
+    .issue_blocked_i(u_backend.u_issue.div_busy_i),
+    .slave_write_i(itcm_slave_write_i),
+    .debug_hold_i(u_backend.debug_issue_hold)
 );

@@ -85,7 +85,11 @@ module ams_stack_restore_checker
     // and the issue of the return: slot A could issue but for the hold of
     // the reads, and that hold
     input logic                                   return_ready_i,
-    input logic                                   issue_blocked_i
+    input logic                                   issue_blocked_i,
+    // A slave write into ITCM in a slot, which refetches
+    input logic                                   slave_write_i,
+    // Debug holds issue for a halt or after a single step's instruction
+    input logic                                   debug_hold_i
 );
 
   localparam logic [1:0] STATE_RESTORE = 2'd3;
@@ -360,8 +364,23 @@ module ams_stack_restore_checker
   assert property (commit_expected |-> commit_i == 2'b01)
   else $error("stacked mret did not commit in m + 11");
 
+  // A slave write into ITCM in an owed slot refetches the return, as it
+  // would any instruction, so its issue is checked only without one
+  logic refetched_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refetched_q <= 1'b0;
+    end else if (!issue_due) begin
+      refetched_q <= 1'b0;
+    end else if (slave_write_i) begin
+      refetched_q <= 1'b1;
+    end
+  end
+
   return_issues_next :
-  assert property (issue_due && !hart_freeze_i && !debug_enter_i |-> issue_cnt_i != 2'd0)
+  assert property (issue_due && !refetched_q && !hart_freeze_i && !debug_enter_i && !debug_hold_i
+                   |-> issue_cnt_i != 2'd0)
   else $error("returning instruction did not issue in the moving cycle after the commit");
 
   return_fetched_by_commit :
@@ -369,7 +388,7 @@ module ams_stack_restore_checker
   else $error("returning instruction not ready in ID at the commit of a stacked mret");
 
   return_waits_in_id :
-  assert property (issue_due |-> return_ready_i && !issue_blocked_i)
+  assert property (issue_due && !refetched_q |-> return_ready_i && !issue_blocked_i)
   else $error("returning instruction not free to issue after the commit of a stacked mret");
 
   // The vector read of an interrupt entry, as the entry proof has it

@@ -87,7 +87,11 @@ module ams_stack_restore_props
     // and the issue of the return: slot A could issue but for the hold of
     // the reads, and that hold
     input logic                                   return_ready_i,
-    input logic                                   issue_blocked_i
+    input logic                                   issue_blocked_i,
+    // A slave write into ITCM in a slot, which refetches
+    input logic                                   slave_write_i,
+    // Debug holds issue for a halt or after a single step's instruction
+    input logic                                   debug_hold_i
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -325,14 +329,29 @@ module ams_stack_restore_props
   // The return's issue needs a deeper induction than the rest, so it is
   // proved in a task of its own
 `ifndef STACK_RESTORE_NO_RETURN_ISSUE
+  // A slave write into ITCM in an owed slot refetches the return, as it
+  // would any instruction, so its issue is checked only without one
+  logic refetched_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refetched_q <= 1'b0;
+    end else if (!issue_due) begin
+      refetched_q <= 1'b0;
+    end else if (slave_write_i) begin
+      refetched_q <= 1'b1;
+    end
+  end
+
   always_comb begin
-    if (started && rst_ni && issue_due && !hart_freeze_i && !debug_enter_i) begin
+    if (started && rst_ni && issue_due && !refetched_q && !hart_freeze_i && !debug_enter_i
+        && !debug_hold_i) begin
       return_issues_next : assert (issue_cnt_i != 2'd0);
     end
     if (started && rst_ni && commit_expected) begin
       return_fetched_by_commit : assert (return_ready_i);
     end
-    if (started && rst_ni && issue_due) begin
+    if (started && rst_ni && issue_due && !refetched_q) begin
       return_waits_in_id : assert (return_ready_i && !issue_blocked_i);
     end
   end
