@@ -889,6 +889,180 @@ the tenth frame write is made in cycle 57 and the handler's first commit
 follows in cycle 58. The task took 16 minutes on the shared machine, too long
 for ``make formal``, so it runs on its own as ``make formal-stack-cover``.
 
+Stacked mret
+------------
+
+An ``mret`` that finds FRAME set stays in WB from its first cycle ``m``,
+reads DW k of the frame at ``x2`` in ``m + k``, writes the registers of DW k
+in ``m + 2 + k`` and commits in ``m + 11``, where it also sets ``x2``,
+``mepc``, ``fcsr`` and the fields of the status word (see *Register stacking*
+in the interface specification and the timing page). The tasks of
+``formal/stack/stack_restore.sby`` prove this on the whole hart at the sizes
+above. ``prove_pmp_off`` (``make formal-stack_restore-prove_pmp_off``) holds
+every PMP entry off and closes, ``prove`` leaves the PMP free and does not
+close yet, and ``return_issue_pmp_off`` adds the return's issue.
+
+The task binds ``formal/stack/ams_stack_restore_env.sv``, which assumes
+that ``mstack.EN`` stays clear, so no take stacks. FRAME is left free. A
+program may set it with a CSR write, and an ``mret`` then reads a frame that
+the program stored. The DTCM lies outside ``ams_core``, so the word of each
+read is a free input with any data and check bits, and the properties relate
+what the hart writes to what it read.
+
+The expected values come from ``formal/common/ams_stack_restore_track.sv``.
+It takes ``m`` from WB (the ``mret`` at its commit point with FRAME set and
+no chain, and no reads already under way) and works out each later cycle
+from ``x2`` and ``mscratch`` in ``m``, the PMP registers and the words read.
+Each read is checked with a PMP function of its own as a machine-mode load of
+both words, and each word is corrected by a decoder of its own written from
+the code's parity rows in ``ams_secded_pkg``. The tracker does not read the
+sequencer. A read made in a cycle has its word on the DTCM data input in the
+next cycle and is applied in the one after, so a refused read of DW k and an
+uncorrectable DW k both fault in ``m + 2 + k``. A bad base counts as a
+refused DW0.
+
+The properties are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - property
+     - what it states
+   * - ``first_read_when_due``, ``read_when_due``
+     - the hart reads DTCM exactly when DW k is due in ``m + k`` (base
+       good, both words allowed, no earlier refusal, no uncorrectable
+       word in an earlier cycle, no chain) and makes no other DTCM access
+       until the ``mret`` leaves WB
+   * - ``read_is_load``, ``read_address``
+     - every such access is a read of the word at ``x2 + 8k``
+   * - ``chain_first_reads_nothing``
+     - an ``mret`` that chains in ``m`` makes no DTCM access
+   * - ``restore_registers``
+     - in ``m + 2 + k`` (k = 1 to 8) both ports write the two registers
+       of DW k with the corrected words, in either port order
+   * - ``commit_writes_x2``
+     - in ``m + 11`` the only write is ``x2`` := ``x2 + 80``, or
+       ``mscratch`` when the frame's MPP is U
+   * - ``nothing_else_written``
+     - no other register write from ``m + 1`` until the ``mret`` leaves
+       WB
+   * - ``restore_*``
+     - after the commit, ``mepc``, ``mstatus`` (MIE, MPIE, MPP, and MPRV
+       cleared for a return to U), the privilege, the current and saved
+       levels, FRAME, PFRAME and ``fcsr`` hold the fields of the
+       corrected DW0 and DW9, with 01 and 10 taken as U, and ``x2`` and
+       ``mscratch`` hold their exchange
+   * - ``read_fault_*``
+     - after a refused or uncorrectable DW k, the load access fault
+       (``mcause`` 5, ``mtval`` base + 8k, ``mepc`` the ``mret``'s pc) in
+       M-mode with MIE clear, FRAME 0 and PFRAME 1, and ``x2`` and
+       ``mscratch`` unchanged
+   * - ``read_fault_flags_ecc``
+     - the hart flags an uncorrectable error in the fault cycle exactly
+       when the fault comes from one, and the flop in ``ams_top`` makes
+       it the pin's pulse in ``m + 3 + k``
+   * - ``chain_keeps_*``
+     - a chain during the reads leaves ``x2``, ``mscratch`` and FRAME as
+       they were
+   * - ``no_issue_during_reads``, ``no_commit_before_last_read``,
+       ``mret_commits_after_last_read``
+     - nothing issues from ``m + 1`` to ``m + 11``, nothing commits from
+       ``m + 1`` to ``m + 10``, and the ``mret`` commits alone in ``m +
+       11`` unless a fault or a chain came first
+   * - ``return_issues_next``
+     - the returning instruction issues in the first moving cycle after
+       the commit, unless debug holds the issue there (a halt, or the
+       halt after a single step) or a slave write into ITCM in an owed
+       slot refetches it, as it refetches any instruction
+
+The induction needs helpers, asserted and proved with the rest. The
+``sequencer_*`` group ties the sequencer's state, index, base, address, stop
+flag, read in flight, registered doubleword and DW0 to the tracker. The
+``reads_*`` group states that during the reads the ``mret`` waits in WB
+with FRAME set, nothing is behind it, no slot, stall, halt or divide meets
+it, and ``x2``, ``mscratch`` and its pc hold still. The ``tracker_*``
+group keeps the tracker's own state consistent, because an induction step
+starts it in any state as well: its read in flight and its doubleword follow
+the cycle while nothing has stopped the reads, a stop has its refused or bad
+doubleword on the way, and the base check matches the base, a bad one having
+stopped the reads. ``modes_legal`` keeps
+the privilege, ``mstatus.MPP`` and ``dcsr.prv`` at M or U, because an
+induction step otherwise starts in mode 10, in which an ``mret`` is legal
+but no restore can return. ``system_without_rd`` is the stacked entry's
+helper of the same name. The ``vector_*`` and ``entry_*`` helpers are
+those of the interrupt entry proof on the vector read, which are enough to
+show that no vector read is under way while an ``mret`` reads
+(``reads_without_vector``). The entry proof's own properties are not bound,
+because they close only at depth 9, and the restore task needs no more than
+depth 5 without them. The divider and ``fdiv.s`` invariants of
+``formal/common`` are bound as in the entry proof.
+``return_fetched_by_commit`` and
+``return_waits_in_id`` state that slot A of ID holds an instruction that
+could issue in ``m + 11`` but for the hold of the reads, and still does in
+every frozen cycle before the return's issue.
+
+The return's issue rests on the fetch of the frame's ``mepc`` from ``m + 2``
+on, which only a longer trace covers. We therefore prove it in a task of its
+own, ``return_issue_pmp_off`` at depth 12, and leave it out of the other two,
+whose reader gets ``STACK_RESTORE_NO_RETURN_ISSUE``.
+
+With the PMP free, the induction spends its time on the PMP. The tracker's
+PMP function and the hart's PMP checker are two different circuits over
+sixteen free entries, and every step has to show that they agree on the
+frame's addresses. With every entry off
+(``formal/stack/ams_stack_restore_pmp_off_env.sv``, bound only in the
+``pmp_off`` tasks) both allow every read, the same induction passes in 28
+seconds, and a refused read is then proved only in its bad-base form. A
+read refused by a locked entry is checked in simulation by the same
+properties, in ``stack_frame_pmp``. Proving the two
+PMP functions equal on their own, and using that in ``prove``, would be the
+next step.
+
+Results
+~~~~~~~
+
+These runs were made one task at a time on a machine shared with other jobs.
+
+==========================  ===========  =====  ==========================  ========
+task                        method       depth  result                      time
+==========================  ===========  =====  ==========================  ========
+``prove_pmp_off``           k-induction  5      pass                        80 s
+``prove``                   k-induction  5      base case passes, the       stopped
+                                                induction step was still    after 13
+                                                undecided when stopped,     minutes
+                                                so not closed
+``return_issue_pmp_off``    k-induction  12     pass                        296 s
+==========================  ===========  =====  ==========================  ========
+
+``make formal`` runs the two ``pmp_off`` tasks. ``prove`` stays out of it
+and runs on its own as ``make formal-stack_restore-prove``.
+
+An earlier form of ``prove`` at depth 9, with the entry proof's properties
+bound, was stopped undecided after 25 minutes in the same way.
+
+To see that the proof can fail, we made the commit's ``x2`` 8 bytes short
+(``frame_top`` in ``ams_stack``) in a scratch copy of the RTL, and the
+induction of ``prove_pmp_off`` failed on ``commit_writes_x2``.
+
+The simulator form, ``formal/sim/ams_stack_restore_checker.sv``, holds the
+same properties and helpers under the same names as concurrent assertions,
+with the same tracker, and ``dv/cov/cover.f`` binds it into every
+``ams_core``. Stacked takes run in simulation as well and use the sequencer's
+base and stop flag, so the checker compares those two and the sequencer's
+state only inside the window of an ``mret``, and it leaves out
+``sequencer_no_entry_state``.
+
+With the checker in its final form, ``stack_mret_sweep``,
+``stack_frame_ecc``, ``stack_chain`` and ``stack_hs2_return_fault`` pass,
+and so did ten more stacking programs (``stack_frame_pmp`` among them) one
+change earlier, before the return's exemptions for a slave write and a
+debug hold. An earlier form, without the ``tracker_*``, vector and return
+helpers, passed in all 24 stacking programs and in the 52 programs of the
+debug, reset, interrupt and PMP groups. With ``data_q.data[63:32]`` of DW5
+flipped in bit 0 on a scratch copy of the RTL, ``stack_mret_sweep`` stopped
+on ``restore_registers``.
+
 Float op latency
 ----------------
 

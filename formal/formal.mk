@@ -9,6 +9,7 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2 bitwuzla
 FORMAL_PROOFS := \
   core:entry_cover \
   core:entry_prove \
+  stack_restore:return_issue_pmp_off \
   fpu_latency:prove \
   fpu_latency:cover \
   fetch_order:calm_btic_bmc \
@@ -49,9 +50,8 @@ FORMAL_WALK_TARGETS := $(foreach p,$(FORMAL_WALK_PROOFS),formal-$(subst :,-,$(p)
 # make formal
 FORMAL_LONG_PROOFS := stack:cover stack:prove
 
-# The stacked mret's reads with the PMP free, which does not close yet, and
-# the return's issue after them, which needs a deeper induction
-FORMAL_LONG_PROOFS += stack_restore:prove stack_restore:return_issue_pmp_off
+# The stacked mret's reads with the PMP free, which does not close yet
+FORMAL_LONG_PROOFS += stack_restore:prove
 
 FORMAL_LONG_TARGETS := $(foreach p,$(FORMAL_LONG_PROOFS),formal-$(subst :,-,$(p)))
 
