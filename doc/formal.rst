@@ -895,8 +895,8 @@ Stacked mret
 An ``mret`` that finds FRAME set stays in WB from its first cycle ``m``,
 reads DW k of the frame at ``x2`` in ``m + k``, writes the registers of DW k
 in ``m + 2 + k`` and commits in ``m + 11``, where it also sets ``x2``,
-``mepc``, ``fcsr`` and the fields of the status word (see *Register stacking*
-in the interface specification and the timing page). The tasks of
+``mepc``, ``fcsr`` and the fields of the status word (see *Interface
+specification*, *Register stacking*, and *Timing*, *Stacked mret*). The tasks of
 ``formal/stack/stack_restore.sby`` prove this on the whole hart at the sizes
 above. ``prove_pmp_off`` (``make formal-stack_restore-prove_pmp_off``) holds
 every PMP entry off and closes, ``prove`` leaves the PMP free and does not
