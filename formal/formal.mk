@@ -9,6 +9,7 @@ FORMAL_TOOLS := sby yosys yosys-abc yices-smt2 bitwuzla
 FORMAL_PROOFS := \
   core:entry_cover \
   core:entry_prove \
+  stack_restore:return_issue_pmp_off \
   fpu_latency:prove \
   fpu_latency:cover \
   fetch_order:calm_btic_bmc \
@@ -30,7 +31,8 @@ FORMAL_PROOFS := \
   btic:prove \
   btic:cover \
   irq:prove \
-  irq:cover
+  irq:cover \
+  stack_restore:prove_pmp_off
 
 FORMAL_TARGETS := $(foreach p,$(FORMAL_PROOFS),formal-$(subst :,-,$(p)))
 
@@ -47,6 +49,9 @@ FORMAL_WALK_TARGETS := $(foreach p,$(FORMAL_WALK_PROOFS),formal-$(subst :,-,$(p)
 # the whole hart with stacking free, which does not close yet, are left out of
 # make formal
 FORMAL_LONG_PROOFS := stack:cover stack:prove
+
+# The stacked mret's reads with the PMP free, which does not close yet
+FORMAL_LONG_PROOFS += stack_restore:prove
 
 FORMAL_LONG_TARGETS := $(foreach p,$(FORMAL_LONG_PROOFS),formal-$(subst :,-,$(p)))
 
