@@ -69,8 +69,17 @@ module ams_stack_frame_checker
     // Pipeline facts the induction needs around the sequencer
     input logic                                        divide_waiting_i,
     input logic                                        system_without_rd_i,
-    // A stopped read has its refused or bad doubleword on the way
-    input logic                                        seq_stop_cause_i
+    // Reads in flight: requested last cycle, and registered with its data
+    input logic                                        seq_issue_valid_i,
+    input logic                                        seq_issue_denied_i,
+    input logic          [            3:0]             seq_issue_index_i,
+    input logic                                        seq_data_valid_i,
+    input logic                                        seq_data_bad_i,
+    input logic          [            3:0]             seq_data_index_i,
+    // Pipeline stages, pipe 1 high
+    input logic          [            1:0]             ex_valid_i,
+    input logic          [            1:0]             mem_valid_i,
+    input logic          [            1:0]             wb_valid_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -269,6 +278,20 @@ module ams_stack_frame_checker
   assert property (seq_save_i == (|age))
   else $error("sequencer writing a frame outside the ten cycles after a stacked take");
 
+  // The take empties the pipeline, and the handler's first issue in w + 7
+  // reaches EX, MEM and WB in the frame's last three cycles
+  save_ex_empty :
+  assert property (|age[HANDLER_ISSUE:0] |-> ex_valid_i == 2'b00)
+  else $error("EX holds an instruction before the handler's first issue reaches it");
+
+  save_mem_empty :
+  assert property (|age[HANDLER_ISSUE+1:0] |-> mem_valid_i == 2'b00)
+  else $error("MEM holds an instruction before the handler's first issue reaches it");
+
+  save_wb_empty :
+  assert property (|age[HANDLER_ISSUE+2:0] |-> wb_valid_i == 2'b00 && !periph_stall_i)
+  else $error("WB holds an instruction or a peripheral stall before the frame check");
+
   for (genvar dword = 0; dword < STACK_DWORDS; dword++) begin : gen_index
     sequencer_index_follows :
     assert property (age[dword] |-> seq_index_i == 4'(dword))
@@ -314,13 +337,38 @@ module ams_stack_frame_checker
   assert property (seq_restore_i |-> divider_idle_i)
   else $error("divider busy during the reads of a stacked mret");
 
-  restore_stop_has_cause :
-  assert property (seq_restore_i && seq_stop_i |-> seq_stop_cause_i)
-  else $error("stacked mret's reads stopped with no refused or bad doubleword on the way");
-
   restore_index_bound :
-  assert property (seq_restore_i |-> seq_index_i <= 4'd11)
+  assert property (seq_restore_i |-> seq_index_i >= 4'd1 && seq_index_i <= 4'd11)
   else $error("sequencer index past the reads of a stacked mret");
+
+  // Reads in flight, DW i - 1 requested and DW i - 2 registered at index i
+  logic [3:0] issue_index_due;
+  logic [3:0] data_index_due;
+  logic       refused_on_way;
+  logic       bad_on_way;
+
+  assign issue_index_due = seq_index_i - 4'd1;
+  assign data_index_due  = seq_index_i - 4'd2;
+  assign refused_on_way  = seq_issue_valid_i && seq_issue_denied_i && seq_issue_index_i == issue_index_due;
+  assign bad_on_way      = seq_data_valid_i && seq_data_bad_i && seq_data_index_i == data_index_due;
+
+  restore_read_in_reads :
+  assert property (seq_issue_valid_i |-> seq_restore_i)
+  else $error("frame read in flight outside the reads of a stacked mret");
+
+  restore_read_issued :
+  assert property (seq_restore_i && !seq_stop_i |-> seq_issue_valid_i == (seq_index_i <= 4'd10)
+                   && (!seq_issue_valid_i || (!seq_issue_denied_i && seq_issue_index_i == issue_index_due)))
+  else $error("frame read requested out of turn during the reads of a stacked mret");
+
+  restore_read_registered :
+  assert property (seq_restore_i && !seq_stop_i |-> seq_index_i < 4'd2
+                   || (seq_data_valid_i && !seq_data_bad_i && seq_data_index_i == data_index_due))
+  else $error("frame read data missing or out of turn during the reads of a stacked mret");
+
+  restore_stop_has_cause :
+  assert property (seq_restore_i && seq_stop_i |-> refused_on_way || bad_on_way)
+  else $error("stacked mret's reads stopped with no refused or bad doubleword on the way");
 
   save_keeps_before :
   assert property (age[0] |-> seq_before_i == before_held)

@@ -87,8 +87,13 @@ bind ams_core ams_stack_props #(
                             && u_backend.wb_entry[0].dec.rd_en)
                          && !(u_backend.wb_entry[1].valid && u_backend.wb_entry[1].dec.cls == ams_pkg::CLASS_SYSTEM
                             && u_backend.wb_entry[1].dec.rd_en)),
-    .seq_stop_cause_i((u_backend.u_wb_ctrl.u_stack.issue_q.valid
-                       && u_backend.u_wb_ctrl.u_stack.issue_q.denied)
-                      || (u_backend.u_wb_ctrl.u_stack.data_q.valid
-                          && u_backend.u_wb_ctrl.u_stack.data_q.bad))
+    .seq_issue_valid_i(u_backend.u_wb_ctrl.u_stack.issue_q.valid),
+    .seq_issue_denied_i(u_backend.u_wb_ctrl.u_stack.issue_q.denied),
+    .seq_issue_index_i(u_backend.u_wb_ctrl.u_stack.issue_q.index),
+    .seq_data_valid_i(u_backend.u_wb_ctrl.u_stack.data_q.valid),
+    .seq_data_bad_i(u_backend.u_wb_ctrl.u_stack.data_q.bad),
+    .seq_data_index_i(u_backend.u_wb_ctrl.u_stack.data_q.index),
+    .ex_valid_i({u_backend.ex_entry[1].valid, u_backend.ex_entry[0].valid}),
+    .mem_valid_i({u_backend.mem_entry[1].valid, u_backend.mem_entry[0].valid}),
+    .wb_valid_i({u_backend.wb_entry[1].valid, u_backend.wb_entry[0].valid})
 );

@@ -72,8 +72,17 @@ module ams_stack_props
     // Pipeline facts the induction needs around the sequencer
     input logic                                        divide_waiting_i,
     input logic                                        system_without_rd_i,
-    // A stopped read has its refused or bad doubleword on the way
-    input logic                                        seq_stop_cause_i
+    // Reads in flight: requested last cycle, and registered with its data
+    input logic                                        seq_issue_valid_i,
+    input logic                                        seq_issue_denied_i,
+    input logic          [            3:0]             seq_issue_index_i,
+    input logic                                        seq_data_valid_i,
+    input logic                                        seq_data_bad_i,
+    input logic          [            3:0]             seq_data_index_i,
+    // Pipeline stages, pipe 1 high
+    input logic          [            1:0]             ex_valid_i,
+    input logic          [            1:0]             mem_valid_i,
+    input logic          [            1:0]             wb_valid_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -265,6 +274,20 @@ module ams_stack_props
     end
   end
 
+  // The take empties the pipeline, and the handler's first issue in w + 7
+  // reaches EX, MEM and WB in the frame's last three cycles
+  always_comb begin
+    if (started && rst_ni && (|age[HANDLER_ISSUE:0])) begin
+      save_ex_empty : assert (ex_valid_i == 2'b00);
+    end
+    if (started && rst_ni && (|age[HANDLER_ISSUE+1:0])) begin
+      save_mem_empty : assert (mem_valid_i == 2'b00);
+    end
+    if (started && rst_ni && (|age[HANDLER_ISSUE+2:0])) begin
+      save_wb_empty : assert (wb_valid_i == 2'b00 && !periph_stall_i);
+    end
+  end
+
   for (genvar dword = 0; dword < STACK_DWORDS; dword++) begin : gen_index
     always_comb begin
       if (started && rst_ni && age[dword]) begin
@@ -304,8 +327,37 @@ module ams_stack_props
       restore_pipeline_empty : assert (younger_empty_i);
       restore_not_stalled : assert (!periph_stall_i);
       restore_divider_idle : assert (divider_idle_i);
-      restore_index_bound : assert (seq_index_i <= 4'd11);
-      restore_stop_has_cause : assert (!seq_stop_i || seq_stop_cause_i);
+      restore_index_bound : assert (seq_index_i >= 4'd1 && seq_index_i <= 4'd11);
+    end
+  end
+
+  // Reads in flight. Going reads have DW i - 1 requested and DW i - 2 in the
+  // data register at index i, and stopped ones a refused or bad doubleword on
+  // its way, so the reads end by DW9 at index 11.
+  logic [3:0] issue_index_due;
+  logic [3:0] data_index_due;
+  logic       refused_on_way;
+  logic       bad_on_way;
+
+  assign issue_index_due = seq_index_i - 4'd1;
+  assign data_index_due  = seq_index_i - 4'd2;
+  assign refused_on_way  = seq_issue_valid_i && seq_issue_denied_i && seq_issue_index_i == issue_index_due;
+  assign bad_on_way      = seq_data_valid_i && seq_data_bad_i && seq_data_index_i == data_index_due;
+
+  always_comb begin
+    if (started && rst_ni && seq_issue_valid_i) begin
+      restore_read_in_reads : assert (seq_restore_i);
+    end
+    if (started && rst_ni && seq_restore_i && !seq_stop_i) begin
+      restore_read_issued :
+      assert (seq_issue_valid_i == (seq_index_i <= 4'd10)
+              && (!seq_issue_valid_i || (!seq_issue_denied_i && seq_issue_index_i == issue_index_due)));
+      restore_read_registered :
+      assert (seq_index_i < 4'd2
+              || (seq_data_valid_i && !seq_data_bad_i && seq_data_index_i == data_index_due));
+    end
+    if (started && rst_ni && seq_restore_i && seq_stop_i) begin
+      restore_stop_has_cause : assert (refused_on_way || bad_on_way);
     end
   end
 
