@@ -79,7 +79,9 @@ module ams_stack_frame_checker
     // Pipeline stages, pipe 1 high
     input logic          [            1:0]             ex_valid_i,
     input logic          [            1:0]             mem_valid_i,
-    input logic          [            1:0]             wb_valid_i
+    input logic          [            1:0]             wb_valid_i,
+    // Slot A holds a load or store
+    input logic                                        slot_a_memory_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -272,6 +274,17 @@ module ams_stack_frame_checker
   frame_check_frozen :
   assert property (age[FRAME_CHECK] |-> issue_cnt_i == 2'd0)
   else $error("issue in the frame check cycle");
+
+  // Handler issue in w + 7 after every take and chain, except that after a
+  // stacked take a first load or store waits for the frame and issues in w + 9
+  handler_issues_in_seventh_cycle :
+  assert property (take_i || chain_take_i |-> ##7 slot_hold_i && !freeze_i
+                   && (issue_cnt_i != 2'd0 || (age[HANDLER_ISSUE] && slot_a_memory_i)))
+  else $error("handler did not issue seven cycles after the interrupt entry");
+
+  memory_handler_issues_in_ninth_cycle :
+  assert property (age[HANDLER_ISSUE] && issue_cnt_i == 2'd0 |-> ##2 issue_cnt_i != 2'd0)
+  else $error("handler's first load or store did not issue in the ninth cycle after a stacked take");
 
   // Induction helpers of the proof
   sequencer_saves_in_window :

@@ -82,7 +82,9 @@ module ams_stack_props
     // Pipeline stages, pipe 1 high
     input logic          [            1:0]             ex_valid_i,
     input logic          [            1:0]             mem_valid_i,
-    input logic          [            1:0]             wb_valid_i
+    input logic          [            1:0]             wb_valid_i,
+    // Slot A holds a load or store
+    input logic                                        slot_a_memory_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -263,6 +265,35 @@ module ams_stack_props
       if (age[FRAME_CHECK]) begin
         frame_check_frozen : assert (issue_cnt_i == 2'd0);
       end
+    end
+  end
+
+  // Handler issue after every take and chain. It issues in w + 7, except
+  // that after a stacked take a first load or store waits for the frame and
+  // issues in w + 9.
+  localparam int unsigned ENTRY_CYCLES = 7;
+
+  logic [ENTRY_CYCLES:1] entry_age_q;
+  logic [           1:0] memory_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_age_q   <= '0;
+      memory_wait_q <= '0;
+    end else begin
+      entry_age_q   <= {entry_age_q[ENTRY_CYCLES-1:1], take_i || chain_take_i};
+      memory_wait_q <= {memory_wait_q[0], age[HANDLER_ISSUE] && issue_cnt_i == 2'd0};
+    end
+  end
+
+  always_comb begin
+    if (started && rst_ni && entry_age_q[ENTRY_CYCLES]) begin
+      handler_issues_in_seventh_cycle :
+      assert (slot_hold_i && !freeze_i
+              && (issue_cnt_i != 2'd0 || (age[HANDLER_ISSUE] && slot_a_memory_i)));
+    end
+    if (started && rst_ni && age[HANDLER_ISSUE+2] && memory_wait_q[1]) begin
+      memory_handler_issues_in_ninth_cycle : assert (issue_cnt_i != 2'd0);
     end
   end
 

@@ -93,5 +93,6 @@ bind ams_core ams_stack_props u_stack_props (
     .seq_data_index_i(u_backend.u_wb_ctrl.u_stack.data_q.index),
     .ex_valid_i({u_backend.ex_entry[1].valid, u_backend.ex_entry[0].valid}),
     .mem_valid_i({u_backend.mem_entry[1].valid, u_backend.mem_entry[0].valid}),
-    .wb_valid_i({u_backend.wb_entry[1].valid, u_backend.wb_entry[0].valid})
+    .wb_valid_i({u_backend.wb_entry[1].valid, u_backend.wb_entry[0].valid}),
+    .slot_a_memory_i(u_backend.u_issue.fetch_instr_i[0].valid && u_backend.u_issue.mem_op[0])
 );
