@@ -284,7 +284,8 @@ module ams_stack_frame_checker
 
   memory_handler_issues_in_ninth_cycle :
   assert property (age[HANDLER_ISSUE] && issue_cnt_i == 2'd0 |-> ##2 issue_cnt_i != 2'd0)
-  else $error("handler's first load or store did not issue in the ninth cycle after a stacked take");
+  else
+    $error("handler's first load or store did not issue in the ninth cycle after a stacked take");
 
   // Induction helpers of the proof
   sequencer_saves_in_window :
@@ -361,9 +362,9 @@ module ams_stack_frame_checker
   logic       bad_on_way;
 
   assign issue_index_due = seq_index_i - 4'd1;
-  assign data_index_due  = seq_index_i - 4'd2;
+  assign data_index_due = seq_index_i - 4'd2;
   assign refused_on_way  = seq_issue_valid_i && seq_issue_denied_i && seq_issue_index_i == issue_index_due;
-  assign bad_on_way      = seq_data_valid_i && seq_data_bad_i && seq_data_index_i == data_index_due;
+  assign bad_on_way = seq_data_valid_i && seq_data_bad_i && seq_data_index_i == data_index_due;
 
   restore_read_in_reads :
   assert property (seq_issue_valid_i |-> seq_restore_i)

@@ -371,9 +371,9 @@ module ams_stack_props
   logic       bad_on_way;
 
   assign issue_index_due = seq_index_i - 4'd1;
-  assign data_index_due  = seq_index_i - 4'd2;
+  assign data_index_due = seq_index_i - 4'd2;
   assign refused_on_way  = seq_issue_valid_i && seq_issue_denied_i && seq_issue_index_i == issue_index_due;
-  assign bad_on_way      = seq_data_valid_i && seq_data_bad_i && seq_data_index_i == data_index_due;
+  assign bad_on_way = seq_data_valid_i && seq_data_bad_i && seq_data_index_i == data_index_due;
 
   always_comb begin
     if (started && rst_ni && seq_issue_valid_i) begin
