@@ -100,7 +100,6 @@ module ams_stack_frame_track
       good_o            <= 1'b0;
       x2_before_o       <= '0;
       mscratch_before_o <= '0;
-      frame_before_o    <= 1'b0;
       from_user_o       <= 1'b0;
       fcsr_q            <= '0;
     end else if (age_q[0]) begin
@@ -108,7 +107,6 @@ module ams_stack_frame_track
       good_o            <= base_first_good;
       x2_before_o       <= x2;
       mscratch_before_o <= mscratch_i;
-      frame_before_o    <= before_q.frame;
       from_user_o       <= mpp_i == MODE_USER;
       fcsr_q            <= fcsr_i;
     end
@@ -251,6 +249,7 @@ module ams_stack_frame_track
   end
 
   assign fault_due_o      = fault_due_q;
+  assign frame_before_o   = before_q.frame;
   assign before_o         = before_q;
   assign stopped_o        = stopped_q || vector_stop_q;
   assign denied_o         = denied_q;
