@@ -148,7 +148,6 @@ module ams_stack_frame_track
     end
   end
 
-  logic        stopped_q;
   logic        vector_stop_q;
   logic        denied_q;
   logic [31:0] denied_addr_q;
@@ -156,7 +155,7 @@ module ams_stack_frame_track
   logic        deny_now;
   logic [31:0] write_byte_addr;
 
-  assign write_live       = write_due_o && good_now && !stopped_q && !vector_stop_q;
+  assign write_live       = write_due_o && good_now && !denied_q && !vector_stop_q;
   assign deny_now         = write_live && !write_allowed;
   assign write_expected_o = write_live && write_allowed;
   assign write_byte_addr  = base_now + 32'(write_index) * 32'd8;
@@ -166,17 +165,14 @@ module ams_stack_frame_track
   // after DW2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stopped_q     <= 1'b0;
       vector_stop_q <= 1'b0;
       denied_q      <= 1'b0;
       denied_addr_q <= '0;
     end else if (stack_take_o) begin
-      stopped_q     <= 1'b0;
       vector_stop_q <= 1'b0;
       denied_q      <= 1'b0;
     end else begin
       if (deny_now) begin
-        stopped_q     <= 1'b1;
         denied_q      <= 1'b1;
         denied_addr_q <= write_byte_addr;
       end
@@ -251,7 +247,7 @@ module ams_stack_frame_track
   assign fault_due_o      = fault_due_q;
   assign frame_before_o   = before_q.frame;
   assign before_o         = before_q;
-  assign stopped_o        = stopped_q || vector_stop_q;
+  assign stopped_o        = denied_q || vector_stop_q;
   assign denied_o         = denied_q;
   assign denied_addr_o    = denied_addr_q;
   assign fcsr_o           = fcsr_q;
