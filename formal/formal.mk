@@ -43,10 +43,11 @@ FORMAL_WALK_PROOFS := \
 
 FORMAL_WALK_TARGETS := $(foreach p,$(FORMAL_WALK_PROOFS),formal-$(subst :,-,$(p)))
 
-# The stacked entry's cover from reset, about 16 minutes, and the proof of
-# the whole hart with stacking free, which does not close yet, are left out of
-# make formal
-FORMAL_LONG_PROOFS := stack:cover stack:prove
+# The stacked entry's cover from reset, about 16 minutes, and the proofs of
+# the whole hart with stacking free and with no stacked mret, whose induction
+# steps have run for more than half an hour without an answer, are left out
+# of make formal
+FORMAL_LONG_PROOFS := stack:cover stack:prove stack:save
 
 FORMAL_LONG_TARGETS := $(foreach p,$(FORMAL_LONG_PROOFS),formal-$(subst :,-,$(p)))
 

@@ -5,7 +5,8 @@ save hart
 
 [options]
 # The whole hart with stacking free: the interrupt entry of 10 cycles and the
-# frame's contents by induction. It does not close yet (see the formal page).
+# frame's contents by induction. Neither this task nor the next one closes
+# yet (see the formal page).
 prove: mode prove
 prove: depth 9
 # The same with no stacked mret in the program, so no frame is read
