@@ -167,24 +167,31 @@ counted from the reset cycle.
        ``take_sets_frame``, ``mscratch_takes_x2``, ``vector_fault_*``,
        ``frame_fault_*`` in ``ams_stack_props``
      - same names in ``ams_stack_frame_checker``
-     - k-induction at depth 9, whole hart
-     - not closed
+     - k-induction at depth 9, whole hart (``stack prove``, and ``stack
+       save`` with no stacked ``mret``)
+     - undecided
    * - slots held and nothing frozen from the take to the frame check, no
        commit before it, no load or store issued in the handler's first two
-       cycles, no issue in the frame check cycle
+       cycles, no issue in the frame check cycle, and the handler's issue in
+       ``w + 7``, or in ``w + 9`` for a first load or store after a stacked
+       take
      - ``stacked_slots_held``, ``nothing_commits_before_frame_check``,
        ``no_entry_during_frame``, ``no_memory_issue_in_handler_start``,
-       ``frame_check_frozen``
+       ``frame_check_frozen``, ``handler_issues_in_seventh_cycle``,
+       ``memory_handler_issues_in_ninth_cycle``
      - same names in ``ams_stack_frame_checker``
-     - k-induction at depth 9, whole hart
-     - not closed
+     - k-induction at depth 9, whole hart (``stack prove``, and ``stack
+       save`` with no stacked ``mret``)
+     - undecided
    * - induction helpers of stacking: the sequencer's write, read and fault
-       states against the take and the ``mret``
+       states against the take and the ``mret``, and the empty pipeline
+       behind a stacked take
      - ``sequencer_*``, ``save_*``, ``restore_*``, ``fault_*`` in
        ``ams_stack_props``
      - same names in ``ams_stack_frame_checker``
-     - k-induction at depth 9, whole hart
-     - not closed
+     - k-induction at depth 9, whole hart (``stack prove``, and ``stack
+       save`` with no stacked ``mret``)
+     - undecided
    * - a float op that is not flushed commits in its third moving cycle after
        issue (``fdiv.s`` and ``fsqrt.s`` in the 18th), writing rd through its
        pipe's port and its flags into ``fflags``, and a flushed one writes
@@ -737,12 +744,14 @@ unstacks, and asserts as helpers that the sequencer stays idle with no
 exchange, fault or read of its own. With that, all four closed again at
 their old depths.
 
-Stacked takes are proved in a task of their own, ``stack prove``
-(``make formal-stack-prove``), on the whole hart with the program free, so
-the enable may be set or clear at any take. It holds the hart's entry
-property, ``handler_issues_in_seventh_cycle``, for both kinds of take, and
-binds ``formal/stack/ams_stack_props.sv`` into ``ams_core``, which states
-what the frame holds. The expected values come from
+Stacked takes are proved in two tasks of their own on the whole hart. In
+``stack prove`` (``make formal-stack-prove``) the program is free, so the
+enable may be set or clear at any take and any ``mret`` may unstack.
+``stack save`` (``make formal-stack-save``) is the same task with one
+assumption added, in ``formal/stack/ams_stack_save_env.sv``: no ``mret``
+reaches WB with FRAME set, so no frame is ever read back. Both bind
+``formal/stack/ams_stack_props.sv`` into ``ams_core``, which states what the
+frame holds. The expected values come from
 ``formal/common/ams_stack_frame_track.sv``, which works out each cycle of a
 stacked take from the architectural state alone: the register file, the
 CSRs, the controller's saved level and the PMP registers. It checks both
@@ -777,6 +786,20 @@ are:
   ``frame_check_frozen``: the slots are held and no slot freezes a cycle from
   ``w`` to ``w + 10``, nothing commits before ``w + 11``, no load or store
   issues in ``w + 7`` or ``w + 8``, and nothing issues in ``w + 10``.
+* ``handler_issues_in_seventh_cycle`` and
+  ``memory_handler_issues_in_ninth_cycle``: after every take and chain the
+  handler issues in ``w + 7``, unless the take stacked and the handler's
+  first instruction is a load or store, which then issues in ``w + 9``.
+
+The entry proof's own ``handler_issues_in_seventh_cycle`` (in
+``ams_irq_entry_props``) has no such exception, since stacking is held off
+there. After a stacked take a handler that starts with a store issues in
+``w + 9`` by design (*Timing*, section *Stacked entry*), so the property
+fails, and an induction step found exactly such a trace. The two stacking
+tasks therefore delete that one property from the model after ``prep`` and
+prove the form above instead, and the script checks that exactly one
+property is deleted. The simulator's ``ams_irq_entry_checker`` already had
+the exception.
 
 Each doubleword is compared with the register file as it stands in its own
 write cycle. Together with ``only_x2_written`` this shows that every
@@ -801,11 +824,17 @@ The proof needs helpers, which are asserted and proved with the rest:
   fault flags and what it saved before the take as the frame rules give
   them, while x2 and ``mscratch`` hold their new values and ``fcsr`` holds
   still;
+* ``save_ex_empty``, ``save_mem_empty`` and ``save_wb_empty``: the take
+  empties the pipeline, which stays empty until the handler's first issue
+  of ``w + 7`` reaches each stage, and no peripheral access stalls the hart
+  before ``w + 10``;
 * ``restore_*``: while it reads a frame back, its ``mret`` waits alone in WB
   with FRAME set, nothing is behind it, the hart is not frozen and holds the
-  slots, the divider is idle, the index counts the cycles since the
-  ``mret``'s first WB cycle, and the reads stop only with a refused or bad
-  doubleword on its way;
+  slots, the divider is idle, and the index counts the cycles since the
+  ``mret``'s first WB cycle. At index i, which runs from 1 to 11, DW i - 1
+  has been requested and DW i - 2 registered, unless the reads stopped, and
+  then the refused or bad doubleword is on its way at its own index. No read
+  is in flight outside the reads;
 * ``fault_*``: a frame fault waits in the sequencer's fault state with its
   ``mtval`` and the x2, ``mscratch`` and PFRAME it will restore, and no
   divide waits after WB then;
@@ -816,12 +845,20 @@ The proof needs helpers, which are asserted and proved with the rest:
   pipeline writes a register.
 
 Each of them closed one induction counterexample from an unreachable state,
-but the task does not close yet, so it is not part of ``make formal`` (see
+but neither task closes yet, so they are not part of ``make formal`` (see
 the results below).
 Without the ``restore_*`` group the sequencer starts in its read state beside
 a waiting peripheral access, and ``no_redirect_while_iterating`` fails.
+Without the reads in flight it sits at index 11 with no DW9 registered, and
+``restore_index_bound`` fails one cycle later. Without the ``save_*_empty``
+group a stacked ``mret`` waits in WB during the frame writes, and the
+sequencer leaves its write state for its read state.
 Without the ``fault_*`` group a waiting frame fault restores values of its
-own choosing. With the helpers tied to the sequencer's state, the frame should
+own choosing. The tracker once kept FRAME from before the take and its stop
+flag in flops of their own, and an induction step started each apart from
+the state it copies, so that a waiting frame fault had the wrong PFRAME or
+the address of a second refusal. Both are now read from that state. With
+the helpers tied to the sequencer's state, the frame should
 need no deeper trace than the entry, so the task keeps its depth of 9. At
 depth 12 without the held-state helpers one induction step ran for more than
 ten minutes.
@@ -843,13 +880,23 @@ on a machine shared with other jobs, not in a whole ``make formal``.
 ==============================  ===========================================
 task                            result
 ==============================  ===========================================
-``stack prove``                 fails its induction step at depth 9 on
-                                ``restore_index_bound``, from a read state
-                                with the stop flag set and no bad
-                                doubleword on its way, which the helpers do
-                                not yet rule out, and in a later run on
-                                ``sequencer_saves_in_window``. The base
-                                case passes.
+``stack prove``                 base case passes at depth 9. The
+                                induction step failed on
+                                ``sequencer_saves_in_window``, then on
+                                the entry proof's
+                                ``handler_issues_in_seventh_cycle`` (a
+                                true failure, see above) and then on
+                                ``fault_keeps_entry_state``. In the last
+                                run, with every change above, its final
+                                step had no answer after 44
+                                minutes and was stopped, so the task is
+                                undecided.
+``stack save``                  base case passes at depth 9. The induction
+                                step failed on ``fault_keeps_entry_state``
+                                and then on ``fault_tval_follows``. In the
+                                last run its final step had no answer
+                                after 47 minutes and was stopped, so
+                                the task is undecided.
 ``core entry_prove``            with stacking held off, passes (depth 9)
 ``fpu_latency prove``           with stacking held off, passes (depth 6)
 ``stack cover``                 every cover point reached (take in cycle 47,
@@ -861,16 +908,25 @@ task                            result
                                 a minute
 ==============================  ===========================================
 
-All 22 stacking programs ran with ``ams_stack_frame_checker`` and the
-changed float latency checker, and none of their assertions fired. 21
-programs pass. ``stack_hs3_slots`` fails on the model's compare of a commit
-cycle (one cycle early at pc 0x8000_0498 in cycle 944 at seed 1), which
-involves neither checker. ``fp_irq_divide``, ``fp_timing``,
-``irq_slot_hold`` and ``irq_chain`` pass with both checkers as well. The
-checker caught mutants M043 and M044 (see *Test plan*, Mutants).
+All 24 stacking programs ran with the checker of this section, helpers
+included, and pass, as do ``fp_irq_divide``, ``fp_timing``,
+``irq_slot_hold`` and ``irq_chain``. ``stack_chain`` has a handler that
+starts with a store after a stacked take, so it runs through
+``memory_handler_issues_in_ninth_cycle``, and on a scratch copy where that
+assertion expected the issue a cycle earlier it failed. The checker caught
+mutants M043 and M044 (see *Test plan*, Mutants).
 
-The reads and the restore of a stacked ``mret`` are not proved. The helpers
-only tie the sequencer's read state to its ``mret``. The reads are checked in
+The assumption of ``stack save`` takes out every trace with a stacked
+``mret`` in it, not only its reads. That task therefore says nothing about
+the reads and the restore, a chain that ends a stacked ``mret``'s reads, a
+take in the cycle after such an ``mret`` commits or takes its read fault,
+or any stacked take later in a trace that has had a stacked ``mret``, for
+example the second entry of a handler that returned through its frame. Its
+helper ``no_frame_read`` (the sequencer never reads, and no read is in
+flight) is asserted under the same assumption.
+
+The reads and the restore of a stacked ``mret`` are not proved here. The
+helpers only tie the sequencer's read state to its ``mret``. The reads are checked in
 simulation by ``ams_stack_checker``, and the restored registers and CSRs by
 the model's compare of every commit after the ``mret``.
 
@@ -1436,7 +1492,9 @@ file                              contents
 ``formal/irq/``                   interrupt property modules, hart
                                   surroundings, binds, file lists, tasks
 ``formal/stack/``                 stacked entry property module, its binds,
-                                  fixed program of the cover task, task
+                                  fixed program of the cover task, the
+                                  surroundings without a stacked ``mret``,
+                                  file lists, tasks
 ``formal/fpu/``                   float latency property module, bind, file
                                   list, tasks, planted faults
 ``formal/mutant/``                shadow divider of mutant M005, FPU
