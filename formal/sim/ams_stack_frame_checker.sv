@@ -69,8 +69,19 @@ module ams_stack_frame_checker
     // Pipeline facts the induction needs around the sequencer
     input logic                                        divide_waiting_i,
     input logic                                        system_without_rd_i,
-    // A stopped read has its refused or bad doubleword on the way
-    input logic                                        seq_stop_cause_i
+    // Reads in flight: requested last cycle, and registered with its data
+    input logic                                        seq_issue_valid_i,
+    input logic                                        seq_issue_denied_i,
+    input logic          [            3:0]             seq_issue_index_i,
+    input logic                                        seq_data_valid_i,
+    input logic                                        seq_data_bad_i,
+    input logic          [            3:0]             seq_data_index_i,
+    // Pipeline stages, pipe 1 high
+    input logic          [            1:0]             ex_valid_i,
+    input logic          [            1:0]             mem_valid_i,
+    input logic          [            1:0]             wb_valid_i,
+    // Slot A holds a load or store
+    input logic                                        slot_a_memory_i
 );
 
   // Age bits of the handler's first issue and of the frame check (w + 10)
@@ -264,10 +275,36 @@ module ams_stack_frame_checker
   assert property (age[FRAME_CHECK] |-> issue_cnt_i == 2'd0)
   else $error("issue in the frame check cycle");
 
+  // Handler issue in w + 7 after every take and chain, except that after a
+  // stacked take a first load or store waits for the frame and issues in w + 9
+  handler_issues_in_seventh_cycle :
+  assert property (take_i || chain_take_i |-> ##7 slot_hold_i && !freeze_i
+                   && (issue_cnt_i != 2'd0 || (age[HANDLER_ISSUE] && slot_a_memory_i)))
+  else $error("handler did not issue seven cycles after the interrupt entry");
+
+  memory_handler_issues_in_ninth_cycle :
+  assert property (age[HANDLER_ISSUE] && issue_cnt_i == 2'd0 |-> ##2 issue_cnt_i != 2'd0)
+  else
+    $error("handler's first load or store did not issue in the ninth cycle after a stacked take");
+
   // Induction helpers of the proof
   sequencer_saves_in_window :
   assert property (seq_save_i == (|age))
   else $error("sequencer writing a frame outside the ten cycles after a stacked take");
+
+  // The take empties the pipeline, and the handler's first issue in w + 7
+  // reaches EX, MEM and WB in the frame's last three cycles
+  save_ex_empty :
+  assert property (|age[HANDLER_ISSUE:0] |-> ex_valid_i == 2'b00)
+  else $error("EX holds an instruction before the handler's first issue reaches it");
+
+  save_mem_empty :
+  assert property (|age[HANDLER_ISSUE+1:0] |-> mem_valid_i == 2'b00)
+  else $error("MEM holds an instruction before the handler's first issue reaches it");
+
+  save_wb_empty :
+  assert property (|age[HANDLER_ISSUE+2:0] |-> wb_valid_i == 2'b00 && !periph_stall_i)
+  else $error("WB holds an instruction or a peripheral stall before the frame check");
 
   for (genvar dword = 0; dword < STACK_DWORDS; dword++) begin : gen_index
     sequencer_index_follows :
@@ -314,13 +351,38 @@ module ams_stack_frame_checker
   assert property (seq_restore_i |-> divider_idle_i)
   else $error("divider busy during the reads of a stacked mret");
 
-  restore_stop_has_cause :
-  assert property (seq_restore_i && seq_stop_i |-> seq_stop_cause_i)
-  else $error("stacked mret's reads stopped with no refused or bad doubleword on the way");
-
   restore_index_bound :
-  assert property (seq_restore_i |-> seq_index_i <= 4'd11)
+  assert property (seq_restore_i |-> seq_index_i >= 4'd1 && seq_index_i <= 4'd11)
   else $error("sequencer index past the reads of a stacked mret");
+
+  // Reads in flight, DW i - 1 requested and DW i - 2 registered at index i
+  logic [3:0] issue_index_due;
+  logic [3:0] data_index_due;
+  logic       refused_on_way;
+  logic       bad_on_way;
+
+  assign issue_index_due = seq_index_i - 4'd1;
+  assign data_index_due = seq_index_i - 4'd2;
+  assign refused_on_way  = seq_issue_valid_i && seq_issue_denied_i && seq_issue_index_i == issue_index_due;
+  assign bad_on_way = seq_data_valid_i && seq_data_bad_i && seq_data_index_i == data_index_due;
+
+  restore_read_in_reads :
+  assert property (seq_issue_valid_i |-> seq_restore_i)
+  else $error("frame read in flight outside the reads of a stacked mret");
+
+  restore_read_issued :
+  assert property (seq_restore_i && !seq_stop_i |-> seq_issue_valid_i == (seq_index_i <= 4'd10)
+                   && (!seq_issue_valid_i || (!seq_issue_denied_i && seq_issue_index_i == issue_index_due)))
+  else $error("frame read requested out of turn during the reads of a stacked mret");
+
+  restore_read_registered :
+  assert property (seq_restore_i && !seq_stop_i |-> seq_index_i < 4'd2
+                   || (seq_data_valid_i && !seq_data_bad_i && seq_data_index_i == data_index_due))
+  else $error("frame read data missing or out of turn during the reads of a stacked mret");
+
+  restore_stop_has_cause :
+  assert property (seq_restore_i && seq_stop_i |-> refused_on_way || bad_on_way)
+  else $error("stacked mret's reads stopped with no refused or bad doubleword on the way");
 
   save_keeps_before :
   assert property (age[0] |-> seq_before_i == before_held)
