@@ -60,11 +60,12 @@ the reader does not accept the ``anyseq`` and ``anyconst`` attributes.
 Properties and results
 ----------------------
 
-Results of one run of ``make -j2 formal``, before register stacking. With
-the stacking sequencer in the RTL, the hart's entry proof, the float latency
-proof and the two M005 tasks hold the stacking enable and the frame bit
-clear (see *Stacked interrupt entry*), and each passed again on its own. The
-rows of stacking below were run on their own.
+Results of one run of ``make -j2 formal`` before register stacking, with its
+depths and times. With the stacking sequencer in the RTL, the entry proof,
+the float latency proof and the two M005 tasks hold the stacking enable and
+the frame bit clear (see *Stacked interrupt entry*), and every task of
+``make formal`` and both M005 tasks passed again in the CI run at 159f6f2.
+The rows of stacking below were run on their own.
 "Unbounded" means the property holds in every reachable state (abc ``pdr`` or
 k-induction).
 A bounded result holds for every trace of the stated number of cycles,
@@ -925,10 +926,12 @@ example the second entry of a handler that returned through its frame. Its
 helper ``no_frame_read`` (the sequencer never reads, and no read is in
 flight) is asserted under the same assumption.
 
-The reads and the restore of a stacked ``mret`` are not proved here. The
-helpers only tie the sequencer's read state to its ``mret``. The reads are checked in
-simulation by ``ams_stack_checker``, and the restored registers and CSRs by
-the model's compare of every commit after the ``mret``.
+The reads and the restore of a stacked ``mret`` are not proved here, where
+the helpers only tie the sequencer's read state to its ``mret``. They have
+tasks of their own, with stacked takes held off (see *Stacked mret* below).
+In simulation ``ams_stack_checker`` and ``ams_stack_restore_checker`` check
+the reads, and the model's compare of every commit after the ``mret``
+checks the restored registers and CSRs.
 
 The simulator form, ``formal/sim/ams_stack_frame_checker.sv``, holds every
 property and helper above under the same name as a concurrent assertion,
