@@ -35,7 +35,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include formal/formal.mk
 include pnr/pnr.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab synth synth-unit clean
 
 all: lint test elab
 
@@ -80,6 +80,15 @@ synth:
 	@mkdir -p $(BUILD_DIR)
 	$(SYNTH_CHIP) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(shell nproc) | tee $(BUILD_DIR)/synth.log
 	@grep -q "^worst slack" $(BUILD_DIR)/synth.log || { echo "synth: no timing report" >&2; exit 1; }
+
+# One module alone, for its size (make synth-unit UNIT=ams_stack). Its ports
+# have no delays of their own, so its slack says nothing of the chip.
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT" >&2; exit 1; }
+	@mkdir -p $(BUILD_DIR)
+	$(SYNTH_CHIP) $(BUILD_DIR)/synth_$(UNIT) $(RTL_FILES) $(UNIT) syn/ams_top.sdc $(shell nproc) > $(BUILD_DIR)/synth_$(UNIT).log 2>&1
+	@grep -q "^area" $(BUILD_DIR)/synth_$(UNIT).log || { echo "synth-unit: no area report" >&2; exit 1; }
+	@grep "^area" $(BUILD_DIR)/synth_$(UNIT).log
 
 clean:
 	rm -rf $(BUILD_DIR)
