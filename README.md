@@ -70,7 +70,7 @@ the reference model. The programs named are examples, and the test plan
 | AXI4 master (one single-beat access at a time, precise bus errors) | `periph_lat9`, `periph_errors`, `periph_irq_error`, `periph_wrong_path` |
 | delayed lockstep (`LOCKSTEP`, on by default): checker hart two cycles behind the main hart, eight compared groups, sticky error and group flags with a clear, comparator self-test (`lockstep_error_o`, `lockstep_groups_o`, `lockstep_clear_i`, `lockstep_test_i`, `lockstep_test_fail_o`) | every program with the error checked low, `lockstep_self_test`, `lockstep_core_reset_clear`, `lockstep_regfile_main`, `lockstep_regfile_checker`, `lockstep_regfile_overwritten`, `lockstep_input_delay`, `lockstep_system_reset`, `lockstep_test_short`, and the `test-lockstep0` runs without the checker hart |
 | single-precision FPU on integer registers (Zfinx): every F instruction but the loads, stores and moves, IEEE 754 binary32 with subnormals, all five rounding modes and the five flags in hardware, `fflags`, `frm` and `fcsr`; one fused multiply-add datapath in EX, MEM and WB (use latency 2) and an iterative `fdiv.s` and `fsqrt.s` (18 cycles, abandoned on interrupt like a divide) | `fpu_arith`, `fpu_special`, `fpu_sign_injection`, `fpu_illegal`, `fpu_csr`, `fpu_timing`, `fpu_irq_divide`, `fpu_irq_pipeline`, `fpu_slot_mode`, `fpu_debug`, `fpu_lockstep_pipeline`, `foc_float`, the `random_float_*` and `float_traffic_*` programs, the FPU unit test and the SoftFloat check |
-| hardware register stacking to DTCM on interrupt entry (`mstack`, off after reset): the 16 caller-saved registers, `mepc`, a status word and `fcsr` in an 80-byte frame written in the ten cycles after the take while the handler is fetched, restored by `mret`, so a handler is a C function behind a call and an `mret`; nesting, tail chains with a frame, the exchange with `mscratch` from U-mode, the frame's own PMP check and every frame fault. These programs run against the reference model alone, since QEMU has no such feature | `stack_entry`, `stack_nested_c`, `stack_context_switch`, `stack_user_entry`, `stack_chain`, `stack_mret_sweep`, `stack_chain_arrival`, `stack_hs1_exceptions` to `stack_hs5_vector_double`, `stack_bad_base`, `stack_frame_ecc`, `stack_dma_frame`, `stack_float`, `stack_debug`, the core and system reset programs, the `stack_*traffic_*` random programs, `foc_stack`, `lockstep_stack_frame` |
+| hardware register stacking to DTCM on interrupt entry (`mstack`, off after reset): the 16 caller-saved registers, `mepc`, a status word and `fcsr` in an 80-byte frame written in the ten cycles after the take while the handler is fetched, restored by `mret`, so a handler is a C function behind a call and an `mret`; nesting, tail chains with a frame, the exchange with `mscratch` from U-mode, the frame's own PMP check and every frame fault. These programs run against the reference model alone, since QEMU has no such feature | `stack_entry`, `stack_nested_c`, `stack_context_switch`, `stack_user_entry`, `stack_chain`, `stack_mret_sweep`, `stack_chain_arrival`, `stack_hs1_exceptions` to `stack_hs5_vector_double`, `stack_owed_slots`, `stack_bad_base`, `stack_frame_ecc`, `stack_dma_frame`, `stack_float`, `stack_debug`, the core and system reset programs, the `stack_*traffic_*` random programs, `foc_stack`, `lockstep_stack_frame` |
 
 The comparison covers the hart: fetch, BTIC, back end, CSRs, PMP, interrupt
 controller and debug. Everything the two harts share is outside it: the TCM
@@ -146,14 +146,15 @@ the landed commit. The register header is `sw/include/ams_regs.h`.
 | float arithmetic of the reference model against Berkeley SoftFloat (RISC-V configuration, through `softfloatpy`) | no mismatch | 374,069 directed and 1,830,000 random cases over every instruction and rounding mode, no mismatch | `make test-softfloat` |
 | branch costs (BTIC hit, predicted-taken miss, mispredict or `jalr`) | 0, 2 and 4 cycles | equal to the model on `branches.S` and `target_offsets.S` (miss, mispredict, `jalr`), on `btic_loops.S` and `btic_offsets.S` (hits) and on the `btic_short_fill*.S` programs | `make test-top` |
 | interrupt entry, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in `irq_latency.S` (the handler at every halfword offset), `irq_dma_strict.S` and `dma_itcm_irq*.S`, one more only for a slot in cycle 0 or 1 (`irq_slot_hold.S`). `ams_irq_entry_checker` holds in every run, and `formal-core-entry_prove` proves it on the whole hart | `make test-top`, `make formal` |
-| interrupt entry with register stacking on, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in every stacking program, and `ams_irq_entry_checker` holds in every run. The whole-hart proof with stacking free does not close yet (*Known issues*) | `make test-top` |
+| interrupt entry with register stacking on, from cycle 0 of the request to the handler in EX | 10 cycles | 10 cycles in every stacking program, and `ams_irq_entry_checker` holds in every run; a handler whose first instruction is a load or store issues in `w+9` as *Timing* specifies (`stack_handler_access`). The whole-hart proofs with stacking free, and with stacked takes but no stacked `mret`, had no answer (*Known issues*) | `make test-top` |
 | stacked entry: frame writes, the handler's loads and stores, its first commit, a frame fault | the fixed cycles of *Timing*, section *Register stacking* (frame in `w+1` to `w+10`, loads and stores from `w+9`, first commit and frame fault in `w+11`) | equal to the model in `stack_entry`, `stack_handler_access`, `stack_hs4_pmp_frame` (each of the ten writes refused), `stack_bad_base` and the random stacking programs; the frame's contents checked by the programs and by `ams_stack_frame_checker` in every run | `make test-top` |
-| stacked `mret`, from its first WB cycle to the first returning instruction's issue | 12 cycles (a plain `mret` 4) | equal to the model in `stack_entry`, `stack_mret_sweep`, `stack_nested_c` and `stack_context_switch`; a chain during the reads enters in 10 cycles (`stack_chain_arrival`, `stack_chain_ecc`) | `make test-top` |
+| stacked `mret`, from its first WB cycle to the first returning instruction's issue | 12 cycles (a plain `mret` 4) | equal to the model in `stack_entry`, `stack_mret_sweep`, `stack_nested_c` and `stack_context_switch`; a chain during the reads enters in 10 cycles (`stack_chain_arrival`, `stack_chain_ecc`). With stacked takes and every PMP entry held off, the reads, the restored registers and CSRs, the read faults, the commit in `m+11` and the return's issue are proved on the whole hart by induction, and `ams_stack_restore_checker` holds the same rules in every run | `make test-top`, `make formal-stack_restore-prove_pmp_off`, `make formal-stack_restore-return_issue_pmp_off` |
 | the FOC step in a C interrupt handler behind a call and an `mret`, with stacking | no target; the model predicts its cycles | 278.9 cycles a step in the handler; 13 cycles from the request to the handler's first read of `mcycle` and 26 from its last read to the thread's, against 44 and 34 with stacking off and a handler that saves its registers itself | `make ipc` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
-| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue | `make synth` (its script, run as the first step of `make pnr`) |
-| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.3: every net routed, no DRC violation, hold met (+61.8 ps WC, +17.3 ps BC), setup met at BC (+494.3 ps) and missed at WC by 0.3 ps on a slave port input, with 236,775 cells and the 12 macros on a die of 423.2 µm by 423.2 µm; the routed netlist is proved equal to the netlist of synthesis, and the check against the RTL was not run to its end. Release 1.2's RTL met at both corners (+89.5 ps WC) but had no answer from the RTL check within 5,400 s (see *Known issues*) | `make pnr` |
-| routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.3 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
+| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue | `make synth` |
+| size of the stacking sequencer of one hart, synthesized alone | no target | `ams_stack` with its frame data path 10,231 cells (330 flops, 1,192.5 µm²) and `mstack` 38 cells, so about 20,500 cells for both harts before the whole chip is optimized together | `make synth-unit UNIT=ams_stack`, `UNIT=ams_csr_stack` |
+| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.3: every net routed, no DRC violation, hold met (+51.9 ps WC, +16.6 ps BC), setup met at BC (+475.7 ps) and missed at WC by 65.2 ps on slave port inputs, with 237,779 cells and the 12 macros on a die of 423.9 µm by 423.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (26 modules against their RTL in 294 s, the netlist with the units kept against the flat one in 214 s, the flat one against the routed one in 35 s). A layout whose synthesis merged and dropped registers missed WC by only 0.3 ps but had no proof against the RTL (see *Known issues*) | `make pnr` |
+| routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.3 layout (both layouts above) `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 24 of 24 tasks of `make formal`, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked take's proof does not close (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed, M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`) proved equivalent over 46 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3672 of 3672) and 99.9% of branches (1561 of 1562) over 386 runs, one exclusion with its reason | `make coverage` |
@@ -167,73 +168,85 @@ unit, but it does not forbid one layout of the whole, and the router takes
 the chip from netlist to GDS in about 20 minutes on 3 cores. Slack is in ps
 at 2.5 ns, with the recovery and removal checks of the reset pins, and cells
 are standard cells after layout, hold buffers included (*Layout*). The
-figures below are those of the release 1.3 RTL, laid out with the flow of
-commit 7ffb131 (the same RTL as the landed commit), the first of two
-attempts. The second attempt, with hold repair aiming 10 ps above zero
-instead of 20, missed the slow corner by 23.5 ps, so the setting went back.
+figures are those of `make pnr` on the release 1.3 RTL, in which both
+syntheses keep constant and equal registers so that the chain of
+equivalence proofs can pair them (527 more flops). The column *before* is
+the first layout of the same RTL, whose synthesis merged and dropped such
+registers; a second attempt at that one, with hold repair aiming 10 ps
+above zero instead of 20, missed the slow corner by 23.5 ps.
 
-| figure | WC | BC |
+| figure | WC | BC | WC before | BC before |
+|---|---|---|---|---|
+| setup slack | −65.2 | +475.7 | −0.3 | +494.3 |
+| hold slack | +51.9 | +16.6 | +61.8 | +17.3 |
+
+| figure | value | before |
 |---|---|---|
-| setup slack | −0.3 | +494.3 |
-| hold slack | +61.8 | +17.3 |
+| standard cells | 237,779 (15,078 hold buffers), 32,363 µm² | 236,775 (16,076 hold buffers), 32,060 µm² |
+| macros | 12, 40,644 µm² | the same |
+| die | 423.9 µm by 423.9 µm, utilization 41.4 % | 423.2 µm by 423.2 µm, 41.4 % |
+| routed nets | 241,194, none unrouted, no router DRC violation | 240,169, none unrouted, none |
+| wall time of the layout | 1,301 s on 3 cores | 1,168 s |
+| equivalence with the RTL | proved by the chain of three links (294 s, 214 s, 35 s) | stopped without an answer after 268 s; none within 5,400 s on release 1.2 |
 
-| figure | value |
-|---|---|
-| standard cells | 236,775 (16,076 hold buffers), 32,060 µm² |
-| macros | 12, 40,644 µm² |
-| die | 423.2 µm by 423.2 µm, utilization 41.4 % |
-| routed nets | 240,169, none unrouted, no router DRC violation |
-| wall time of the layout | 1,168 s on 3 cores |
-| equivalence | routed netlist proved equal to the netlist of synthesis in 32 s; the check against the RTL was stopped after 268 s (on release 1.2 it had no answer within 5,400 s) |
-
-The slow-corner miss is on the path from the chip input `s_axi_awvalid_i`
-(1.5 ns of outside delay) into the slave port, which hold repair padded with
-buffers for the input's 5 % minimum delay. On release 1.2's RTL the same
+Every path that misses at the slow corner runs from a chip input of the
+slave port's address channels (`s_axi_awlen_i[0]`, `s_axi_arvalid_i`,
+`s_axi_awvalid_i`) into the channel's `burst_q`. Those inputs have 1.5 ns of
+outside delay and a minimum delay of 5 % of the period, measured from the
+clock at the chip pin, while the clock reaches the flops about 340 ps later.
+Hold repair, which must meet the fast corner, pads such a path with
+buffers, and the worst path carries 32 of them (about 1.1 ns at the slow
+corner) around 0.25 ns of logic. On release 1.2's RTL the same
 flow met at both corners (+89.5 ps and +475.1 ps setup, +45.0 ps and +16.2 ps
-hold, 222,137 cells), and the paths that missed in the unit layouts of
-release 1.2 met in the chip, into the fetch queue's entries by 252.3 ps, into
-the back end's held store word by 338.7 ps and into the ITCM macro address by
-322.1 ps.
+hold, 222,137 cells).
 
 ## Known issues
 
-- No top-level program owes two slots at once, so the cover points
-  `two_slots_owed` and `slot_due_while_owed_taken` are not hit and `make
-  coverage` fails on them. The model's own slot sweeps (`make model-stack`)
-  reach two owed slots, and the design agreed with the model on them when
-  run by hand, but they are not top-level programs. `.ci/run` took 43 min
-  37 s at 159f6f2, past its half hour, on a machine that also ran a coverage
-  build.
-- The one-piece layout of release 1.3 misses setup at the slow corner by
-  0.3 ps, on the path from the chip input `s_axi_awvalid_i` into the slave
-  port, after two attempts (hold repair aiming 20 ps and 10 ps above zero,
-  −0.3 ps and −23.5 ps). Everything else of the layout is met, and release
-  1.2's RTL met at both corners with the same flow (*Layout*).
-- The whole-hart proof with stacking free (`make formal-stack-prove`), which
-  holds the 10-cycle entry for stacked takes and checks every frame
-  doubleword against the register and CSR values after the take, does not
-  close: its base case passes at depth 9 and its induction step fails on
-  states of the sequencer that its helpers do not yet rule out.
-  It is not part of `make formal`. The same properties run as concurrent
-  assertions (`ams_stack_frame_checker`) in every top-level run and hold in
-  all of them. The reads and the restore of a stacked `mret` have no proof;
-  `ams_stack_checker` and the model's compare of every commit check them in
-  simulation (*Formal proofs*, section *Stacked interrupt entry*).
+- `.ci/run` takes longer than its half hour: CI_TIME_PLACEHOLDER. The
+  machine is busy with the checks from start to end, so only less work
+  shortens it. The simulator's runs of the top-level programs cost the most
+  CPU (about 100 to 130 minutes), then the coverage runs (about 50) and the
+  proofs (about 35). The multi-seed DMA programs are the most expensive
+  single results (`dma_slot_mode` 240 CPU seconds and `dma_slot_core_reset`
+  210 for four seeds each). No test, seed or proof has been dropped to save
+  time.
+- The layout misses setup at the slow corner by 65.2 ps, on paths from the
+  slave port's address-channel inputs into its `burst_q`, which hold repair
+  padded with buffers (*Layout*). Its synthesis keeps constant and equal
+  registers, which the chain of equivalence proofs needs. The first layout
+  of the same RTL, whose synthesis merged such registers, missed by 0.3 ps
+  on the same kind of path but had no proof against the RTL, and a second
+  attempt at it missed by 23.5 ps. These are the three attempts made on
+  release 1.3. The inputs' minimum delay is measured from the clock at the
+  pin while the clock tree delivers the flops' clock about 340 ps later, so
+  every input path needs about that much padding for hold.
+- The whole-hart proofs of stacked takes have no answer. `make
+  formal-stack-prove` (program free) and `make formal-stack-save` (no
+  stacked `mret` in the program) hold the 10-cycle entry for stacked takes
+  and check every frame doubleword against the register and CSR values
+  after the take. Both pass their base case at depth 9, and their last
+  induction steps, after every induction counterexample was closed by a
+  helper, ran for 44 and 47 minutes without an answer. They are not part of
+  `make formal`. The same properties run as concurrent assertions
+  (`ams_stack_frame_checker`) in every top-level run and hold in all of
+  them. These tasks replace the entry proof's `handler_issues_in_seventh_cycle`
+  by a form in which a handler whose first instruction is a load or store
+  issues in `w+9` after a stacked take, as *Timing* specifies.
+- The stacked `mret` is proved (`make formal-stack_restore-prove_pmp_off`
+  and `-return_issue_pmp_off`, both in `make formal`) only with stacked takes
+  and every PMP entry held off. With the PMP free (`make
+  formal-stack_restore-prove`) the induction step had no answer after 13
+  minutes, so a frame read refused by the PMP is checked only in simulation
+  (`stack_frame_pmp`, `ams_stack_restore_checker`). A chain that ends a
+  stacked `mret`'s reads, and a stacked take after such an `mret`, are in
+  neither proof and are checked in simulation (*Formal proofs*, sections
+  *Stacked interrupt entry* and *Stacked mret*).
 - The proofs written before stacking (the hart's interrupt entry, the float
   latency rule and the two M005 tasks) assume that `mstack.EN` and FRAME stay
   clear, so they cover the hart with stacking off, as before it existed.
   With stacking free they did not close.
 - The stacked take's cover from reset (`make formal-stack-cover`, about 16
   minutes) is left out of `make formal` for its length.
-- The routed chip has no proof of equivalence with the RTL. On release 1.2's
-  RTL its check as one flat design, with both chip resets named, gave no
-  answer within the wall budget of 5,400 s, and a check of the netlist of
-  synthesis, made by hand, was stopped without one after 4,622 s, so `make
-  pnr` fails. On release 1.3 the check was stopped after 268 s to free the
-  machine, so it has no answer either. The routed netlist is proved equal
-  to the netlist of synthesis, register by register. Keeping the units as
-  modules, so that each could be proved alone, made the chip miss 2.5 ns by
-  633.5 ps in synthesis (*Layout*).
 - The fetch queue keeps its three whole next states picked by the issue
   count. A form that picked only each entry's source and mask shortened the
   fetch unit's own path but made the whole chip miss 2.5 ns by 503.3 ps
