@@ -1320,53 +1320,67 @@ its base case and its induction side by side and takes a second slot for that
 from the same job server. The simulator compiles with more than one thread,
 so the load can rise a little above 8 at times.
 
-The run at 159f6f2, with both harts, their FPUs and register stacking, took
-43 min 37 s of wall time, 257 min of user CPU time and 15 min of system time
-on the 8-core developer machine, which ran a coverage build beside it. That
-is past the half hour that CI should keep to (see the README's known issues).
-The last split by part comes from a run at
-commit dfcedd7, before the lockstep, the FPU and register stacking, and
-before the programs were built ahead of the parts:
+The run at a701d30, with both harts, their FPUs and register stacking, took
+47 min 29 s of wall time, 266 min of user CPU time and 16 min of system time
+on the 8-core developer machine, which ran one proof task of other work
+beside it. Every part passed but the mutants, on five rows whose lines a
+change of comments had moved (the README gives the details).
+That is past the half hour that CI should keep to (see the README's known
+issues).
 
-========  ========  =================================================
-part      CPU time  of which
-========  ========  =================================================
-lint      8 s
-elab      1 s
-formal    33 min    the fetch order's ``miss_bmc`` 10 min, the whole
-                    hart's ``entry_cover`` 6 min
-coverage  57 min    Verilator builds and unit runs, the 207 top-level
-                    runs about 5 min (scaled from five of them)
-test      42 min    top-level programs 38 min, unit tests 3 min
-mutants   7 min     30 rows, none longer than 2 min
-total     140 min
-========  ========  =================================================
+The split by part below was measured with release 1.3's RTL, each part run
+alone with two or three jobs through a timing wrapper kept outside the
+repository, on a machine that other jobs loaded to between 10 and 18, so the
+CPU figures are somewhat high. Rows marked as estimated were scaled from a
+sample.
 
-The machine was shared at the time (load average between 30 and 55 on 8
-cores for most of the run), and the run took 66 minutes of wall time. Even
-CPU time runs long under such load, so the figures are upper bounds. Every
-part passed except lint, which stopped on Verilator's unused-parameter
-warning for ``GROUPS`` in ``ams_lockstep_pkg``. The lockstep merge brought
-the waiver for it.
+==================================  ==============  ==============================
+part                                CPU time        how it was measured
+==================================  ==============  ==============================
+lint                                39 s            whole part
+elab                                2 s             whole part
+unit tests in the simulator         291 s           whole part (14 targets)
+model, QEMU and SoftFloat checks    111 s           whole part
+coverage, 19 Verilator builds       about 30 min    whole part, before the two
+                                                    changes below (25 min for
+                                                    the unit builds, 7 min for
+                                                    the top-level build)
+coverage, unit runs                 279 s           whole part (84 runs)
+coverage, top-level runs            45 to 55 min    estimated, about 1 ms a
+                                                    simulated cycle
+simulator, top-level runs           100 to 130 min  estimated from 76 of the
+                                                    328 results by their cycles
+formal                              about 35 min    process times in the logs of
+                                                    a CI run
+mutants                             about 25 min    estimated from 6 rows
+==================================  ==============  ==============================
 
-The parts have not been timed one by one since. The checker hart doubles
-the simulator time of every top-level run, and the float and stacking
-programs and the runs without the checker hart have added runs of their own.
+Two changes cut the coverage builds to about half. Verilator's own library
+sources are compiled once (``dv/cov/runtime_cache.sh``) and copied into every
+coverage build, and the C++ that Verilator writes for each testbench
+compiles at ``-O1`` instead of ``-Os``, which runs no slower. The coverage data of the 84 unit runs and of a
+sample of 20 top-level programs (35 runs) came out byte for byte the same.
+The mutant rows share one build check of the unmutated design for each file
+list. The simulator compiles the whole design in every top-level run, and
+its batch mode, which would share one compile, refuses the random start
+state that every run uses.
 
 Results
 -------
 
-Measured by ``.ci/run`` in a clean clone at commit 159f6f2, where lint,
-elaboration, the proofs, the tests and the mutants passed and coverage failed
-on three cover points (*Coverage results*). The model and QEMU targets ran
-as part of ``make test``, and ``make ipc`` was run on the same RTL.
+Measured by ``.ci/run`` in a clean clone at commit a701d30, where lint,
+elaboration, the proofs, coverage and the tests passed, and the mutants
+failed on five rows whose lines a change of comments had moved (their rows
+now give the new lines, and each was run again by its target). The model and
+QEMU targets ran as part of ``make test``, and ``make ipc`` was run on the
+same RTL.
 
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           328 passed, 0 failed, no known failure, with
+``make test-top``           329 passed, 0 failed, no known failure, with
                             ``lockstep_error_o`` checked in every cycle of every
-                            run. Among them are the 24 stacking programs, the 15
+                            run. Among them are the 25 stacking programs, the 15
                             float programs, the 31 lockstep programs, the 15
                             runs without the checker hart, ``foc_stack`` and
                             ``foc_stack_off``, and the 51 programs with traffic
@@ -1514,7 +1528,7 @@ edge, so bound checkers fail on random state there. The simulator runs of
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` in the CI run at 159f6f2: 386 runs, all
+Measured by ``make coverage`` in the CI run at a701d30: 387 runs, all
 passing, over the design with both harts, their FPUs and register stacking.
 
 ==========  =====  ===================  ===================
@@ -1552,16 +1566,13 @@ debug mode) by the instruction in pipe 1.
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-The same run counted 1203 points, 1198 hit, 2 excluded and 3 missed, so
-``make coverage`` failed. Two of the missed points are the owed slots of
-``ams_stack_slot_cover``, ``two_slots_owed`` and
-``slot_due_while_owed_taken``, which no top-level program reaches yet
-(*Test plan*, section *Release traceability*). The third was the bin of a chain in
-the first WB cycle of a stacked ``mret`` in ``cg_stack_chain_cycle``, which
-the sequencer never sees because such a chain starts no read. That bin was
-dropped afterwards, and ``chain_keeps_frame`` of ``ams_stack_csr_cover``
-counts the case. The changed cover file has not been through a full
-coverage run yet.
+The same run counted 1203 points, 1201 hit, 2 excluded with their reasons
+and none missed. The owed slots of ``ams_stack_slot_cover``,
+``two_slots_owed`` and ``slot_due_while_owed_taken``, are reached by
+``stack_owed_slots`` on every seed, and ``chain_keeps_frame`` of
+``ams_stack_csr_cover`` counts a chain in the first WB cycle of a stacked
+``mret``, which the sequencer never sees because such a chain starts no
+read.
 
 Counts are summed over both harts, so every event of a program counts twice.
 The stacking points with the fewest hits were ``mret_read_denied``,
