@@ -1,0 +1,28 @@
+// Tracker's PMP result from the sequencer's, bind for the whole hart
+bind ams_core ams_stack_restore_pmp_shared_env u_stack_restore_pmp_shared_env (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .track_cfg_i       (u_stack_restore_props.u_track.pmp_cfg_i),
+    .track_pmp_addr_i  (u_stack_restore_props.u_track.pmp_addr_i),
+    .track_read_addr_i (u_stack_restore_props.u_track.read_byte_addr),
+    .track_good_i      (u_stack_restore_props.u_track.good),
+    .track_allowed_i   (u_stack_restore_props.u_track.allowed),
+    .low_cfg_i         (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.cfg_i),
+    .low_pmp_addr_i    (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.addr_i),
+    .low_priv_i        (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.priv_i),
+    .low_check_addr_i  (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.check_addr_i),
+    .low_check_size_i  (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.check_size_i),
+    .low_check_exec_i  (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.check_exec_i),
+    .low_check_read_i  (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.check_read_i),
+    .low_check_write_i (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.check_write_i),
+    .low_allow_i       (u_backend.u_wb_ctrl.u_stack.gen_pmp[0].u_pmp.allow_o),
+    .high_cfg_i        (u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.cfg_i),
+    .high_pmp_addr_i   (u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.addr_i),
+    .high_priv_i       (u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.priv_i),
+    .high_check_addr_i (u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.check_addr_i),
+    .high_check_size_i (u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.check_size_i),
+    .high_check_exec_i (u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.check_exec_i),
+    .high_check_read_i (u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.check_read_i),
+    .high_check_write_i(u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.check_write_i),
+    .high_allow_i      (u_backend.u_wb_ctrl.u_stack.gen_pmp[1].u_pmp.allow_o)
+);
