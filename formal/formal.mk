@@ -51,8 +51,18 @@ FORMAL_WALK_TARGETS := $(foreach p,$(FORMAL_WALK_PROOFS),formal-$(subst :,-,$(p)
 # of make formal
 FORMAL_LONG_PROOFS := stack:cover stack:prove stack:save
 
-# The stacked mret's reads with the PMP free, which does not close yet
-FORMAL_LONG_PROOFS += stack_restore:prove
+# The stacked mret's reads with the PMP free, which does not close yet, and
+# the same task closed through the proof that the tracker's PMP check equals
+# the hart's (both must pass)
+FORMAL_LONG_PROOFS += stack_restore:prove stack_restore:pmp_equal stack_restore:prove_pmp_shared
+
+# The two stacking proofs with the multiply, divide and float results cut
+# free, under other solvers and depths, which do not close yet, and the save
+# task with the frame tracker's PMP check taken from the hart's, which passes
+# but counts only once stack_frame_pmp:equal passes as well
+FORMAL_LONG_PROOFS += stack:save_cut_bitwuzla stack:save_cut_bitwuzla_d6 stack:save_cut_boolector
+FORMAL_LONG_PROOFS += stack:prove_cut_bitwuzla stack_frame_pmp:equal
+FORMAL_LONG_PROOFS += stack:save_pmp_shared
 
 FORMAL_LONG_TARGETS := $(foreach p,$(FORMAL_LONG_PROOFS),formal-$(subst :,-,$(p)))
 
