@@ -909,6 +909,63 @@ task                            result
                                 a minute
 ==============================  ===========================================
 
+We then tried both tasks with the multiply, divide and float results cut
+free as in ``cover``, which only adds behaviour, so that a pass would hold
+for the hart. None of these runs closed. Each was stopped at 20 minutes at
+the latest, with at most two running at once on the shared machine.
+
+==========================  =========  =====  ==============================
+task                        solver     depth  result
+==========================  =========  =====  ==============================
+``save_cut_bitwuzla``       bitwuzla   9      base case passes in 72 s. The
+                                              induction answered steps 8 to
+                                              1 in 15 minutes, the last step
+                                              had no answer at 20 minutes,
+                                              so undecided.
+``save_cut_bitwuzla_d6``    bitwuzla   6      base case passes. The
+                                              induction failed after 5
+                                              minutes on
+                                              ``handler_issues_in_seventh_cycle``
+                                              of ``ams_stack_props``, from a
+                                              state we did not examine, so
+                                              depth 6 is too short.
+``save_cut_boolector``      boolector  9      base case passes in 89 s.
+                                              Stopped after 8 minutes at
+                                              induction step 4, behind the
+                                              bitwuzla run at the same time.
+``prove_cut_bitwuzla``      bitwuzla   9      base case passes in 79 s. The
+                                              last induction step started
+                                              after 12 minutes and had no
+                                              answer at 20 minutes, so
+                                              undecided.
+==========================  =========  =====  ==============================
+
+With bitwuzla every induction step but the last is answered within 15
+minutes, and the last one, which starts from the widest set of states, stays
+open. The frame tracker checks the PMP for all twenty words of
+the frame in every cycle, with a function of its own beside the sequencer's
+two ``ams_pmp`` units, as the restore tracker did before ``prove_pmp_shared``
+(see *Stacked mret*). We tried the same cure. ``formal/stack/stack_frame_pmp.sby``
+(``equal``) binds ``formal/stack/ams_stack_frame_pmp_equal_props.sv`` into
+the frame tracker alone and states that its result for a write due on a good
+base equals two ``ams_pmp`` units set up as the sequencer's for a store, and
+``stack save_pmp_shared`` cuts that result free and takes it from the
+sequencer's units through ``formal/stack/ams_stack_frame_pmp_shared_env.sv``,
+under the same rule of exactly equal inputs.
+
+``stack save_pmp_shared`` (bitwuzla, depth 9, with the cuts above) passed,
+base case and induction, in 11 minutes. That pass counts only together with
+``stack_frame_pmp equal``, which does not close yet. Its base case passes in
+12 s, but its induction step had no answer after 11 minutes with bitwuzla and
+was stopped. The frame tracker picks one of twenty results by the age of the
+take, so the solver has to show that the picked result equals the check of
+the picked address, which is much harder than the restore tracker's single
+check. A form of the equality that compares each of the twenty words with an
+``ams_pmp`` unit of its own had no answer in either step after 10 minutes in a
+scratch copy, and PDR (abc) on the task as it stands had no answer after 5
+minutes. Until the equality closes, ``stack save`` stays
+undecided. ``stack prove`` was not run with the PMP taken from the sequencer.
+
 All 24 stacking programs ran with the checker of this section, helpers
 included, and pass, as do ``fp_irq_divide``, ``fp_timing``,
 ``irq_slot_hold`` and ``irq_chain``. ``stack_chain`` has a handler that
@@ -1092,10 +1149,46 @@ task                        method       depth  result                      time
                                                 undecided when stopped,     minutes
                                                 so not closed
 ``return_issue_pmp_off``    k-induction  12     pass                        296 s
+``pmp_equal``               k-induction  2      pass (bitwuzla)             17 s
+``prove_pmp_shared``        k-induction  5      pass                        74 s
 ==========================  ===========  =====  ==========================  ========
 
 ``make formal`` runs the two ``pmp_off`` tasks. ``prove`` stays out of it
-and runs on its own as ``make formal-stack_restore-prove``.
+and runs on its own as ``make formal-stack_restore-prove``, and so do
+``pmp_equal`` and ``prove_pmp_shared``.
+
+The PMP-free reads are closed in two tasks, which count only together.
+``pmp_equal`` binds ``formal/stack/ams_stack_pmp_equal_props.sv`` into the
+tracker alone, starts it from reset with every input free and proves that
+its read check (``allowed``) equals the base check and the results of two
+``ams_pmp`` units that check the doubleword's low and high word as a
+machine-mode word read, the way the frame sequencer's two units do. Since
+the inputs are free there, this holds in every state the tracker reaches
+inside the hart. ``prove_pmp_shared`` is ``prove`` with ``allowed`` cut free
+after ``prep``. ``formal/stack/ams_stack_restore_pmp_shared_env.sv`` then
+assumes that it equals the base check and the results of the sequencer's
+two units, but only in cycles where those units have exactly the inputs of
+the proved pair: the PMP registers the tracker sees, the tracker's
+doubleword address with word 0 or 1, M-mode, a word size and a read. In
+every trace of the hart the tracker's own value meets that assumption, by
+``pmp_equal``, and in every other cycle the result stays free. The cut model
+therefore has every trace of the hart and more, so its pass holds for
+``prove``. The assumption cannot empty the model either, because it only
+restricts a free value. The induction then sees one PMP circuit in place of
+two. Because the tracker's function is written from the privileged
+specification, ``pmp_equal`` also checks ``ams_pmp`` for machine-mode reads.
+
+With yices, ``pmp_equal`` had no answer in either step after 4 minutes and
+was stopped. To see both tasks fail, we ran them on scratch copies. A
+tracker that takes the permission from the W bit, and one in which the last
+matching entry decides, each failed ``allowed_equals_hart_pmp`` in the base
+case, and so did an ``ams_pmp`` that lets M-mode pass a locked entry.
+With the sequencer's high-word unit checking the low word,
+``prove_pmp_shared`` no longer passed. Its base case still passed at depth
+5, and the induction failed on ``read_when_due``.
+
+With both tasks passing, the stacked mret's reads are proved with the PMP
+free. ``prove`` is kept as it was, for a later solver to try.
 
 An earlier form of ``prove`` at depth 9, with the entry proof's properties
 bound, was stopped undecided after 25 minutes in the same way.
