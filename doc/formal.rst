@@ -1016,7 +1016,9 @@ specification*, *Register stacking*, and *Timing*, *Stacked mret*). The tasks of
 ``formal/stack/stack_restore.sby`` prove this on the whole hart at the sizes
 above. ``prove_pmp_off`` (``make formal-stack_restore-prove_pmp_off``) holds
 every PMP entry off and closes, ``prove`` leaves the PMP free and does not
-close yet, and ``return_issue_pmp_off`` adds the return's issue.
+close, ``pmp_equal`` with ``prove_pmp_shared`` closes it with the PMP free
+through a separate proof of the tracker's PMP check, and
+``return_issue_pmp_off`` adds the return's issue.
 
 The task binds ``formal/stack/ams_stack_restore_env.sv``, which assumes
 that ``mstack.EN`` stays clear, so no take stacks. FRAME is left free. A
@@ -1131,9 +1133,8 @@ frame's addresses. With every entry off
 ``pmp_off`` tasks) both allow every read, the same induction passes in 28
 seconds, and a refused read is then proved only in its bad-base form. A
 read refused by a locked entry is checked in simulation by the same
-properties, in ``stack_frame_pmp``. Proving the two
-PMP functions equal on their own, and using that in ``prove``, would be the
-next step.
+properties, in ``stack_frame_pmp``, and proved with the PMP free by the two
+tasks ``pmp_equal`` and ``prove_pmp_shared`` described below.
 
 Results
 ~~~~~~~

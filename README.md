@@ -232,15 +232,22 @@ hold, 222,137 cells).
   them. These tasks replace the entry proof's `handler_issues_in_seventh_cycle`
   by a form in which a handler whose first instruction is a load or store
   issues in `w+9` after a stacked take, as *Timing* specifies.
-- The stacked `mret` is proved (`make formal-stack_restore-prove_pmp_off`
-  and `-return_issue_pmp_off`, both in `make formal`) only with stacked takes
-  and every PMP entry held off. With the PMP free (`make
-  formal-stack_restore-prove`) the induction step had no answer after 13
-  minutes, so a frame read refused by the PMP is checked only in simulation
-  (`stack_frame_pmp`, `ams_stack_restore_checker`). A chain that ends a
-  stacked `mret`'s reads, and a stacked take after such an `mret`, are in
-  neither proof and are checked in simulation (*Formal proofs*, sections
-  *Stacked interrupt entry* and *Stacked mret*).
+- The stacked `mret` is proved in `make formal` only with stacked takes
+  and every PMP entry held off (`make formal-stack_restore-prove_pmp_off`
+  and `-return_issue_pmp_off`). With the PMP free it is proved by two tasks
+  outside `make formal` that count only together (`make
+  formal-stack_restore-pmp_equal`, 17 s, and `-prove_pmp_shared`, 74 s,
+  both run by hand on the landed commit's proof files), while the direct
+  task (`make formal-stack_restore-prove`) had no answer after 13 minutes.
+  A chain that ends a stacked `mret`'s reads, and a stacked take after such
+  an `mret`, are in no closed proof and are checked in simulation (*Formal
+  proofs*, sections *Stacked interrupt entry* and *Stacked mret*).
+- Further attempts on the stacked takes, with the multiply, divide and
+  float results cut free, under bitwuzla and boolector, and at depth 6,
+  had no answer within 20 minutes or failed at the shorter depth. A save
+  task with the frame tracker's PMP check taken from the sequencer's units
+  passes (11 minutes), but it counts only with a proof that the two checks
+  are equal, which had no answer (*Formal proofs*).
 - The proofs written before stacking (the hart's interrupt entry, the float
   latency rule and the two M005 tasks) assume that `mstack.EN` and FRAME stay
   clear, so they cover the hart with stacking off, as before it existed.
