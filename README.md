@@ -132,7 +132,9 @@ stacking sequencer only, because a change of comments had moved their lines
 up by one or two. The table now gives the new lines, and those five rows,
 run again by their targets, are killed or proved equivalent as before. The
 later commits change only that table, a make target that synthesizes one
-module alone, and documents. `make synth`, `make pnr` and `make ipc` were
+module alone, proof tasks outside `make formal` (with the engine lines of
+the stacked `mret`'s proof file made per task, after which its two tasks in
+`make formal` passed again), and documents. `make synth`, `make pnr` and `make ipc` were
 run on the RTL of the landed commit. The register header is
 `sw/include/ams_regs.h`.
 
