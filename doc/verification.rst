@@ -1320,11 +1320,10 @@ its base case and its induction side by side and takes a second slot for that
 from the same job server. The simulator compiles with more than one thread,
 so the load can rise a little above 8 at times.
 
-The run at a701d30, with both harts, their FPUs and register stacking, took
-47 min 29 s of wall time, 266 min of user CPU time and 16 min of system time
-on the 8-core developer machine, which ran one proof task of other work
-beside it. Every part passed but the mutants, on five rows whose lines a
-change of comments had moved (the README gives the details).
+The run at 0fee91e, with both harts, their FPUs and register stacking,
+passed every part in 48 min 32 s of wall time, 316 min of user CPU time and
+20 min of system time on the 8-core developer machine, which ran proof tasks
+of other work beside it.
 That is past the half hour that CI should keep to (see the README's known
 issues).
 
@@ -1368,12 +1367,9 @@ state that every run uses.
 Results
 -------
 
-Measured by ``.ci/run`` in a clean clone at commit a701d30, where lint,
-elaboration, the proofs, coverage and the tests passed, and the mutants
-failed on five rows whose lines a change of comments had moved (their rows
-now give the new lines, and each was run again by its target). The model and
-QEMU targets ran as part of ``make test``, and ``make ipc`` was run on the
-same RTL.
+Measured by ``.ci/run`` in a clean clone at commit 0fee91e, where every
+part passed. The model and QEMU targets ran as part of ``make test``, and
+``make ipc`` was run on the same RTL.
 
 ==========================  ======================================================
 target                      result
@@ -1528,7 +1524,7 @@ edge, so bound checkers fail on random state there. The simulator runs of
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` in the CI run at a701d30: 387 runs, all
+Measured by ``make coverage`` in the CI run at 0fee91e: 387 runs, all
 passing, over the design with both harts, their FPUs and register stacking.
 
 ==========  =====  ===================  ===================

@@ -123,20 +123,17 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 ## Measured results
 
 Measured in a clean clone with an empty home folder, on Debian's Python
-without the user's tools first on the path, by `.ci/run` at commit a701d30:
-47 min 29 s of wall time and 266 min of CPU time with 8 job slots on the
-8-core developer machine, which ran one proof task of other work beside it.
-Lint, elaboration, the proofs (26 tasks), coverage (every cover point hit or
-excluded) and the tests passed. The mutants failed on five rows of the
-stacking sequencer only, because a change of comments had moved their lines
-up by one or two. The table now gives the new lines, and those five rows,
-run again by their targets, are killed or proved equivalent as before. The
-later commits change only that table, a make target that synthesizes one
-module alone, proof tasks outside `make formal` (with the engine lines of
-the stacked `mret`'s proof file made per task, after which its two tasks in
-`make formal` passed again), and documents. `make synth`, `make pnr` and `make ipc` were
-run on the RTL of the landed commit. The register header is
-`sw/include/ams_regs.h`.
+without the user's tools first on the path, by `.ci/run` at commit 0fee91e:
+every part passed (lint, elaboration, 26 proof tasks, coverage with every
+cover point hit or excluded, the tests and 46 mutant rows) in 48 min 32 s of
+wall time and 316 min of CPU time with 8 job slots on the 8-core developer
+machine, which ran proof tasks of other work beside it. An earlier run at
+a701d30 (47 min 29 s) failed only on five mutant rows whose lines a change
+of comments had moved. The later commits add proof tasks outside `make
+formal` (with the engine lines of the stacked `mret`'s proof file made per
+task, after which its two tasks in `make formal` passed again) and change
+documents. `make synth`, `make pnr` and `make ipc` were run on the RTL of
+the landed commit. The register header is `sw/include/ams_regs.h`.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -158,7 +155,7 @@ run on the RTL of the landed commit. The register header is
 | layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.3: every net routed, no DRC violation, hold met (+51.9 ps WC, +16.6 ps BC), setup met at BC (+475.7 ps) and missed at WC by 65.2 ps on slave port inputs, with 237,779 cells and the 12 macros on a die of 423.9 µm by 423.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (26 modules against their RTL in 294 s, the netlist with the units kept against the flat one in 214 s, the flat one against the routed one in 35 s). A layout whose synthesis merged and dropped registers missed WC by only 0.3 ps but had no proof against the RTL (see *Known issues*) | `make pnr` |
 | routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.3 layout (both layouts above) `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 26 of 26 tasks of `make formal`, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked `mret` closes by induction at depth 5, and the return's issue at depth 12, with stacked takes and the PMP held off; the stacked take's proofs have no answer (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
-| mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed (39 in the CI run above and the four moved rows of the stacking sequencer run again by their targets), M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`, run again by its target after its line moved) proved equivalent over 46 rows, none waived | `make mutants` |
+| mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed, M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`) proved equivalent over 46 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3672 of 3672) and 99.9% of branches (1561 of 1562) over 387 runs, one exclusion with its reason | `make coverage` |
 | cover points of the test plan | every point hit or excluded with its reason | 1203 points, 1201 hit and 2 excluded with their reasons, among them the owed-slot points `two_slots_owed` and `slot_due_while_owed_taken` (`stack_owed_slots`) and `chain_keeps_frame` | `make coverage` |
 
@@ -204,7 +201,7 @@ hold, 222,137 cells).
 
 ## Known issues
 
-- `.ci/run` takes longer than its half hour: 47 min 29 s at a701d30 with 266 min of CPU time, against 43 min 37 s at 159f6f2. The
+- `.ci/run` takes longer than its half hour: 48 min 32 s at 0fee91e with 316 min of CPU time beside other work, against 43 min 37 s at 159f6f2. The
   machine is busy with the checks from start to end, so only less work
   shortens it. The simulator's runs of the top-level programs cost the most
   CPU (about 100 to 130 minutes), then the coverage runs (about 50) and the
