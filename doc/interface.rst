@@ -25,6 +25,9 @@ parameter              default  proofs  meaning
 ``LOCKSTEP``           1                1 builds the checker hart and the lockstep unit
 =====================  =======  ======  =================================================
 
+The timing rules hold at the default sizes. The proof sizes serve the proofs;
+with a queue of two packets instructions can issue later than *Timing* gives.
+
 Ports
 -----
 
@@ -204,6 +207,9 @@ port                      dir    width  meaning                                 
                                         entry into an instruction access fault
 ========================  =====  =====  =====================================================  ========
 
+A ``wfi`` whose wake, take or halt is due no longer waits, in a frozen cycle
+too.
+
 Lockstep
 ~~~~~~~~
 
@@ -257,7 +263,9 @@ cycle that begins at edge 3. Edge 3 is the initializer's own edge 1 of
 ``awready`` and ``arready`` are high in the cycle that begins at edge 4098
 when no burst is open, and an address offered earlier is taken at that
 cycle's closing edge 4099. With ``core_rst_ni`` already released, cycle 0
-of the hart begins at edge 4099, in which the slot counter reads 1.
+of the hart begins at edge 4099, in which the slot counter reads 1. With
+``core_rst_ni`` already high, the hart's reset and the request block are
+released at edge 5.
 
 Core reset
 ~~~~~~~~~~
@@ -767,7 +775,7 @@ Machine CSRs
    * - ``mcountinhibit``
      - 0x320
      - CY bit 0, IR bit 2, HPM3 to HPM6 bits 3 to 6. A set bit stops that
-       counter.
+       counter. A write in WB cycle ``w`` takes effect from ``w+1``.
      - 0
    * - ``mhpmevent3`` to ``mhpmevent6``
      - 0x323 to 0x326
@@ -1058,14 +1066,14 @@ Master port
 ~~~~~~~~~~~
 
 The master port carries loads and stores to peripheral space. An access goes
-out in the cycle its instruction reaches WB, unless an older instruction of
-its pair traps, so it is never speculative. The PMP has checked it in MEM, and
-a refused access never reaches the bus. There is at most one access
-outstanding. Every access is a single beat (``len`` 0, burst INCR) of the
-load or store's size, with the fields the port table gives. AW and W are
-presented in the same cycle, and each valid is held with a stable payload
-until its own handshake. For example, a ``sh`` to 0x4000_0006 drives
-``wdata[31:16]`` with ``wstrb`` 4'b1100.
+out in the first cycle in which its instruction is in WB, a slot cycle
+included, unless an older instruction of its pair traps, so it is never
+speculative. The PMP has checked it in MEM, and a refused access never reaches
+the bus. There is at most one access outstanding. Every access is a single
+beat (``len`` 0, burst INCR) of the load or store's size, with the fields the
+port table gives. AW and W are presented in the same cycle, and each valid is
+held with a stable payload until its own handshake. For example, a ``sh`` to
+0x4000_0006 drives ``wdata[31:16]`` with ``wstrb`` 4'b1100.
 
 ``bready`` is high from the cycle after the later of the AW and W handshakes
 until the B handshake, so a store whose AW is accepted before its W keeps
@@ -1118,8 +1126,9 @@ the CSRs, under the CSR file's rules in M-mode, and 0x1000 to 0x101F are
 ``x0`` to ``x31``. An access finishes with ``dbg_reg_error_o`` while the hart
 is not halted, for a register that does not exist, or when the CSR file finds
 it illegal (a write to a read-only CSR, say). A failed access changes nothing
-and reads 0. A write has the effect of the matching ``csrrw`` without its
-refetch, because the resume refetches anyway.
+and reads 0. After a write that succeeds, ``dbg_reg_rdata_o`` carries the
+register's old value. A write has the effect of the matching ``csrrw`` without
+its refetch, because the resume refetches anyway.
 
 The port is reset with the hart. An access whose ``done`` has not come when
 the hart's reset asserts is dropped, and ``done`` never pulses for it. With
@@ -1157,9 +1166,10 @@ rules. The ones seen at the ports are these:
   and ``minstret`` stands still because nothing retires.
 * ``dbg_resume_req_i`` seen in cycle ``q`` while the hart is halted and no
   register access runs gives the resume in the next unfrozen cycle ``r``,
-  normally ``q+1``. The privilege becomes ``dcsr.prv`` and the hart goes on
-  at ``dpc`` with a WB redirect anchored at ``r`` (K = 3), so the first
-  instruction issues in ``r+4`` without frozen cycles.
+  normally ``q+1``. An access no longer runs in its ``done`` cycle. The
+  privilege becomes ``dcsr.prv`` and the hart goes on at ``dpc`` with a WB
+  redirect anchored at ``r`` (K = 3), so the first instruction issues in
+  ``r+4`` without frozen cycles.
 * A resume request counts from the halt cycle on, whatever made the hart
   halt. One seen in the halt cycle itself (``c+1`` for a halt request raised
   in ``c``) gives the resume in the next unfrozen cycle, normally ``c+2``,
@@ -1167,8 +1177,9 @@ rules. The ones seen at the ports are these:
   cycle is ignored.
 * With ``dcsr.step`` set, a resume lets one instruction issue, alone and with
   interrupts disabled. When it leaves WB in cycle ``w``, by committing or
-  trapping, the hart halts in ``w+1`` with ``dcsr.cause`` 4. A ``wfi`` in a
-  step retires at once.
+  trapping, the hart halts in ``w+1`` with ``dcsr.cause`` 4. An instruction
+  that a slave write's refetch drops issues again, and the step ends when it
+  leaves WB. A ``wfi`` in a step retires at once.
 * ``ebreak`` with the matching ``ebreakm`` or ``ebreaku`` set, and a
   breakpoint comparator whose action is debug mode, halt at WB with cause 1
   or 2 and ``dpc`` at the instruction, which does not commit. A comparator
@@ -1261,10 +1272,13 @@ instruction bits, 16-bit forms zero-extended):
   instruction has left it;
 * the funct3 values that the table does not list for ``fsgnj``, ``fmin``,
   ``fmax``, the compares and ``fclass``, ``fsqrt.s`` with ``rs2`` other than
-  0, ``fcvt`` with ``rs2`` other than 0 or 1, and every other funct7.
+  0, ``fclass.s`` with ``rs2`` other than 0, ``fcvt`` with ``rs2`` other
+  than 0 or 1, and every other funct7;
+* every RV32C encoding that the ISA manual reserves, or sets aside for custom
+  use or for RV64.
 
-An illegal float instruction takes its place in the exception order of
-*Timing* like any other illegal instruction.
+HINTs run as no-ops. An illegal float instruction takes its place in the
+exception order of *Timing* like any other illegal instruction.
 
 Arithmetic
 ~~~~~~~~~~
@@ -1505,8 +1519,9 @@ outcomes that matter at the ports are:
        the take wins over its refetch and WB commits as at any take. The timing model counts the slot where
        it is taken.
    * - ``wfi`` woken in a slot cycle
-     - The hart is frozen in the slot, so the ``wfi`` commits, or the
-       interrupt is taken, in the first cycle after it.
+     - A wake that can be taken is taken in its own cycle and holds the slot
+       as any take does. A ``wfi`` that only commits does so in the first
+       cycle after the slot.
    * - PMP write and fetch
      - The write refetches, so every instruction after it is fetched and
        checked under the new settings, BTIC hits included.

@@ -4,7 +4,9 @@ Timing
 Every instruction's cost in Amidships-MCU is a fixed number that follows from
 the program alone. This page gives the rules that fix it. The reference model
 applies exactly these rules, and the testbench compares the cycle in which every
-instruction commits, as well as every value read from ``mcycle``.
+instruction commits, as well as every value read from ``mcycle``. The timing
+rules hold at the default sizes. The proof sizes serve the proofs; with a queue
+of two packets instructions can issue later than these rules give.
 
 Cycles and stages
 -----------------
@@ -206,20 +208,20 @@ Peripheral accesses
 -------------------
 
 A load or store to peripheral space makes no TCM access and takes the same
-path through EX and MEM as any other. In its WB cycle ``w`` it is presented on
-the master port (``arvalid``, or ``awvalid`` with ``wvalid``), unless an older
-instruction of its pair traps. The response is taken in cycle ``r``
-(``rvalid`` with ``rready``, or ``bvalid`` with ``bready``) and registered, so
-the access commits in ``r+1``. The hart is frozen from ``w`` to ``r``, these
-cycles are frozen cycles for the release rule, and the other instruction of
-its pair in WB commits in ``r+1`` with it (a younger one only when the access
-does not fault). With a bus that accepts the
-address at once and answers ``N`` cycles later, a peripheral access therefore
-costs ``N+1`` cycles more than a TCM access. An interrupt whose take would
-fall in ``w`` to ``r`` is taken in ``r+1``, after the access commits, so its
-handler issues in ``r+8``. It is taken only when the controller still
-requests it in ``r+1``, so a level source that drops during the wait is not
-taken. A misaligned peripheral access traps without a bus
+path through EX and MEM as any other. In the first cycle ``w`` in which it is
+in WB, a slot cycle included, it is presented on the master port (``arvalid``,
+or ``awvalid`` with ``wvalid``), unless an older instruction of its pair
+traps. The response is taken in cycle ``r`` (``rvalid`` with ``rready``, or
+``bvalid`` with ``bready``) and registered, so the access commits in ``r+1``.
+The hart is frozen from ``w`` to ``r``, these cycles are frozen cycles for the
+release rule, and the other instruction of its pair in WB commits in ``r+1``
+with it (a younger one only when the access does not fault). With a bus that
+accepts the address at once and answers ``N`` cycles later, a peripheral
+access therefore costs ``N+1`` cycles more than a TCM access. An interrupt
+whose take would fall in ``w`` to ``r`` is taken in ``r+1``, after the access
+commits, so its handler issues in ``r+8``. It is taken only when the
+controller still requests it in ``r+1``, so a level source that drops during
+the wait is not taken. A misaligned peripheral access traps without a bus
 access.
 
 Slave writes into ITCM
@@ -244,15 +246,19 @@ refetch, as when the slot is cycle 1 of an entry and the take comes in cycle
 2. The instructions in WB then commit as at any take, a waiting ``wfi``
 included, those in EX and MEM are dropped, ``mepc`` is the pc after the
 commits, and the handler issues seven cycles after the take. The write and
-the flush stay as made. A debug halt due in that cycle is taken in the cycle
-after it, and so is a resume (*Debug*, section *Resume*).
+the flush stay as made. A debug halt due in that cycle keeps the interrupt
+back, so the refetch goes ahead and the halt is taken in the cycle after it.
+A resume due in that cycle is also taken in the cycle after it (*Debug*,
+section *Resume*).
 
-An ``mret`` in WB in that cycle is dropped with the rest and does not chain,
-even when the controller offers a chain, because a chain is the commit of the
-``mret`` itself and the refetch allows no commit there. The ``mret`` blocks a
-take in that cycle as it does anywhere. It issues again after the refetch,
-and it chains then if a source still qualifies. A legal write to a controller
-CSR in WB in that cycle is dropped the same way and blocks a take there too.
+An ``mret`` in WB in the first unfrozen cycle after ``s`` is dropped with the
+rest and does not chain, even when the controller offers a chain, because a
+chain is the commit of the ``mret`` itself and the refetch allows no commit
+there. The ``mret`` blocks a take in that cycle as it does anywhere. It issues
+again after the refetch, and it chains then if a source still qualifies. A
+legal write to a controller CSR in WB in that cycle is dropped the same way
+and blocks a take there too. A chain due in ``s`` itself holds the slot, as a
+take does (section *Interrupts*).
 
 A peripheral access in WB is the one exception, because it may already be on
 the bus. When the instruction in WB in cycle ``s`` is a peripheral access that
@@ -538,7 +544,10 @@ latency 2). In WB cycle ``w``:
   has neither written nor inhibited it. A write in cycle ``w`` makes the
   counter hold the written value in ``w+1`` and count on from there.
 * ``minstret`` reads as the number of instructions retired before cycle
-  ``w``. A write sets it, and the writing instruction itself is not counted.
+  ``w``. A write sets it.
+* A write of one half of a 64-bit counter sets that half, and the other half
+  counts on as if there were no write. An instruction that writes either half
+  of ``minstret`` is not counted.
 * ``mhpmcounter3`` to ``mhpmcounter6`` count their events in the cycles
   before ``w``, the same way.
 
