@@ -75,11 +75,19 @@ elab:
 	$(ELAB) $(TOP) $(RTL_FILES)
 	$(ELAB) $(TOP) $(RTL_FILES) $(NO_LOCKSTEP)
 
-# Full-size synthesis and timing estimate at the slow corner
+# Full-size synthesis and timing estimate at the slow corner. A worst slack
+# below the target, or none that can be read, fails the target.
+SYNTH_SLACK_TARGET_PS = 0
+
 synth:
 	@mkdir -p $(BUILD_DIR)
 	$(SYNTH_CHIP) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(shell nproc) | tee $(BUILD_DIR)/synth.log
-	@grep -q "^worst slack" $(BUILD_DIR)/synth.log || { echo "synth: no timing report" >&2; exit 1; }
+	@slack=$$($(SYNTH_SLACK) $(BUILD_DIR)/synth.log) || \
+	  { echo "synth: no worst slack figure in $(BUILD_DIR)/synth.log" >&2; exit 1; }; \
+	  awk -v slack="$$slack" -v target=$(SYNTH_SLACK_TARGET_PS) 'BEGIN { \
+	    met = slack + 0 >= target + 0; \
+	    printf "synth: worst slack %+.1f ps (target at least %s ps, %s)\n", slack, target, met ? "met" : "missed"; \
+	    exit !met }'
 
 # One module alone, for its size (make synth-unit UNIT=ams_stack). Its ports
 # have no delays of their own, so its slack says nothing of the chip.
