@@ -85,6 +85,21 @@ $(SW_BUILD)/foc.elf: $(FOC_BUILD)/crt0.o $(FOC_TARGET_SOURCES) $(FOC_DIR)/foc.h 
 
 TOP_RESULTS += $(TB_BUILD)/run/foc.result
 
+# IPC of the fixed-point step against its target, from the log of the run
+# above. It is judged again on every call, so a target given on the command
+# line counts, and make ipc writes the same result. It stays out of
+# TOP_RESULTS because it is no program of its own.
+FOC_IPC_CHECK = dv/tb/foc_ipc.sh
+FOC_IPC_RESULT = $(TB_BUILD)/run/foc_ipc.result
+
+.PHONY: foc-ipc-force
+foc-ipc-force:
+
+$(FOC_IPC_RESULT): $(TB_BUILD)/run/foc.result $(FOC_IPC_CHECK) foc-ipc-force
+	@$(FOC_IPC_CHECK) $< $(@D)/foc.seed1.log $(FOC_IPC_TARGET) $@ > $(@D)/foc_ipc.log
+
+TOP_FIGURE_RESULTS = $(FOC_IPC_RESULT)
+
 # The same step in the current-loop interrupt handler, with register stacking
 # on. Only the CSR accesses of its setup and measurement need Zicsr.
 FOC_STACK_CFLAGS = $(subst -march=rv32imc ,-march=rv32imc_zicsr ,$(FOC_CFLAGS))
@@ -129,7 +144,8 @@ TOP_RESULTS += $(TB_BUILD)/run/foc_float.result
 
 # Figures come from the testbench's dump of foc_measure: steps, cycles,
 # instructions, errors, BTIC misses, mispredicts and jalr. A run that fails
-# gives no figure.
+# gives no figure. An IPC below the target fails the target too, but only
+# after every figure has been printed.
 # The float step has no IPC target and is printed beside the fixed-point one.
 # The stacked handler's figures are its entry, from cycle 0 of the request to
 # the handler's first mcycle read, its return, from the handler's last read
@@ -147,14 +163,8 @@ ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex $(SW_BUILD)/foc_stack.hex $(S
 	  $(TB_BUILD)/run/foc_stack_off.result
 	@cat $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc_float.result $(TB_BUILD)/run/foc_stack.result \
 	  $(TB_BUILD)/run/foc_stack_off.result
-	@grep -q '^PASS' $(TB_BUILD)/run/foc.result || { echo "ipc: the FOC run failed, no figure"; exit 1; }
-	@awk -v target=$(FOC_IPC_TARGET) '/^ams_tb: dump/ { value[n++] = $$5 } \
-	  END { if (n < 6 || value[1] == 0) { print "ipc: no measurement in the log"; exit 1 } \
-	        printf "ipc: %d FOC steps, %d instructions in %d cycles, IPC %.3f (target %.2f, %s)\n", \
-	          value[0], value[2], value[1], value[2] / value[1], target, \
-	          (value[2] / value[1] >= target) ? "met" : "missed"; \
-	        printf "ipc: in the steps, %d BTIC misses and %d mispredicts or jalr\n", value[4], value[5] }' \
-	  $(TB_BUILD)/run/foc.seed1.log
+	@$(FOC_IPC_CHECK) $(TB_BUILD)/run/foc.result $(TB_BUILD)/run/foc.seed1.log $(FOC_IPC_TARGET) \
+	  $(FOC_IPC_RESULT)
 	@grep -q '^PASS' $(TB_BUILD)/run/foc_float.result || { echo "ipc: the float FOC run failed, no figure"; exit 1; }
 	@awk '/^ams_tb: dump/ { value[n++] = $$5 } \
 	  END { if (n < 6 || value[1] == 0) { print "ipc: no float measurement in the log"; exit 1 } \
@@ -176,6 +186,8 @@ ipc: $(SW_BUILD)/foc.hex $(SW_BUILD)/foc_float.hex $(SW_BUILD)/foc_stack.hex $(S
 	        printf "ipc: with stacking off and registers saved by the handler, entry %d to %d cycles, return %d to %d cycles, %.1f cycles a step in the handler\n", \
 	          value[4], value[5], value[6], value[7], value[8] / value[0] }' \
 	  $(TB_BUILD)/run/foc_stack_off.seed1.log
+	@cat $(FOC_IPC_RESULT)
+	@grep -q '^PASS' $(FOC_IPC_RESULT)
 
 # The check itself must be able to fail: two data bits flipped behind the
 # model's back in a word that use_latency loads must give a mismatch
@@ -378,8 +390,8 @@ $(eval $(call LOCKSTEP_CATCH_RULE,blind_compare,+lockstep_expect=none +lockstep_
 
 # Summary over every result, listed last so that all additions above count
 .PHONY: test-top
-test-top: $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS)
-	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS)
+test-top: $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS) $(TOP_FIGURE_RESULTS)
+	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS) $(TOP_FIGURE_RESULTS)
 
 TOP_TESTS += test-top
 
