@@ -55,6 +55,10 @@ target                    what it runs
 ``ci``                    every target that CI runs, under one ``make -k -j``
 ========================  ==============================================================
 
+``make test`` (the result ``foc_ipc`` of ``test-top``) and ``make ipc`` both
+fail when the FOC step's IPC is below 1.25, and ``make synth`` fails when the
+worst slack is below 0 ps.
+
 Unit tests
 ----------
 
@@ -350,7 +354,8 @@ runs every program below on fixed seeds, starting from a random state.
        *Release traceability*
      - covered
    * - IPC of at least 1.25 on the FOC step
-     - ``dv/tests/cases/foc/`` through ``make ipc``
+     - ``dv/tests/cases/foc/`` through ``make ipc`` and ``foc_ipc`` in
+       ``make test-top``
      - covered
    * - ``mcycle`` equal to the model's prediction for every program
      - every top-level program (the testbench compares every commit cycle)
@@ -756,7 +761,7 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
    * - cycle counts equal to the model in every directed program
      - the commit check of every top-level run
    * - 1.25 instructions per cycle on the FOC step
-     - ``make ipc``
+     - ``make ipc`` and ``foc_ipc`` in ``make test-top``
    * - timing closure at 400 MHz
      - ``make synth`` and ``make pnr``, which are not simulations
    * - the four proofs (order through the aligner and BTIC, BTIC freshness,

@@ -1310,6 +1310,11 @@ proofs come first, longest task first, then coverage with its Verilator
 builds, then the tests. A mutant row starts as soon as its own test has
 passed on the unmutated tree, and fills the slots that the tests leave.
 
+The tests part holds the result ``foc_ipc``, so an IPC of the FOC step
+below its 1.25 target fails ``make test`` and CI as it fails ``make ipc``,
+while the slack target of 0 ps is checked by ``make synth``, which runs
+outside CI.
+
 A part that fails does not stop the others. Each part that passes leaves a
 stamp in ``build/ci/``, and ``.ci/run`` prints every part as passed or FAILED
 and fails when a part failed or never ran. It ends with the wall time and the

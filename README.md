@@ -139,7 +139,7 @@ the landed commit. The register header is `sw/include/ams_regs.h`.
 |---|---|---|---|
 | unit tests | all pass | all 14 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug, lockstep unit, FPU with 565,556 pipelined ops and about 6,700 divides and square roots a run against the model) | the `test-*` targets of `make test` |
 | top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 329 of 329 pass and none is listed as a known failure, among them 25 stacking programs, 6 random stacking programs with traffic, the stacked FOC step and its stacking-off twin, the float programs, the programs with interrupt, DMA, peripheral and debug traffic, the lockstep programs (one fault run in the stacking sequencer), the runs without the checker hart and the checks that must fail | `make test-top` |
-| IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps) | `make ipc` |
+| IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps). A figure below the target fails both `make test` and `make ipc` | `make ipc`, and the result `foc_ipc` of `make test-top` |
 | the float FOC step in single precision (`-march=rv32imc_zfinx`) | no target; the model predicts its cycles | 2961 instructions in 3725 cycles over 16 steps (232.8 cycles a step), IPC 0.795, equal to the model and bit for bit equal to a host build | `make ipc` |
 | float use latencies | 2 for every float op but `fdiv.s` and `fsqrt.s`, 18 for those | equal to the model on `fpu_timing.S` and `fp_timing.S`; commit and flags in the third moving cycle after issue (the eighteenth for `fdiv.s` and `fsqrt.s`) and nothing from a flushed op, proved on the whole hart by induction | `make test-top`, `make formal-fpu_latency-prove` |
 | float arithmetic of the reference model against Berkeley SoftFloat (RISC-V configuration, through `softfloatpy`) | no mismatch | 374,069 directed and 1,830,000 random cases over every instruction and rounding mode, no mismatch | `make test-softfloat` |
@@ -150,7 +150,7 @@ the landed commit. The register header is `sw/include/ams_regs.h`.
 | stacked `mret`, from its first WB cycle to the first returning instruction's issue | 12 cycles (a plain `mret` 4) | equal to the model in `stack_entry`, `stack_mret_sweep`, `stack_nested_c` and `stack_context_switch`; a chain during the reads enters in 10 cycles (`stack_chain_arrival`, `stack_chain_ecc`). With stacked takes and every PMP entry held off, the reads, the restored registers and CSRs, the read faults, the commit in `m+11` and the return's issue are proved on the whole hart by induction, and `ams_stack_restore_checker` holds the same rules in every run | `make test-top`, `make formal-stack_restore-prove_pmp_off`, `make formal-stack_restore-return_issue_pmp_off` |
 | the FOC step in a C interrupt handler behind a call and an `mret`, with stacking | no target; the model predicts its cycles | 278.9 cycles a step in the handler; 13 cycles from the request to the handler's first read of `mcycle` and 26 from its last read to the thread's, against 44 and 34 with stacking off and a handler that saves its registers itself | `make ipc` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
-| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue | `make synth` |
+| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue. `make synth` fails on a figure below 0 ps or on a log it cannot read one from | `make synth` |
 | size of the stacking sequencer of one hart, synthesized alone | no target | `ams_stack` with its frame data path 10,231 cells (330 flops, 1,192.5 µm²) and `mstack` 38 cells, so about 20,500 cells for both harts before the whole chip is optimized together | `make synth-unit UNIT=ams_stack`, `UNIT=ams_csr_stack` |
 | layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.3: every net routed, no DRC violation, hold met (+51.9 ps WC, +16.6 ps BC), setup met at BC (+475.7 ps) and missed at WC by 65.2 ps on slave port inputs, with 237,779 cells and the 12 macros on a die of 423.9 µm by 423.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (26 modules against their RTL in 294 s, the netlist with the units kept against the flat one in 214 s, the flat one against the routed one in 35 s). A layout whose synthesis merged and dropped registers missed WC by only 0.3 ps but had no proof against the RTL (see *Known issues*) | `make pnr` |
 | routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.3 layout (both layouts above) `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
