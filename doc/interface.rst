@@ -278,6 +278,19 @@ from a flop. Blocking first means that a hart reset can never cut a TCM write
 or a bus transfer in half. A store whose MEM cycle lies before the first
 blocked cycle has written its word, and a later one has not written anything.
 
+The block covers every other signal that the hart drives into logic that
+keeps running, so nothing there changes at the edge at which the hart reset
+asserts. From the first blocked cycle the hart holds no slot, ``mtcmarb``
+counts as strict mode, and the hart's ECC reports and capture clears are
+dropped. A slot that an interrupt entry holds is therefore taken in the first
+blocked cycle, and a correction that the hart reports in that cycle is
+neither captured nor scrubbed. At the ports, ``sleep_o``, ``dbg_halted_o``,
+``dbg_reg_done_o`` and ``dbg_reg_error_o`` are low, ``dbg_reg_rdata_o`` is
+zero and ``dbg_havereset_o`` is high from the first blocked cycle, and
+``ecc_uncorrectable_o`` is low from the cycle after it. The lockstep unit
+compares the blocked outputs of both harts, so a core reset never sets
+``lockstep_error_o``.
+
 The hart reset clears the pipeline, the fetch queue, the BTIC, the interrupt
 controller and every CSR except the error captures with their syndromes and
 ``mslotcnt``, which live in the TCM subsystem. ``mtcmarb`` resets to
@@ -305,9 +318,10 @@ synchronized core reset has been released. This is cycle 0 of *Timing*.
 ``hart_id_i`` at the edge that ends it, so both must be stable from the release
 of ``core_rst_ni`` to the end of cycle 0. Later changes on either input have
 no effect until the next hart start. ``boot_addr_i`` must be a
-halfword-aligned ITCM address. Any other address gives an instruction access
-fault on the first instruction, and since ``mtvec`` is 0 after reset the hart
-then keeps faulting.
+halfword-aligned ITCM address. Any other address, an odd one included, gives
+an instruction access fault on the first instruction, with ``mtval`` the boot
+address and ``mepc`` the boot address with bit 0 clear, and since ``mtvec``
+is 0 after reset the hart then keeps faulting.
 
 For example, number the rising clock edges from the first one that samples
 ``core_rst_ni`` high (edge 1), with the initializer long finished. The
