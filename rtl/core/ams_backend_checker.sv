@@ -3,7 +3,9 @@ module ams_backend_checker
   import ams_pkg::*;
   import ams_backend_pkg::*;
   import ams_fpu_pkg::*;
-(
+#(
+    parameter int unsigned FETCH_QUEUE_DEPTH = FETCH_QUEUE_DEPTH_DEFAULT
+) (
     input logic                            clk_i,
     input logic                            rst_ni,
     input logic                            freeze_i,
@@ -17,13 +19,12 @@ module ams_backend_checker
     input logic                            div_busy,
     input logic                            div_busy_unit,
     input logic                            div_done,
-    input logic                            div_entry_valid,
+    input pipe_entry_t                     div_entry,
     input ex_entry_t     [1:0]             ex_q,
     input pipe_entry_t   [1:0]             wb_q,
     input logic          [1:0]             regfile_we,
     input logic          [1:0][REG_AW-1:0] regfile_waddr,
     input logic          [4:0][REG_AW-1:0] regfile_raddr,
-    input logic                            div_entry_float,
     input logic                            fpu_valid_wb,
     input logic                            fpu_iter_busy,
     input fpu_flags_t                      fflags,
@@ -71,14 +72,18 @@ module ams_backend_checker
   else $error("divider busy without a divide in flight");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (div_done && !freeze_i) |-> div_entry_valid && !wb_q[0].valid && !wb_q[1].valid)
+    (div_done && !freeze_i) |-> div_entry.valid && !wb_q[0].valid && !wb_q[1].valid)
   else $error("divide finished with no divide waiting or with WB busy");
 
-  // From the release on, the aligner never waits for instruction bytes
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (running_q && !freeze_i && !redirect_valid && issue_released && !issue_frozen &&
-     !div_busy) |-> fetch_instr_i[0].valid)
-  else $error("released stream has no instruction in slot 0");
+  // From the release on, the aligner never waits for instruction bytes. The
+  // rule holds only from the default queue depth up, because a shorter queue
+  // cannot keep two 32-bit instructions a cycle flowing.
+  if (FETCH_QUEUE_DEPTH >= FETCH_QUEUE_DEPTH_DEFAULT) begin : gen_no_starvation
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (running_q && !freeze_i && !redirect_valid && issue_released && !issue_frozen &&
+       !div_busy) |-> fetch_instr_i[0].valid)
+    else $error("released stream has no instruction in slot 0");
+  end
 
   // Static prediction as the fetch unit applied it
   for (genvar slot = 0; slot < 2; slot++) begin : gen_prediction
@@ -139,7 +144,8 @@ module ams_backend_checker
   logic fflags_may_change;
 
   assign float_in_wb = (wb_q[0].valid && (wb_q[0].dec.cls == CLASS_FPU)) ||
-      (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_FPU)) || (div_done && div_entry_float);
+      (wb_q[1].valid && (wb_q[1].dec.cls == CLASS_FPU)) ||
+      (div_done && div_entry.valid && (div_entry.dec.cls == CLASS_FPU_ITER));
   assign fflags_csr_write = wb_q[0].valid && (wb_q[0].dec.cls == CLASS_CSR) &&
       wb_q[0].dec.csr_write &&
       ((wb_q[0].dec.csr_addr == CSR_FFLAGS) || (wb_q[0].dec.csr_addr == CSR_FCSR));
