@@ -1,11 +1,13 @@
 // Top-level testbench: runs one program and checks every commit against the reference model
 module ams_tb #(
-    parameter bit LOCKSTEP = 1'b1
+    parameter bit          LOCKSTEP          = 1'b1,
+    parameter int unsigned BTIC_ENTRIES      = ams_pkg::BTIC_ENTRIES_DEFAULT,
+    parameter int unsigned FETCH_QUEUE_DEPTH = ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT,
+    parameter int unsigned NUM_IRQ           = ams_pkg::NUM_IRQ_DEFAULT
 );
   import ams_pkg::*;
   import ams_tb_pkg::*;
 
-  localparam int unsigned NUM_IRQ = ams_pkg::NUM_IRQ_DEFAULT;
   localparam int unsigned S_AXI_ID_W = 4;
   localparam logic [31:0] BOOT_ADDR = ams_pkg::ITCM_BASE;
   localparam int unsigned HALF_PERIOD = 5;
@@ -129,9 +131,11 @@ module ams_tb #(
   logic                  lockstep_test_fail;
 
   ams_top #(
-      .NUM_IRQ   (NUM_IRQ),
-      .S_AXI_ID_W(S_AXI_ID_W),
-      .LOCKSTEP  (LOCKSTEP)
+      .BTIC_ENTRIES     (BTIC_ENTRIES),
+      .FETCH_QUEUE_DEPTH(FETCH_QUEUE_DEPTH),
+      .NUM_IRQ          (NUM_IRQ),
+      .S_AXI_ID_W       (S_AXI_ID_W),
+      .LOCKSTEP         (LOCKSTEP)
   ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -633,6 +637,7 @@ module ams_tb #(
   bit            have_pending;
   model_commit_t pending;
   bit            late_reported;
+  bit            cycle_check_off;
   bit            in_reset;
   int unsigned   commit_count;
   int unsigned   total_cycles;
@@ -753,10 +758,12 @@ module ams_tb #(
           lane.trap_tval);
     end
 
-    // Cycle, as the design numbers it and as the testbench counts it
+    // Cycle, as the design numbers it and as the testbench counts it. Without
+    // the cycle check the design's own number of the first commit places
+    // cycle 0.
     if (!offset_known) begin
       offset_known = 1'b1;
-      cycle_offset = run_cycle - int'(pending.cycle);
+      cycle_offset = run_cycle - int'(cycle_check_off ? trace_cycle : pending.cycle);
       $display("ams_tb: cycle 0 lies %0d cycles after the %s release", cycle_offset, reset_name());
       if (start_offset >= 0 && cycle_offset != start_offset) begin
         error_count++;
@@ -770,10 +777,15 @@ module ams_tb #(
       end
     end
     design_cycle = run_cycle - cycle_offset;
-    if (trace_cycle !== pending.cycle)
-      mismatch("commit trace cycle", lane.pc, pending.cycle, trace_cycle);
-    if (design_cycle != int'(pending.cycle))
-      mismatch("commit cycle", lane.pc, pending.cycle, 32'(design_cycle));
+    if (cycle_check_off) begin
+      if (trace_cycle !== 32'(design_cycle))
+        mismatch("commit trace cycle against the count", lane.pc, 32'(design_cycle), trace_cycle);
+    end else begin
+      if (trace_cycle !== pending.cycle)
+        mismatch("commit trace cycle", lane.pc, pending.cycle, trace_cycle);
+      if (design_cycle != int'(pending.cycle))
+        mismatch("commit cycle", lane.pc, pending.cycle, 32'(design_cycle));
+    end
 
     // Instruction
     if (lane.pc !== pending.pc) mismatch("pc", lane.pc, pending.pc, lane.pc);
@@ -993,7 +1005,8 @@ module ams_tb #(
     check_bus(1'b0);
 
     // A predicted commit that has not come
-    if (!program_done && !trace.lane0.valid && offset_known && !in_reset && !u_debug.model_halted) begin
+    if (!cycle_check_off && !program_done && !trace.lane0.valid && offset_known && !in_reset &&
+        !u_debug.model_halted) begin
       if (!have_pending) fetch_pending();
       if (have_pending && run_cycle - cycle_offset > int'(pending.cycle) && !late_reported) begin
         late_reported = 1'b1;
@@ -1419,8 +1432,9 @@ module ams_tb #(
     report_faults();
     dump_words();
     if (error_count == 0) begin
-      $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",
-               hex_path, commit_count, run_cycle - cycle_offset, restarts);
+      $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts%s",
+               hex_path, commit_count, run_cycle - cycle_offset, restarts,
+               cycle_check_off ? ", commit cycles not compared" : "");
     end else begin
       $display("ams_tb: FAIL %s, %0d errors", hex_path, error_count);
     end
@@ -1460,6 +1474,16 @@ module ams_tb #(
     sys_reset_len = 4;
     void'($value$plusargs("sys_reset_len=%d", sys_reset_len));
     trace_on  = $test$plusargs("trace");
+    $display("ams_tb: %0d BTIC entries, a fetch queue of %0d packets, %0d interrupt sources",
+             BTIC_ENTRIES, FETCH_QUEUE_DEPTH, NUM_IRQ);
+    // Commits keep every value check but not the model's cycle. A fetch queue
+    // below the default depth may issue later than the timing rules give, so
+    // the switch is refused for any other build.
+    cycle_check_off = $test$plusargs("no_cycle_check");
+    if (cycle_check_off && FETCH_QUEUE_DEPTH >= ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT) begin
+      $fatal(1, "ams_tb: +no_cycle_check needs a fetch queue below %0d packets, this build has %0d",
+             ams_pkg::FETCH_QUEUE_DEPTH_DEFAULT, FETCH_QUEUE_DEPTH);
+    end
     flip_list = "";
     void'($value$plusargs("flip=%s", flip_list));
     double_list = "";

@@ -358,6 +358,29 @@ $(TB_BUILD)/run/%_lockstep0.result: $(SW_BUILD)/%.hex $(TB_BUILD)/run/%.result $
 test-lockstep0: $(LOCKSTEP_OFF_RESULTS)
 	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(LOCKSTEP_OFF_RESULTS)
 
+# The timing programs of the short fetch queue at the proof sizes, with and
+# without the checker hart. A queue of two packets may issue later than the
+# timing rules give, so these runs compare every commit's values with the
+# model but not its cycle. The testbench refuses +no_cycle_check on a build
+# with the default queue, and only these rules pass it.
+SMALL_SIZE_PROGRAMS = small_queue_straight small_queue_loop small_queue_li
+SMALL_SIZE_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix _proof_sizes.result,$(SMALL_SIZE_PROGRAMS)) \
+                       $(addsuffix _proof_sizes_lockstep0.result,$(SMALL_SIZE_PROGRAMS)))
+
+$(TB_BUILD)/run/%_proof_sizes.result: $(SW_BUILD)/%.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@$(TB_RUN_ENV) SIM="$(SIM) $(SMALL_PARAMS)" TB_PLUSARGS="$(TB_PLUSARGS) +no_cycle_check" \
+	  RUN_LABEL=$*_proof_sizes dv/tb/run_program.sh $* $< $@
+
+$(TB_BUILD)/run/%_proof_sizes_lockstep0.result: $(SW_BUILD)/%.hex $(TB_DEPS)
+	@mkdir -p $(@D)
+	@$(TB_RUN_ENV) SIM="$(SIM) $(SMALL_PARAMS) -GLOCKSTEP=0" TB_PLUSARGS="$(TB_PLUSARGS) +no_cycle_check" \
+	  RUN_LABEL=$*_proof_sizes_lockstep0 dv/tb/run_program.sh $* $< $@
+
+.PHONY: test-small-sizes
+test-small-sizes: $(SMALL_SIZE_RESULTS)
+	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(SMALL_SIZE_RESULTS)
+
 # Lockstep checks that must be able to fail, on the fault run of the checker
 # hart's register file. Told the wrong group, the check of the first
 # difference must fail. Told a detection latency of 3 or 5 cycles, the check
@@ -390,8 +413,9 @@ $(eval $(call LOCKSTEP_CATCH_RULE,blind_compare,+lockstep_expect=none +lockstep_
 
 # Summary over every result, listed last so that all additions above count
 .PHONY: test-top
-test-top: $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS) $(TOP_FIGURE_RESULTS)
-	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS) $(TOP_FIGURE_RESULTS)
+test-top: $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS) $(SMALL_SIZE_RESULTS) $(TOP_FIGURE_RESULTS)
+	@dv/tb/summarize.sh $(TB_KNOWN_FAILURES) $(TOP_RESULTS) $(LOCKSTEP_OFF_RESULTS) $(SMALL_SIZE_RESULTS) \
+	  $(TOP_FIGURE_RESULTS)
 
 TOP_TESTS += test-top
 
