@@ -500,23 +500,26 @@ bytes. Other bytes of ``mem_wdata`` are zero.
 Checks
 ------
 
-``ams_backend_checker`` is bound into ``ams_backend`` for simulation. It
-asserts that the two trace lanes are in program order, that nothing commits
-in a frozen cycle, that nothing issues in a redirect cycle, in a frozen cycle
-or while a divide is in flight, that a finishing divide finds WB empty, that
-the two write ports never name one register, that pipe 1 never holds a
-branch or an instruction that issues alone, and that ``pred_taken`` from
-fetch follows the static rule. It also asserts that from the release on,
-until the next redirect, slot 0 holds an instruction in every cycle in which
-issue is not held by a frozen cycle or a divide. ``ams_issue_checker`` adds
-the invariants of the issue control itself. ``ams_stack_checker`` asserts
-the sequencer's rules: ten frame writes at consecutive addresses from
-``w+1`` unless a fault stops them, the frame check cycle in ``w+10``, no
-DTCM request, bus access or commit of the handler while the frame is
-written or its fault is pending, ``x2`` and ``mscratch`` put back after a
-failed frame, and an ``mret``'s reads in order and complete before its
-commit unless a chain or a fault ends them. All three are listed in
-``rtl/core/backend_checkers.f``.
+``ams_backend_checker`` watches ``ams_backend`` in simulation. It is bound
+into ``ams_core``, which holds ``FETCH_QUEUE_DEPTH``. It asserts that the
+two trace lanes are in program order, that nothing commits in a frozen
+cycle, that nothing issues in a redirect cycle, in a frozen cycle or while a
+divide is in flight, that a finishing divide finds WB empty, that the two
+write ports never name one register, that pipe 1 never holds a branch or an
+instruction that issues alone, and that ``pred_taken`` from fetch follows
+the static rule. It also asserts that from the release on, until the next
+redirect, slot 0 holds an instruction in every cycle in which issue is not
+held by a frozen cycle or a divide. That rule holds from the default queue
+depth up. A queue of two packets cannot keep two 32-bit instructions a cycle
+flowing, so the checker leaves this assertion out at the proof sizes.
+``ams_issue_checker`` adds the invariants of the issue control itself.
+``ams_stack_checker`` asserts the sequencer's rules: ten frame writes at
+consecutive addresses from ``w+1`` unless a fault stops them, the frame
+check cycle in ``w+10``, no DTCM request, bus access or commit of the
+handler while the frame is written or its fault is pending, ``x2`` and
+``mscratch`` put back after a failed frame, and an ``mret``'s reads in order
+and complete before its commit unless a chain or a fault ends them. All
+three are listed in ``rtl/core/backend_checkers.f``.
 
 The unit test in ``dv/unit/issue`` (``make test-issue``) drives ``ams_issue``
 with random fetch slots, slot cycles, redirects and ITCM accesses and

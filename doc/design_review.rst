@@ -46,8 +46,8 @@ First review
        release cycle. Every event that takes an ITCM cycle from fetch also
        stops issue for that cycle and stops the release clock.
      - the assertion that a released stream always has an instruction in
-       slot 0 (``ams_backend_checker``, bound in every simulation), and
-       ``dv/tests/cases/timing/divide_then_itcm_loads.S``
+       slot 0 (``ams_backend_checker``, in every simulation at the default
+       queue depth), and ``dv/tests/cases/timing/divide_then_itcm_loads.S``
    * - DR-3
      - A branch target, return address, loop head or handler whose first
        32-bit instruction starts at byte 6 of a packet spans two packets. With

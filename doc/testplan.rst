@@ -338,6 +338,13 @@ runs every program below on fixed seeds, starting from a random state.
      - ``branches.S``, ``target_offsets.S``, ``traps.S``, ``fence_i.S``,
        ``csr_refetch.S``
      - covered
+   * - the proof sizes, with and without the checker hart: every commit's
+       values as the model gives them where a queue of two packets makes
+       issue wait for instruction bytes, with the commit cycles left out
+     - ``small_queue_straight.S``, ``small_queue_loop.S`` and
+       ``small_queue_li.S``, each run in ``test-top`` at the proof sizes and
+       at the default sizes with its cycles checked
+     - covered
    * - double errors in executed and in never-executed ITCM packets, single
        errors everywhere
      - ``ecc_fetch_corrected.S``, ``ecc_fetched_and_executed.S``,

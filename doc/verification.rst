@@ -231,6 +231,16 @@ parameter override ``-GLOCKSTEP=0`` on ``ams_tb``. There the error and the
 groups must stay low, and ``lockstep_test_fail_o`` must be the test request
 one cycle late.
 
+It builds at the proof sizes too (``-GBTIC_ENTRIES=4 -GFETCH_QUEUE_DEPTH=2
+-GNUM_IRQ=8``). With a queue of two packets, issue can come later than
+*Timing* gives, so these runs pass ``+no_cycle_check``. Every commit's values
+are still compared with the model, and only its cycle is not. The three
+``small_queue_*`` timing programs, whose streams of 32-bit instructions are
+what a short queue cannot keep up with, run this way with and without the
+checker hart (``SMALL_SIZE_PROGRAMS`` in ``dv/tb/tb.mk``, results
+``NAME_proof_sizes`` and ``NAME_proof_sizes_lockstep0``). At the default
+sizes they are ordinary timing programs with their cycles checked.
+
 Run options
 ~~~~~~~~~~~
 
@@ -309,6 +319,9 @@ plusarg                             effect
                                     know of them, so commits must move; only the check
                                     ``tb_catches_dma_interference`` uses it
 ``+no_check_memory``                no compare of both TCMs at the end
+``+no_cycle_check``                 compare every commit's values but not its cycle
+                                    with the model; refused on a build with the
+                                    default fetch queue depth
 ``+periph_latency=N``               cycles from a bus address to its response (2)
 ``+periph_mem=B:L``                 peripheral memory from ``B`` to ``L`` (hexadecimal)
 ``+periph_slverr=B:L``              addresses that answer SLVERR
@@ -382,6 +395,12 @@ program                            what it shows
 ``target_offsets``                 ``jal``, mispredict, ``jalr``, backward taken and
                                    fall-through to targets at offsets 0, 2, 4 and 6,
                                    including a 32-bit first instruction across two packets
+``small_queue_straight``           runs of five, eight and sixteen 32-bit ``addi`` from
+                                   byte 2 and byte 6, which issue two a cycle
+``small_queue_loop``               a loop of three 32-bit instructions with its head at
+                                   byte 6, entered by a jump and by falling through
+``small_queue_li``                 thirty ``li`` of 32-bit constants (``lui`` and
+                                   ``addi``) from byte 0 and from byte 2
 ``traps``                          every exception cause with its ``mtval``, the handler
                                    four cycles after WB, ``mret`` the same, a freeze after
                                    the trap dropped
@@ -1275,10 +1294,12 @@ command                                    what it does
 ``make test-top``                          every timing, ISA, BTIC, reset, DMA, interrupt, PMP,
                                            lockstep, stacking and random program, the FOC
                                            steps, the programs on the build without the
-                                           checker hart and the checks that must fail; a line
-                                           a program, then ``N passed, M failed``
+                                           checker hart, the runs at the proof sizes and the
+                                           checks that must fail; a line a program, then
+                                           ``N passed, M failed``
 ``make test-lockstep0``                    the programs on the build without the checker hart
                                            alone
+``make test-small-sizes``                  the runs at the proof sizes alone
 ``make run-top PROGRAM=name``              one program
 ``make ipc``                               FOC run and its IPC against the 1.25 target, the
                                            float step, and the stacked handler's entry,
