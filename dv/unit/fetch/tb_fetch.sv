@@ -314,6 +314,7 @@ module tb_fetch #(
   logic [31:0] recent_targets[8];
   int recent_next;
   bit slave_redirect_pending;
+  bit phase_redirect_pending;
   longint last_flush_ucycle;
   int btic_hits;
   bit deny_pending;  // the target of this hit stream must come faulted
@@ -679,6 +680,13 @@ module tb_fetch #(
         redirect_target = random_target();
       end
     end
+    // A phase that turns the execute check on or off begins with a redirect,
+    // so that no hit checked under the old setting is taken under the new one
+    if (phase_redirect_pending && !frozen && !redirect_now) begin
+      redirect_now    = 1;
+      redirect_target = random_target();
+    end
+    if (redirect_now && !frozen) phase_redirect_pending = 0;
     if (slave_redirect_pending && !frozen && !redirect_now) begin
       redirect_now    = 1;
       redirect_target = random_target();
@@ -964,6 +972,7 @@ module tb_fetch #(
 
   task automatic run_phase(phase_t next);
     int bubbles_before = bubbles_total;
+    phase_redirect_pending = next.deny_hits != phase.deny_hits;
     phase = next;
     for (int c = 0; c < phase.cycles; c++) run_cycle();
     $display("phase %-12s %6d cycles, bubbles %0d", phase.name, phase.cycles,
