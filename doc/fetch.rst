@@ -129,6 +129,7 @@ field             meaning
 ``hw_fault_ecc``  the fault is an uncorrectable error
 ``btic_hit``      the transfer in this packet hit the BTIC
 ``hold``          a BTIC packet that waits for the rest of its halfwords
+``odd``           the stream's target had bit 0 set, until ID takes slot 0
 ================  ============================================================
 
 It takes up to three packets a cycle (two from IF3, three from a BTIC hit)
@@ -203,6 +204,15 @@ packet with an uncorrectable error is marked with ``fault`` and
 so the stream runs on sequentially until the back end traps on the first
 faulted instruction that commits. A 32-bit instruction whose second half
 lies in a faulted packet carries ``fault_upper``.
+
+A target with bit 0 set is treated like one outside ITCM from the stream's
+first packet on, so the stream reads nothing and its first instruction faults
+in the same cycle as it would outside ITCM. Only the boot address can be odd,
+because every other redirect source clears bit 0. The first packet carries
+``odd`` into the queue, and the aligner puts it into bit 0 of slot 0's ``pc``.
+The trap then writes the boot address to ``mtval`` and the same address with
+bit 0 clear to ``mepc``. For a boot address of 0x8000_0101 the first
+instruction traps in cycle 6, as it does for 0x0000_0100.
 
 The PMP check works per 32-bit word. Fetch shows the packet addresses of IF2
 on ``pmp_if2_addr_o``, and ``ams_core`` answers on ``pmp_if2_deny_i`` in the

@@ -394,6 +394,7 @@ module ams_fetch
       if3_packet[l].hw_fault_ecc = {PACKET_SLOTS{if3_ecc_fault[l] && !if3_lane_q[l].fault}};
       if3_packet[l].btic_hit     = 1'b0;
       if3_packet[l].hold         = 1'b0;
+      if3_packet[l].odd          = if3_lane_q[l].odd;
       if3_push[l]                = if3_lane_q[l].live && if3_hw_valid[l] != '0;
     end
     for (int unsigned l = 0; l < 2; l++) begin

@@ -86,6 +86,8 @@ module ams_fetch_aligner
       instr_o[s].fault_upper = !start_fault && end_fault;
       instr_o[s].fault_ecc   = start_fault ? start_fault_ecc : end_fault_ecc;
     end
+    // The first instruction of an odd stream keeps bit 0 of its target for mtval
+    instr_o[0].pc[0] = head_i[0].odd;
   end
 
   // Halfwords taken for each issue count

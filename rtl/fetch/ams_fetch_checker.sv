@@ -97,6 +97,34 @@ module ams_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     if1_lookup && !redirect_i.valid && !btic_hit_take && !btic_miss_take |-> !itcm_req_o.req);
 
+  // Odd stream target. Bit 0 belongs to the first instruction alone, so an odd
+  // pc is never offered once ID has taken an instruction of the stream.
+  logic issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= 1'b0;
+    end else if (!freeze_i) begin
+      issued_q <= !redirect_i.valid && (issued_q || id_issue_cnt_i != 2'd0);
+    end
+  end
+
+  odd_pc_first_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    id_instr_o[0].valid && id_instr_o[0].pc[0] |-> !issued_q);
+
+  odd_lane_faults_unread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!if2_lane_q[0].odd || (if2_lane_q[0].fault && !if2_lane_q[0].read)) && !if2_lane_q[1].odd);
+
+  odd_pc_faults :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    id_instr_o[0].valid && id_instr_o[0].pc[0] |-> id_instr_o[0].fault
+                                                 && !id_instr_o[0].fault_upper);
+
+  odd_pc_slot0_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !id_instr_o[1].pc[0]);
+
   hit_only_on_transfer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!id_instr_o[0].btic_hit || id_instr_o[0].pred_taken)

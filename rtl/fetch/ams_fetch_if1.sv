@@ -58,6 +58,7 @@ module ams_fetch_if1
   logic                          if1_merge_q;
   logic                          if1_collect_q;  // stream feeds the open fill
   logic                          if1_vector_q;  // vector table read still to go out
+  logic                          if1_odd_q;  // stream target has bit 0 set
   logic         [           1:0] if1_start_q;
   packet_addr_t                  if1_addr_q;
 
@@ -70,7 +71,9 @@ module ams_fetch_if1
   logic                          if1_merge;
   logic                          if1_collect;
   logic                          if1_vector;
+  logic                          if1_odd;
   fetch_lane_t  [           1:0] if1_lane;
+  logic         [           1:0] if1_outside;
   logic         [           1:0] if1_read;
   logic                          if1_room;
   logic                          if1_go;
@@ -107,12 +110,14 @@ module ams_fetch_if1
     if1_merge   = if1_merge_q;
     if1_collect = if1_collect_q;
     if1_vector  = if1_vector_q;
+    if1_odd     = if1_odd_q;
     if (redirect_i.valid) begin
       if1_valid   = 1'b1;
       if1_first   = !redirect_vector_i;
       if1_vector  = redirect_vector_i;
       if1_start   = redirect_i.target[2:1];
       if1_addr    = redirect_i.target[31:TCM_BYTE_OFFSET_W];
+      if1_odd     = redirect_i.target[0];
       if1_lead    = 1'b0;
       if1_merge   = 1'b0;
       if1_collect = 1'b0;
@@ -126,6 +131,7 @@ module ams_fetch_if1
       if1_lead_hw = btic_supply_i.lead_hw;
       if1_merge   = btic_supply_i.merge;
       if1_collect = 1'b0;
+      if1_odd     = 1'b0;
     end else if (btic_miss_take) begin
       if1_valid   = 1'b1;
       if1_first   = 1'b1;
@@ -135,11 +141,16 @@ module ams_fetch_if1
     end
   end
 
+  // Only the boot address can be odd, because every other redirect source
+  // clears bit 0. Such a stream faults all along like one outside ITCM, and
+  // its first lane passes bit 0 on to the pc of the first instruction.
   always_comb begin
     if1_lane[0].addr = if1_addr;
     if1_lane[1].addr = if1_addr + 1'b1;
     for (int unsigned l = 0; l < 2; l++) begin
-      if1_lane[l].fault   = if1_lane[l].addr[PACKET_AW-1:ITCM_WORD_AW] != ITCM_BASE[31:16];
+      if1_outside[l]      = if1_lane[l].addr[PACKET_AW-1:ITCM_WORD_AW] != ITCM_BASE[31:16];
+      if1_lane[l].fault   = if1_outside[l] || if1_odd;
+      if1_lane[l].odd     = (l == 0) && if1_first && if1_odd;
       if1_lane[l].live    = !if1_vector && ((l == 0) || if1_first);
       if1_lane[l].merge   = (l == 0) && if1_first && if1_merge;
       if1_lane[l].collect = if1_collect;
@@ -195,6 +206,7 @@ module ams_fetch_if1
       if1_merge_q   <= 1'b0;
       if1_collect_q <= 1'b0;
       if1_vector_q  <= 1'b0;
+      if1_odd_q     <= 1'b0;
       if1_start_q   <= '0;
       if1_addr_q    <= '0;
     end else if (advance_i) begin
@@ -207,6 +219,7 @@ module ams_fetch_if1
         if1_lead_hw_q <= if1_lead_hw;
         if1_merge_q   <= if1_merge;
         if1_collect_q <= if1_collect;
+        if1_odd_q     <= if1_odd;
         if1_start_q   <= if1_start;
         if1_addr_q    <= if1_done ? if1_addr_after : if1_addr;
       end
@@ -214,12 +227,14 @@ module ams_fetch_if1
         if1_first_q   <= 1'b1;
         if1_lookup_q  <= 1'b1;
         if1_collect_q <= 1'b0;
+        if1_odd_q     <= 1'b0;
         if1_start_q   <= lookahead_target_i[2:1];
         if1_addr_q    <= lookahead_target_i[31:TCM_BYTE_OFFSET_W];
       end
       if (!redirect_i.valid && btic_hit_take && btic_supply_i.transfer) begin
         if1_first_q  <= 1'b1;
         if1_lookup_q <= 1'b1;
+        if1_odd_q    <= 1'b0;
         if1_start_q  <= btic_supply_i.transfer_target[2:1];
         if1_addr_q   <= btic_supply_i.transfer_target[31:TCM_BYTE_OFFSET_W];
       end
@@ -232,6 +247,7 @@ module ams_fetch_if1
         if1_merge_q   <= 1'b0;
         if1_collect_q <= 1'b0;
         if1_vector_q  <= 1'b0;
+        if1_odd_q     <= 1'b0;
         if1_start_q   <= vector_target_i[2:1];
         if1_addr_q    <= vector_target_i[31:TCM_BYTE_OFFSET_W];
       end

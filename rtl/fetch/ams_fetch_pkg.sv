@@ -30,13 +30,15 @@ package ams_fetch_pkg;
     hw_mask_t              hw_fault_ecc;  // the fault is an uncorrectable error
     logic                  btic_hit;      // the transfer in this packet hit the BTIC
     logic                  hold;          // BTIC packet waiting for the rest of its halfwords
+    logic                  odd;           // its first halfword starts a stream with an odd target
   } fetch_packet_t;
 
   // One packet lane of IF1 to IF3
   typedef struct packed {
     logic         live;     // belongs to the current stream
     logic         read;     // read from ITCM, so it gets an ECC check
-    logic         fault;    // outside ITCM, not read
+    logic         fault;    // outside ITCM or in an odd stream, not read
+    logic         odd;      // first packet of a stream with an odd target
     logic         merge;    // completes the held packet at the queue tail
     logic         collect;  // its halfwords go to the open BTIC fill
     packet_addr_t addr;

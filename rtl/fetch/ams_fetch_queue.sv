@@ -213,8 +213,10 @@ module ams_fetch_queue
   always_comb begin
     for (int unsigned c = 0; c < 3; c++) begin
       entry_next[c] = entry_marked;
+      // Bit 0 of an odd target goes with slot 0 only, which any issue takes
       if (pop_cnt_i[c] == 2'd0 && head_valid_o[0]) begin
         entry_next[c][head_ptr_q].hw_valid = head_hw_valid_i[c][0];
+        if (c != 0) entry_next[c][head_ptr_q].odd = 1'b0;
       end
       if (pop_cnt_i[c] != 2'd2 && head_valid_o[1]) begin
         entry_next[c][head_next_ptr].hw_valid = head_hw_valid_i[c][1];
