@@ -209,7 +209,8 @@ module ams_fetch_order_harness
     end
   end
 
-  // Reference pc and the successor of each slot
+  // Reference pc and the successor of each slot. The first instruction of a
+  // stream keeps bit 0 of its target, and its successor does not.
   logic                           expect_valid_q;
   logic              [31:0]       expect_pc_q;
   logic              [ 1:0][31:0] next_pc;
@@ -219,9 +220,9 @@ module ams_fetch_order_harness
     for (int unsigned s = 0; s < 2; s++) begin
       prediction[s] = static_prediction(id_instr[s].instr);
       if (id_instr[s].pred_taken) begin
-        next_pc[s] = id_instr[s].pc + prediction[s].offset;
+        next_pc[s] = {id_instr[s].pc[31:1], 1'b0} + prediction[s].offset;
       end else begin
-        next_pc[s] = id_instr[s].pc + (id_instr[s].compressed ? 32'd2 : 32'd4);
+        next_pc[s] = {id_instr[s].pc[31:1], 1'b0} + (id_instr[s].compressed ? 32'd2 : 32'd4);
       end
     end
   end
@@ -233,7 +234,7 @@ module ams_fetch_order_harness
     end else if (!freeze_i) begin
       if (redirect.valid) begin
         expect_valid_q <= 1'b1;
-        expect_pc_q    <= {redirect.target[31:1], 1'b0};
+        expect_pc_q    <= redirect.target;
       end else if (id_issue_cnt_i == 2'd1) begin
         expect_pc_q <= next_pc[0];
       end else if (id_issue_cnt_i == 2'd2) begin

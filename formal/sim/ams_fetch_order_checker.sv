@@ -19,14 +19,15 @@ module ams_fetch_order_checker
     for (int unsigned s = 0; s < 2; s++) begin
       prediction[s] = static_prediction(id_instr_o[s].instr);
       if (id_instr_o[s].pred_taken) begin
-        next_pc[s] = id_instr_o[s].pc + prediction[s].offset;
+        next_pc[s] = {id_instr_o[s].pc[31:1], 1'b0} + prediction[s].offset;
       end else begin
-        next_pc[s] = id_instr_o[s].pc + (id_instr_o[s].compressed ? 32'd2 : 32'd4);
+        next_pc[s] = {id_instr_o[s].pc[31:1], 1'b0} + (id_instr_o[s].compressed ? 32'd2 : 32'd4);
       end
     end
   end
 
-  // Reference pc
+  // Reference pc. The first instruction of a stream keeps bit 0 of its
+  // target, and its successor does not.
   logic        expect_valid_q;
   logic [31:0] expect_pc_q;
 
@@ -37,7 +38,7 @@ module ams_fetch_order_checker
     end else if (!freeze_i) begin
       if (redirect_i.valid) begin
         expect_valid_q <= 1'b1;
-        expect_pc_q    <= {redirect_i.target[31:1], 1'b0};
+        expect_pc_q    <= redirect_i.target;
       end else if (id_issue_cnt_i == 2'd1) begin
         expect_pc_q <= next_pc[0];
       end else if (id_issue_cnt_i == 2'd2) begin
