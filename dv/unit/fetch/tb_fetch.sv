@@ -151,6 +151,11 @@ module tb_fetch #(
     bit             taken;
     result = '{default: 0};
     result.next_pc = pc + 2;
+    // An odd target faults on its first instruction, inside ITCM or not
+    if (pc[0]) begin
+      result.fault = 1;
+      return result;
+    end
     if (!in_itcm_tb(pc)) begin
       result.fault = 1;
       return result;
@@ -218,6 +223,8 @@ module tb_fetch #(
     COV_BTIC_HIT_AFTER_FLUSH,
     COV_BTIC_EXECUTE_FAULT,
     COV_BTIC_MISS_UNDONE,
+    COV_ODD_TARGET,
+    COV_ODD_TARGET_OUTSIDE,
     COV_COUNT
   } cover_e;
 
@@ -255,6 +262,7 @@ module tb_fetch #(
   // Expected stream
   bit            exp_active;
   logic   [31:0] exp_pc;
+  bit            exp_odd;  // the stream began at an odd target, so it reads nothing
   bit            halted;
   int            trap_countdown;
 
@@ -356,13 +364,17 @@ module tb_fetch #(
     // Targets that recur, so that their transfers come back and hit
     if (rng.chance(phase.chain_percent)) return hot_targets[CHAIN];
     if (pick < 45) return hot_targets[rng.below(8)];
-    if (pick < 88) return ITCM_BASE + (rng.below(ITCM_BYTES) & ~32'h1);
-    if (pick < 94) return ITCM_BASE + ITCM_BYTES - 16 + (rng.below(16) & ~32'h1);
-    return {rng.next()} & ~32'h1;
+    if (pick < 86) return ITCM_BASE + (rng.below(ITCM_BYTES) & ~32'h1);
+    if (pick < 92) return ITCM_BASE + ITCM_BYTES - 16 + (rng.below(16) & ~32'h1);
+    if (pick < 97) return {rng.next()} & ~32'h1;
+    // Odd, as only a boot address can be in the hart
+    if (pick < 99) return ITCM_BASE + (rng.below(ITCM_BYTES) | 32'h1);
+    return {rng.next()} | 32'h1;
   endfunction
 
   function automatic void clear_models();
     exp_active     = 0;
+    exp_odd        = 0;
     halted         = 0;
     trap_countdown = 0;
     stall_left     = 0;
@@ -783,6 +795,7 @@ module tb_fetch #(
         expected0 = expect_now(exp_pc);
         if (id_instr[0].valid) begin
           check_slot(0, id_instr[0], expected0, exp_pc);
+          if (exp_pc[0]) cover_hits[in_itcm_tb(exp_pc)?COV_ODD_TARGET : COV_ODD_TARGET_OUTSIDE]++;
           if (id_instr[1].valid && !expected0.fault && !expected0.taken) begin
             expected1 = expect_at(expected0.next_pc);
             check_slot(1, id_instr[1], expected1, expected0.next_pc);
@@ -814,7 +827,7 @@ module tb_fetch #(
       for (int s = 0; s < take; s++) begin
         expect_t expected = expect_now(exp_pc);
         taken_total++;
-        if (in_itcm_tb(exp_pc)) word_used[exp_pc[15:3]] = 1;
+        if (in_itcm_tb(exp_pc) && !exp_odd) word_used[exp_pc[15:3]] = 1;
         if (expected.is32 && in_itcm_tb(exp_pc + 2)) word_used[(exp_pc+2)>>3&13'h1FFF] = 1;
         if (expected.fault) begin
           halted         = 1;
@@ -855,6 +868,7 @@ module tb_fetch #(
         deny_pending = 0;
         redirects_total++;
         exp_active = 1;
+        exp_odd    = redirect_target[0];
         exp_pc     = redirect_target;
         halted     = 0;
         stall_left = 0;
@@ -863,6 +877,7 @@ module tb_fetch #(
         if (phase.chain_percent > 50 && redirect_target == hot_targets[CHAIN]) stall_left = 24;
         open_stream(0, redirect_target);
       end
+      if (exp_odd && itcm_req.req) fail("ITCM read in a stream with an odd target");
 
       // ECC reports due now
       check_ecc(0, ecc_even);
