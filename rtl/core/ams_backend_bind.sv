@@ -8,6 +8,8 @@ bind ams_backend ams_backend_checker u_backend_checker (
     .id_decoded     (id_decoded),
     .id_issue       (id_issue),
     .redirect_valid (redirect_q.valid),
+    .ex_redirect_odd(ex_redirect && ex_redirect_target[0]),
+    .wb_redirect_odd(wb_redirect && wb_redirect_target[0]),
     .issue_frozen   (issue_frozen),
     .issue_released (issue_released),
     .div_busy       (div_busy),

@@ -12,6 +12,8 @@ module ams_backend_checker
     input decoded_t      [1:0]             id_decoded,
     input logic          [1:0]             id_issue,
     input logic                            redirect_valid,
+    input logic                            ex_redirect_odd,
+    input logic                            wb_redirect_odd,
     input logic                            issue_frozen,
     input logic                            issue_released,
     input logic                            div_busy,
@@ -73,6 +75,11 @@ module ams_backend_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (div_done && !freeze_i) |-> div_entry_valid && !wb_q[0].valid && !wb_q[1].valid)
   else $error("divide finished with no divide waiting or with WB busy");
+
+  // Fetch keeps bit 0 of a target for the first instruction's mtval, which
+  // only the boot address may need
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ex_redirect_odd && !wb_redirect_odd)
+  else $error("odd redirect target from EX or WB");
 
   // From the release on, the aligner never waits for instruction bytes
   assert property (@(posedge clk_i) disable iff (!rst_ni)
