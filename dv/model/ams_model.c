@@ -966,12 +966,14 @@ static uint32_t data_priv(void) {
   return m->priv;
 }
 
-/* Fetch result for a halfword: 0 good, 1 outside ITCM, 2 uncorrectable,
-   3 refused by the PMP. Fetch checks whole words with the current
-   privilege; every change of either redirects fetch, so the check made
-   here is the one the fetch of this instruction saw. */
+/* Fetch result for a halfword: 0 good, 1 outside ITCM or at an odd
+   address, 2 uncorrectable, 3 refused by the PMP. Fetch checks whole words
+   with the current privilege; every change of either redirects fetch, so
+   the check made here is the one the fetch of this instruction saw. Only a
+   boot address can be odd, since every other source of a pc clears bit 0,
+   and it faults as one outside ITCM does. */
 static int fetch_half(uint32_t addr, uint32_t *half) {
-  if (!in_itcm(addr)) {
+  if (!in_itcm(addr) || (addr & 1u)) {
     *half = 0;
     return 1;
   }

@@ -104,7 +104,7 @@ int ams_model_frame_next(int *write, unsigned *addr, unsigned *low, unsigned *hi
 /* Next instruction in program order that retires or traps. Returns 0
    normally, 1 for the store to tohost, negative on a model error. cycle is
    the predicted WB cycle. For an instruction access fault, instr is 0 when
-   the fetch lies outside ITCM. */
+   the fetch lies outside ITCM or at an odd address. */
 int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
                    int *rd_we, int *rd, unsigned *rd_wdata,
                    int *mem_we, unsigned *mem_addr, int *mem_strb, unsigned *mem_wdata,
