@@ -296,8 +296,11 @@ Top-level tests
 
 The top-level testbench (``dv/tb/ams_tb.sv``) loads a program by backdoor
 after the initializer, releases the core reset and compares every commit lane
-with the model. A program ends with its store to ``tohost``. ``test-top``
-runs every program below on fixed seeds, starting from a random state.
+with the model. A program ends with its store to ``tohost``. A program whose
+hart never gets there ends halted by its debug script (``+end_halted``),
+after the script has read the trap CSRs, and it passes only when it has
+compared at least ``+min_traps`` traps with the model. ``test-top`` runs every
+program below on fixed seeds, starting from a random state.
 
 .. list-table::
    :header-rows: 1
@@ -352,6 +355,17 @@ runs every program below on fixed seeds, starting from a random state.
        ``hart_start_offset.S``, ``hart_id.S`` in ``dv/tests/cases/reset/``,
        and resets under interrupt, DMA, bus and debug traffic listed under
        *Release traceability*
+     - covered
+   * - a boot address outside ITCM or at an odd address: an instruction
+       access fault on the first instruction in cycle 6, then a fault at
+       ``mtvec`` = 0 every seven cycles
+     - ``boot_addr_outside.S`` (0x0000_0100), ``boot_addr_odd.S``
+       (0x8000_0101, with ``c.li`` and ``wfi`` at 0x8000_0100),
+       ``boot_addr_odd_outside.S`` (0x0000_0101) in ``dv/tests/cases/reset/``,
+       with and without the checker hart, the cover points
+       ``boot_odd_in_itcm``, ``boot_odd_outside_itcm`` and
+       ``boot_even_outside_itcm``, and ``tb_catches_trap_floor``,
+       ``tb_catches_end_running`` and ``tb_catches_no_reads``
      - covered
    * - IPC of at least 1.25 on the FOC step
      - ``dv/tests/cases/foc/`` through ``make ipc`` and ``foc_ipc`` in
@@ -517,9 +531,14 @@ Top-level cover points:
 * a float op issued beside an ALU op, a branch, a load, a store and a
   multiply in either order, and beside a ``jal``, a ``jalr`` and a divide as
   slot B, and an ``fdiv.s`` or ``fsqrt.s`` as slot B behind an ALU op and a
-  multiply.
+  multiply;
+* the first commit after a hart start from an odd boot address inside ITCM,
+  from an odd one outside it and from an even one outside it.
 
-The two lane points are in ``dv/cov/ams_top_cover.sv``. The redirect releases
+The two lane points and the three boot points are in
+``dv/cov/ams_top_cover.sv``. The boot points take ``boot_addr_i`` and the
+commit trace only, so they count the start whatever the first commit is, and
+the commit check decides whether it is the fault. The redirect releases
 are counted in ``dv/cov/ams_issue_cover.sv``, the store in MEM beside an
 older trap is ``store_killed_in_mem`` of the load-store unit, and the CSR
 accesses, the corrected error, slot mode and the counters are in
@@ -809,6 +828,12 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        with ``+dma_early``), a debug read held through a core reset
        (``debug_havereset.S``), and the first peripheral access of each rerun
        (``periph_core_reset_*.S``, ``periph_system_reset_*.S``)
+   * - a boot address outside ITCM or at an odd address, which faults on the
+       first instruction and then at ``mtvec`` = 0
+     - ``boot_addr_outside.S``, ``boot_addr_odd.S``,
+       ``boot_addr_odd_outside.S``, each with six traps against the model and
+       ``mcause``, ``mtval``, ``mepc`` and ``dpc`` read through the debug port
+       after the first fault and after five more
    * - Zfinx float instructions on the integer registers, every rounding
        mode, static and dynamic
      - ``fpu_arith.S``, ``fp_arith.S``, ``float_traffic_*``, ``make

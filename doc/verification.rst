@@ -127,6 +127,16 @@ design. The run prints how many frame doublewords went in this way.
 The run ends when the design commits the store that the model reports as the
 end of the program. The value stored to ``tohost`` must be 1. A run that
 reaches ``+max_cycles`` (300,000 by default) without it ends with ``$fatal``.
+A hart that never reaches ``tohost``, such as one that faults forever after
+a bad boot address, ends with ``+end_halted`` instead. The run then ends as
+soon as the ``+dbg`` script is done, and the hart must be halted by then. It
+passes only when the script compared at least one register read with the
+model and the commit check compared at least ``+min_traps`` traps, which
+``+end_halted`` requires to be 1 or more. Each of these checks must be able
+to fail on ``boot_addr_outside``, which compares six traps and eight reads.
+``tb_catches_trap_floor`` raises the floor to seven, ``tb_catches_end_running``
+gives it a script that ends with a resume, and ``tb_catches_no_reads`` one
+that halts the hart and reads nothing.
 A mismatch is an ``$error`` that names the program, the cycle, the pc, the
 field and both values, and after ``+max_errors`` (10) errors the run stops.
 
@@ -238,9 +248,15 @@ Run options
 plusarg                             effect
 ==================================  ===================================================
 ``+hex=PATH``                       program image (required)
+``+boot_addr=A``                    ``boot_addr_i`` and the model's boot address,
+                                    hexadecimal, 8000_0000 by default
 ``+hart_id=N``                      ``hart_id_i``, hexadecimal, 0 by default
 ``+max_cycles=N``                   watchdog, 300,000 cycles by default
 ``+max_errors=N``                   errors before the run stops, 10 by default
+``+end_halted``                     end the run when the ``+dbg`` script is done,
+                                    with the hart halted, instead of at ``tohost``
+``+min_traps=N``                    fail unless at least ``N`` traps were compared
+                                    with the model
 ``+init_wait=N``                    cycles from the ``rst_ni`` release to the program
                                     load, 4096 + 64 by default
 ``+flip=A:B[,A:B...]``              invert bit ``B`` (0 to 71) of the TCM word holding
@@ -448,7 +464,21 @@ program                         what it shows
 ``core_reset_irq_held``         two interrupt lines held high through a core reset are
                                 pending level sources from cycle 1, the one switched to edge
                                 mode waits for a new rise, and the rerun finds both high again
+``boot_addr_outside``           ``boot_addr_i`` at 0x0000_0100 faults on the first
+                                instruction in cycle 6, and the hart then faults at
+                                ``mtvec`` = 0 every seven cycles
+``boot_addr_odd``               the same for 0x8000_0101, with ``mtval`` 0x8000_0101 and
+                                ``mepc`` 0x8000_0100, while the ``c.li`` and ``wfi`` at
+                                0x8000_0100 never run
+``boot_addr_odd_outside``       the same for 0x0000_0101
 ==============================  ============================================================
+
+The three boot programs are linked without the start-up code, which the
+hart never reaches, so that their code sits at 0x8000_0100. Their debug
+script halts the hart in cycle 9, reads ``mcause``, ``mtval``, ``mepc`` and
+``dpc``, resumes, and after five more faults halts it and reads them again.
+The run ends there with ``+end_halted``, with six traps compared. All three
+also run without the checker hart.
 
 After a core reset the hart fetches in cycle 0, one edge after its reset is
 released inside the reset control, and with ``+preload`` it does so in the

@@ -6,6 +6,8 @@ module ams_top_cover
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
+    input logic                         core_rst_ni,
+    input logic          [        31:0] boot_addr_i,
     input logic          [NUM_IRQ-1:0]  irq_i,
     input logic                         dbg_halted,
     input commit_trace_t                commit_trace
@@ -13,6 +15,24 @@ module ams_top_cover
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
+
+  // First commit after a hart start
+  logic first_commit_due;
+  logic first_commit;
+  logic boot_in_itcm;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) first_commit_due <= 1'b1;
+    else if (!core_rst_ni) first_commit_due <= 1'b1;
+    else if (commit_trace.lane0.valid) first_commit_due <= 1'b0;
+  end
+
+  assign first_commit = first_commit_due && core_rst_ni && commit_trace.lane0.valid;
+  assign boot_in_itcm = boot_addr_i >= ITCM_BASE && boot_addr_i < ITCM_BASE + ITCM_BYTES;
+
+  boot_odd_in_itcm : cover property (first_commit && boot_addr_i[0] && boot_in_itcm);
+  boot_odd_outside_itcm : cover property (first_commit && boot_addr_i[0] && !boot_in_itcm);
+  boot_even_outside_itcm : cover property (first_commit && !boot_addr_i[0] && !boot_in_itcm);
 
   both_lanes_commit : cover property (commit_trace.lane0.valid && !commit_trace.lane0.trap
       && commit_trace.lane1.valid && !commit_trace.lane1.trap);

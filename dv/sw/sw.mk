@@ -39,6 +39,14 @@ $$(SW_BUILD)/%.elf: dv/tests/cases/$(1)/%.c $$(SW_COMMON)
 endef
 $(foreach group,$(SW_GROUPS),$(eval $(call SW_GROUP_RULES,$(group))))
 
+# The boot programs keep their code at a fixed ITCM address and the hart
+# never runs the start-up code, so they are linked without it
+BOOT_PROGRAMS = $(basename $(notdir $(wildcard dv/tests/cases/reset/boot_*.S)))
+$(addprefix $(SW_BUILD)/,$(addsuffix .elf,$(BOOT_PROGRAMS))): $(SW_BUILD)/%.elf: \
+    dv/tests/cases/reset/%.S dv/tests/cases/reset/boot_program.h $(SW_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(SW_CFLAGS) $(SW_EXTRA_FLAGS) -o $@ $<
+
 $(SW_BUILD)/%.elf: $(SW_BUILD)/gen/%.S $(SW_COMMON)
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(SW_CFLAGS) $(SW_EXTRA_FLAGS) -o $@ dv/sw/crt0.S $<

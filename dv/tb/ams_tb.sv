@@ -7,7 +7,6 @@ module ams_tb #(
 
   localparam int unsigned NUM_IRQ = ams_pkg::NUM_IRQ_DEFAULT;
   localparam int unsigned S_AXI_ID_W = 4;
-  localparam logic [31:0] BOOT_ADDR = ams_pkg::ITCM_BASE;
   localparam int unsigned HALF_PERIOD = 5;
 
   // The first instruction issues in cycle 3 and commits three cycles later
@@ -23,6 +22,7 @@ module ams_tb #(
   logic clk;
   logic rst_n;
   logic core_rst_n;
+  logic [31:0] boot_addr;
   logic [31:0] hart_id;
 
   initial begin
@@ -136,7 +136,7 @@ module ams_tb #(
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .core_rst_ni        (core_rst_n),
-      .boot_addr_i        (BOOT_ADDR),
+      .boot_addr_i        (boot_addr),
       .hart_id_i          (hart_id),
       .irq_i              (irq),
       .m_axi_awvalid_o    (m_awvalid),
@@ -307,6 +307,8 @@ module ams_tb #(
   bit          check_memory;
   int          slot_phase;
   bit          periph_off;
+  bit          end_halted;
+  int unsigned min_traps;
 
   // ---------------------------------------------------------------------------
   // TCM backdoor
@@ -635,6 +637,7 @@ module ams_tb #(
   bit            late_reported;
   bit            in_reset;
   int unsigned   commit_count;
+  int unsigned   traps_checked;
   int unsigned   total_cycles;
   int unsigned   restarts;
   bus_access_t   model_bus     [$];
@@ -660,7 +663,7 @@ module ams_tb #(
     // Accesses of the run that ends are compared as far as both sides got
     check_bus(1'b0);
     model_bus.delete();
-    if (ams_model_init(hex_path, BOOT_ADDR, hart_id) != 0) begin
+    if (ams_model_init(hex_path, boot_addr, hart_id) != 0) begin
       $fatal(1, "ams_tb: the model could not load %s", hex_path);
     end
     u_irq.tell_model();
@@ -763,7 +766,7 @@ module ams_tb #(
         $error("ams_tb: %s cycle 0 lies %0d cycles after the %s release, expected %0d", hex_path,
                cycle_offset, reset_name(), start_offset);
       end
-      if (pending.pc == BOOT_ADDR && pending.cycle != FIRST_COMMIT_CYCLE) begin
+      if (pending.pc == boot_addr && pending.cycle != FIRST_COMMIT_CYCLE) begin
         error_count++;
         $error("ams_tb: %s the model commits the first instruction in cycle %0d, expected %0d",
                hex_path, pending.cycle, FIRST_COMMIT_CYCLE);
@@ -788,6 +791,7 @@ module ams_tb #(
       if (lane.trap_cause !== pending.cause)
         mismatch("mcause", lane.pc, pending.cause, lane.trap_cause);
       if (lane.trap_tval !== pending.tval) mismatch("mtval", lane.pc, pending.tval, lane.trap_tval);
+      traps_checked++;
     end
 
     // Register write
@@ -1417,6 +1421,14 @@ module ams_tb #(
     u_lockstep.report();
     error_count += u_lockstep.error_count;
     report_faults();
+    if (min_traps > 0) begin
+      $display("ams_tb: %0d traps compared with the model", traps_checked);
+      if (traps_checked < min_traps) begin
+        error_count++;
+        $error("ams_tb: %s %0d traps compared with the model, at least %0d required", hex_path,
+               traps_checked, min_traps);
+      end
+    end
     dump_words();
     if (error_count == 0) begin
       $display("ams_tb: PASS %s, %0d commits, %0d cycles after the last start, %0d restarts",
@@ -1434,6 +1446,7 @@ module ams_tb #(
     in_reset = 1'b0;
     program_done = 1'b0;
     commit_count = 0;
+    traps_checked = 0;
     error_count = 0;
     total_cycles = 0;
     frame_writes_taken = 0;
@@ -1441,6 +1454,8 @@ module ams_tb #(
     bus_checked = 0;
 
     if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "ams_tb: no +hex=<program>");
+    boot_addr = ams_pkg::ITCM_BASE;
+    void'($value$plusargs("boot_addr=%h", boot_addr));
     hart_id = 0;
     void'($value$plusargs("hart_id=%h", hart_id));
     max_cycles = 300000;
@@ -1482,6 +1497,10 @@ module ams_tb #(
         $test$plusargs("dma_itcm_write") || $test$plusargs("dma_dtcm_write");
     check_memory = !$test$plusargs("no_check_memory");
     periph_off = $test$plusargs("periph_off");
+    end_halted = $test$plusargs("end_halted");
+    min_traps = 0;
+    void'($value$plusargs("min_traps=%d", min_traps));
+    if (end_halted && min_traps == 0) $fatal(1, "ams_tb: +end_halted needs +min_traps=N, N at least 1");
     begin
       string phase_text;
 
@@ -1520,6 +1539,13 @@ module ams_tb #(
       if (preload_active) begin
         if (offset_known) preload_active = 1'b0;
         else write_image();
+      end
+
+      // A hart that never reaches tohost ends halted, once the debug script
+      // has read what it checks
+      if (end_halted && !program_done && u_debug.script_done) begin
+        program_done = 1'b1;
+        $display("ams_tb: the debug script is done, so the run ends");
       end
 
       if (program_done) begin

@@ -65,7 +65,12 @@ module ams_tb_debug (
   item_t       script[$];
   int unsigned error_count;
   int unsigned accesses;
+  int unsigned reads_compared;
   int unsigned halts;
+  bit          script_done;
+
+  // The run ends at the end of the script instead of at tohost
+  bit          end_halted;
 
   // What the ports must show, from the model's halts and the script's
   // resumes. The model may predict the next halt while the hart still shows
@@ -247,7 +252,10 @@ module ams_tb_debug (
     reg_wdata_o = '0;
     error_count = 0;
     accesses = 0;
+    reads_compared = 0;
     halts = 0;
+    script_done = 1'b0;
+    end_halted = $test$plusargs("end_halted");
     next_item = 0;
     last_resume = -1;
     access_open = 1'b0;
@@ -474,6 +482,7 @@ module ams_tb_debug (
       else if (!write && unknown == 0 && reg_rdata_i !== expect_rdata)
         fail($sformatf("read %04h in cycle %0d: rdata expected %08h seen %08h", regno, start,
                        expect_rdata, reg_rdata_i));
+      if (!write && !expect_error && unknown == 0) reads_compared++;
       $display("ams_tb_debug: %s %04h in cycle %0d: data %08h error %0b", write ? "write" : "read",
                regno, start, write ? value : reg_rdata_i, reg_error_i);
     end
@@ -591,6 +600,7 @@ module ams_tb_debug (
       next_item++;
     end
     if (script.size() > 0) $display("ams_tb_debug: script done, %0d halts, %0d accesses", halts, accesses);
+    script_done = 1'b1;
   end
 
   // Every item must have run by the end of the program
@@ -598,7 +608,12 @@ module ams_tb_debug (
     if (next_item < script.size() || access_open)
       fail($sformatf("the program ended before script item %0d ('%s')", next_item,
                      next_item < script.size() ? script[next_item].text : "access"));
-    if (model_halted) fail("the program ended with the hart halted");
+    if (!end_halted && model_halted) fail("the program ended with the hart halted");
+    if (end_halted) begin
+      if (!model_halted || halted_i !== 1'b1) fail("the script ended with the hart running");
+      if (reads_compared == 0) fail("the script compared no register read with the model");
+      $display("ams_tb_debug: %0d register reads compared with the model", reads_compared);
+    end
   endfunction
 
 endmodule

@@ -308,6 +308,36 @@ $(TB_BUILD)/run/tb_catches_itcm_write_slot.result: $(SW_BUILD)/dma_itcm_patch.he
 
 TOP_RESULTS += $(TB_BUILD)/run/tb_catches_itcm_write_slot.result
 
+# The checks of a run that ends halted must be able to fail, on the boot
+# program outside ITCM with six traps and eight reads compared. A floor of
+# seven traps must fail it, and so must a script that ends with a resume and
+# one that halts the hart without reading anything.
+END_HALTED_SOURCE = dv/tests/cases/reset/boot_addr_outside.S
+END_HALTED_ARGS_trap_floor = +min_traps=7
+END_HALTED_ARGS_end_running = +min_traps=1 +dbg=halt:8,r:mcause,resume
+END_HALTED_ARGS_no_reads = +min_traps=1 +dbg=halt:8
+
+define END_HALTED_CATCH_RULE
+$$(TB_BUILD)/run/tb_catches_$(1).result: $$(SW_BUILD)/boot_addr_outside.hex $$(END_HALTED_SOURCE) $$(TB_DEPS)
+	@mkdir -p $$(@D)
+	@log=$$(@D)/tb_catches_$(1).log; extra="$$(END_HALTED_ARGS_$(1))"; \
+	args=$$$$(sed -n 's/^.*tb-args: *//p' $$(END_HALTED_SOURCE) | sed 's/+min_traps=[^ ]*//'); \
+	case "$$$$extra" in *+dbg=*) args=$$$$(echo $$$$args | sed 's/+dbg=[^ ]*//') ;; esac; \
+	$$(SIM) -f $$(RTL_SIM_FILES) -f $$(TB_FILES) $$(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$$< $$$$args $$$$extra > $$$$log 2>&1 || true; \
+	if grep -q "^ERROR.*$(2)" $$$$log && ! grep -q "^ams_tb: PASS" $$$$log; then \
+	  echo "PASS tb_catches_$(1)" > $$@; \
+	else \
+	  echo "FAIL tb_catches_$(1) ($(3))" > $$@; \
+	fi
+
+TOP_RESULTS += $$(TB_BUILD)/run/tb_catches_$(1).result
+endef
+
+$(eval $(call END_HALTED_CATCH_RULE,trap_floor,ams_tb: .* 6 traps compared with the model. at least 7 required,a run below its trap floor was not reported))
+$(eval $(call END_HALTED_CATCH_RULE,end_running,ams_tb_debug: the script ended with the hart running,a run that ended running was not reported))
+$(eval $(call END_HALTED_CATCH_RULE,no_reads,ams_tb_debug: the script compared no register read,a script without reads was not reported))
+
 # Boot by DMA for programs with initialized data in DTCM: the FOC step and
 # the load and store program
 $(TB_BUILD)/run/%_dma_boot.result: $(SW_BUILD)/%.hex $(TB_DEPS)
@@ -339,7 +369,8 @@ TOP_TESTS += random-cover
 # its commit and cycle counts with those of the default build.
 LOCKSTEP_OFF_PROGRAMS = alu branch muldiv loadstore btic_loops irq_nesting irq_wfi dma_strict \
                         debug_halt debug_step periph_lat3 lockstep_self_test fpu_timing \
-                        foc_stack stack_traffic_1
+                        foc_stack stack_traffic_1 boot_addr_outside boot_addr_odd \
+                        boot_addr_odd_outside
 LOCKSTEP_OFF_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix _lockstep0.result,$(LOCKSTEP_OFF_PROGRAMS)))
 
 $(TB_BUILD)/run/%_lockstep0.result: $(SW_BUILD)/%.hex $(TB_BUILD)/run/%.result $(TB_DEPS)
