@@ -1209,7 +1209,7 @@ rules. The ones seen at the ports are these:
 * The debug state is reset with the hart. A halt request held high through
   the release of ``core_rst_ni`` halts the hart in cycle 0 (or the first
   unfrozen cycle after it), before any instruction issues. ``dpc`` is then
-  ``boot_addr_i``, ``dcsr.cause`` 3 and ``dcsr.prv`` M, and ``dbg_halted_o``
+  ``boot_addr_i`` with bit 0 clear, ``dcsr.cause`` 3 and ``dcsr.prv`` M, and ``dbg_halted_o``
   is high from the next cycle.
 
 Floating point

@@ -369,7 +369,9 @@ program below on fixed seeds, starting from a random state.
      - ``boot_addr_outside.S`` (0x0000_0100), ``boot_addr_odd.S``
        (0x8000_0101, with ``c.li`` and ``wfi`` at 0x8000_0100),
        ``boot_addr_odd_outside.S`` (0x0000_0101) in ``dv/tests/cases/reset/``,
-       with and without the checker hart, the cover points
+       with and without the checker hart, ``boot_addr_odd_halt.S`` (a halt
+       held through the start, ``dpc`` with bit 0 clear and a step that runs
+       the ``c.li``), the cover points
        ``boot_odd_in_itcm``, ``boot_odd_outside_itcm`` and
        ``boot_even_outside_itcm``, and ``tb_catches_trap_floor``,
        ``tb_catches_end_running`` and ``tb_catches_no_reads``
@@ -840,7 +842,7 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
      - ``boot_addr_outside.S``, ``boot_addr_odd.S``,
        ``boot_addr_odd_outside.S``, each with six traps against the model and
        ``mcause``, ``mtval``, ``mepc`` and ``dpc`` read through the debug port
-       after the first fault and after five more
+       after the first fault and after five more, and ``boot_addr_odd_halt.S``
    * - Zfinx float instructions on the integer registers, every rounding
        mode, static and dynamic
      - ``fpu_arith.S``, ``fp_arith.S``, ``float_traffic_*``, ``make

@@ -370,7 +370,7 @@ TOP_TESTS += random-cover
 LOCKSTEP_OFF_PROGRAMS = alu branch muldiv loadstore btic_loops irq_nesting irq_wfi dma_strict \
                         debug_halt debug_step periph_lat3 lockstep_self_test fpu_timing \
                         foc_stack stack_traffic_1 boot_addr_outside boot_addr_odd \
-                        boot_addr_odd_outside
+                        boot_addr_odd_outside boot_addr_odd_halt
 LOCKSTEP_OFF_RESULTS = $(addprefix $(TB_BUILD)/run/,$(addsuffix _lockstep0.result,$(LOCKSTEP_OFF_PROGRAMS)))
 
 $(TB_BUILD)/run/%_lockstep0.result: $(SW_BUILD)/%.hex $(TB_BUILD)/run/%.result $(TB_DEPS)
