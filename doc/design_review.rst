@@ -287,7 +287,8 @@ a third review, of the rules for BTIC short fills and for slave writes into
 ITCM while the hart runs, made from the requirements, the plan and the
 specification pages alone. DR-26 to DR-31 come from a review of the
 interface page made from the documents alone, and from random programs with
-traffic run over several hundred seeds.
+traffic run over several hundred seeds. DR-32 to DR-35 come from reading
+release 1.3's RTL, constraints and make flow against the specification.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +444,58 @@ traffic run over several hundred seeds.
      - ``dv/tb/ams_tb_error_port.sv`` in every program,
        ``debug_halt_from_reset.S``, ``debug_access_core_reset.S``,
        ``debug_access_dropped.S``, ``core_reset_irq_held.S``
+   * - DR-32
+     - ``boot_addr_i`` is odd (0x8000_0101). IF1 kept only bits 31 to 1 of
+       the boot redirect, so the hart ran the code at 0x8000_0100 instead of
+       taking an instruction access fault on the first instruction.
+     - medium
+     - IF1 keeps bit 0 of a redirect target and faults the whole stream
+       without reading ITCM, and the first instruction carries bit 0 in its
+       pc, so ``mtval`` is the boot address and ``mepc`` has bit 0 clear.
+       The commit pc before the first instruction, and so ``dpc`` of a halt
+       there, has bit 0 clear.
+     - ``boot_addr_odd.S``, ``boot_addr_odd_outside.S``,
+       ``boot_addr_odd_halt.S`` in ``dv/tests/cases/reset``, odd targets in
+       ``dv/unit/fetch/tb_fetch.sv``, ``ams_fetch_checker``
+   * - DR-33
+     - At the proof sizes (a fetch queue of two packets) a stream of 32-bit
+       instructions outruns the fetch room budget, so issue waits for bytes
+       and the back end checker's no-starvation assertion stopped the
+       simulation of a build that the documents list.
+     - low
+     - The timing rules are promised at the default sizes only, and the
+       assertion is built only from the default queue depth up. Nothing is
+       lost or reordered at depth two.
+     - ``small_queue_straight.S``, ``small_queue_loop.S`` and
+       ``small_queue_li.S`` at the proof sizes with commit values compared,
+       with and without the checker hart, and at the default sizes with
+       cycles compared
+   * - DR-34
+     - A core reset asserts while the hart holds a slot for an interrupt
+       entry. The hart's flops cleared at the reset edge, and the change ran
+       through clear arcs, which no timing check covers, into the slot
+       counter, the ITCM arbiter and the macro pins within the same cycle.
+       The same held for ``mtcmarb``'s mode, the ECC reports, the capture
+       clears, the interrupt synchronizers, the debug and status outputs
+       and the lockstep compare.
+     - high
+     - Every hart output into logic that keeps running through a core reset
+       passes ``ams_hart_isolate``, which shows its reset value from the
+       first blocked cycle, a cycle before the hart reset asserts. The
+       checker hart's outputs pass a second one, two cycles later.
+     - ``core_reset_block_slot_*.S`` and ``core_reset_block_ecc_*.S`` in
+       ``dv/tests/cases/reset``, the port checks of
+       ``dv/tb/ams_tb_core_reset.sv`` in every run with a core reset, and the
+       bound checker of ``ams_hart_isolate``
+   * - DR-35
+     - ``make ipc`` printed a miss of the 1.25 IPC target and exited 0, and
+       no CI part ran it. ``make synth`` passed any worst slack it could
+       read.
+     - medium
+     - Both fail on a miss or an unreadable figure, and the IPC check runs
+       in ``make test-top``.
+     - ``make ipc`` with the target raised above the measured figure fails;
+       ``foc_ipc`` in ``make test-top``; ``make synth``
 
 Delayed lockstep
 ----------------
