@@ -1313,6 +1313,37 @@ module ams_tb #(
       .rlast_o       (m_rlast)
   );
 
+  // What a core reset blocks, from our own model of its synchronizer
+  ams_tb_core_reset u_core_reset (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .core_rst_ni        (core_rst_n),
+      .main_i             (main_outputs),
+      .sleep_i            (sleep),
+      .dbg_halted_i       (dbg_halted),
+      .dbg_reg_done_i     (dbg_reg_done),
+      .dbg_reg_error_i    (dbg_reg_error),
+      .dbg_reg_rdata_i    (dbg_reg_rdata),
+      .dbg_havereset_i    (dbg_havereset),
+      .ecc_uncorrectable_i(ecc_uncorrectable),
+      .lockstep_error_i   (lockstep_error),
+      .s_bvalid_i         (s_bvalid),
+      .s_bready_i         (s_bready)
+  );
+
+  // +core_reset_more=R,...: one more core reset in each rerun, at run cycle R
+  int core_reset_more[$];
+
+  initial begin
+    string text;
+    string items[$];
+
+    text = "";
+    void'($value$plusargs("core_reset_more=%s", text));
+    split_list(text, items);
+    foreach (items[i]) core_reset_more.push_back(items[i].atoi());
+  end
+
   // Only to show that the bus model's reset check can fail: in every period
   // of rst_ni, awvalid, wvalid and arvalid are forced high for one cycle each
   initial begin
@@ -1416,6 +1447,8 @@ module ams_tb #(
     error_count += u_error_port.error_count;
     u_lockstep.report();
     error_count += u_lockstep.error_count;
+    u_core_reset.report();
+    error_count += u_core_reset.error_count;
     report_faults();
     dump_words();
     if (error_count == 0) begin
@@ -1564,6 +1597,7 @@ module ams_tb #(
             in_reset = 1'b0;
             running  = 1'b1;
             $display("ams_tb: core_rst_ni released");
+            if (core_reset_more.size() > 0) core_reset_at = core_reset_more.pop_front();
           end
         join_none
       end

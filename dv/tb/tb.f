@@ -6,6 +6,7 @@ dv/tb/ams_tb_irq.sv
 dv/tb/ams_tb_debug.sv
 dv/tb/ams_tb_error_port.sv
 dv/tb/ams_tb_lockstep.sv
+dv/tb/ams_tb_core_reset.sv
 dv/tb/ams_tb.sv
 formal/sim/ams_divide_checker.sv
 formal/sim/ams_divide_bind.sv
