@@ -353,6 +353,14 @@ runs every program below on fixed seeds, starting from a random state.
        and resets under interrupt, DMA, bus and debug traffic listed under
        *Release traceability*
      - covered
+   * - what a core reset blocks from its first blocked cycle: a slot held by
+       an interrupt entry, the hart's ECC reports, the debug and status
+       ports, and ``lockstep_error_o`` at many phases
+     - ``core_reset_block_slot_*.S``, ``core_reset_block_ecc_*.S``,
+       ``core_reset_block_work.S``, ``core_reset_block_irq.S``,
+       ``core_reset_block_dma.S`` in ``dv/tests/cases/reset/``, and the port
+       check of ``ams_tb_core_reset`` in every run
+     - fails on the design today (see *Core reset block* in *Verification*)
    * - IPC of at least 1.25 on the FOC step
      - ``dv/tests/cases/foc/`` through ``make ipc`` and ``foc_ipc`` in
        ``make test-top``

@@ -251,6 +251,15 @@ plusarg                             effect
                                     hart's reset release, for ``+core_reset_len``
                                     cycles (4); the program reruns from the TCM
                                     contents and a fresh model follows it
+``+core_reset_more=N[,N...]``       one more core reset in each rerun, at cycle ``N`` of
+                                    that rerun counted as for ``+core_reset_at``
+``+held_slot_irq=C``                check the grant cycle of the first
+                                    ``+dma_itcm_write`` item against the entry of the
+                                    line change in cycle ``C`` (see *Core reset block*)
+``+core_reset_ecc=K``               require a corrected report from a load of a
+                                    ``+flip`` word in the first blocked cycle plus
+                                    ``K``, and check its capture and scrub (see *Core
+                                    reset block*)
 ``+sys_reset_at=N``                 assert ``rst_ni`` alone at that point, for
                                     ``+sys_reset_len`` cycles (4); the core reset is
                                     then asserted too, the initializer runs, the
@@ -449,6 +458,76 @@ program                         what it shows
                                 pending level sources from cycle 1, the one switched to edge
                                 mode waits for a new rise, and the rerun finds both high again
 ==============================  ============================================================
+
+Core reset block
+~~~~~~~~~~~~~~~~
+
+``ams_tb_core_reset`` keeps its own copy of the core reset's two-flop
+synchronizer. The first blocked cycle is the one that begins at the second
+rising edge that samples ``core_rst_ni`` low, and the block ends with the
+hart reset at the third edge that samples it high again. In every blocked
+cycle of every run it checks that ``sleep_o``, ``dbg_halted_o``,
+``dbg_reg_done_o`` and ``dbg_reg_error_o`` are low, ``dbg_reg_rdata_o`` is
+zero and ``dbg_havereset_o`` is high, and from the second blocked cycle on
+that ``ecc_uncorrectable_o`` is low. In runs that plan no lockstep difference
+(no fault, no injected difference, no self-test, no expected episode) it
+also checks that ``lockstep_error_o`` does not rise from the first blocked
+cycle to 16 cycles after the block ends.
+
+For a held slot it predicts the grant from the rules alone. The entry of a
+line change in cycle ``x`` is taken in ``x + 4`` and holds slots up to
+``x + 11``. The write waits from two cycles after it is offered, and its
+slot is due at the counter's next 15, which the testbench knows from the
+edges since the ``rst_ni`` release. A slot due inside the entry is owed and
+taken in ``x + 12``, or in the first blocked cycle when that comes after the
+due slot and before ``x + 12``. When the block comes first, the write takes
+the due slot itself. The RAM takes a write at the edge that ends its grant
+cycle, so the testbench reads the word by backdoor every cycle and takes the
+first cycle that shows the new word, less one, as the grant. The B response
+must come after the grant. The specification gives no exact delay for it,
+so the log only prints it.
+
+For ECC reports it records every corrected report on the main hart's four
+report outputs in the first run. A report before the first blocked cycle is
+captured and scrubbed, and one from that cycle on is dropped. At the release
+each flipped word must hold clean check bits exactly when a report of it was
+kept, and the rerun's first reads of ``mitcmerr`` and ``mdtcmerr`` must show
+the first kept report of their TCM, or zero. The model cannot follow the
+captures across a core reset, which is why the testbench checks them.
+
+==============================  ============================================================
+program                         what it shows
+==============================  ============================================================
+``core_reset_block_slot_N``     slot mode, the entry of a line change in cycle 312 (take in
+                                316) holding the slot of 319 that a waiting slave ITCM
+                                write needs, and a core reset whose first blocked cycle is
+                                ``N``: 314 and 318 (write in 319), 319 (write in 319),
+                                320 and 323 (write in the blocked cycle), 324 (write in
+                                324, the owed slot's own cycle)
+``core_reset_block_ecc_K``      one load of a word with a flipped bit, whose corrected
+                                report falls in cycle 61. ``dtcm_dropped`` and
+                                ``itcm_dropped`` block from 61, so nothing is captured or
+                                scrubbed. ``dtcm_kept`` and ``itcm_kept`` block from 62,
+                                ``dtcm_early`` from 63, and the report is captured and
+                                scrubbed.
+``core_reset_block_work``       16 core resets against the store and load loop, in cycles
+                                700 to 715 of successive reruns
+``core_reset_block_irq``        16 core resets from cycle 300 to 315 of successive reruns,
+                                through the interrupt entry and handler of
+                                ``irq_core_reset_entry``
+``core_reset_block_dma``        16 core resets from cycle 1500 to 1515 of successive reruns
+                                under DMA bursts in slot mode, on two seeds
+==============================  ============================================================
+
+On the design today ``core_reset_block_slot_319``, ``_320`` and ``_323``
+fail because the held slot is released at the hart reset edge, a cycle after
+the first blocked cycle. ``core_reset_block_ecc_dtcm_dropped`` and
+``itcm_dropped`` fail because the report of the first blocked cycle is
+captured and scrubbed. ``debug_core_reset``, ``debug_access_core_reset``,
+``debug_access_dropped`` and ``debug_havereset`` fail the port check in the
+first blocked cycle (``dbg_halted_o`` high, and ``dbg_reg_done_o`` with its
+data, or ``dbg_havereset_o`` still low). All nine are in the known-failure
+list.
 
 After a core reset the hart fetches in cycle 0, one edge after its reset is
 released inside the reset control, and with ``+preload`` it does so in the
