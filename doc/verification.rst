@@ -499,14 +499,17 @@ program                         what it shows
                                 ``mepc`` 0x8000_0100, while the ``c.li`` and ``wfi`` at
                                 0x8000_0100 never run
 ``boot_addr_odd_outside``       the same for 0x0000_0101
+``boot_addr_odd_halt``          0x8000_0101 with a halt request held through a core
+                                reset: ``dpc`` reads 0x8000_0100, and a step from it runs
+                                the ``c.li`` without a fault
 ==============================  ============================================================
 
 The three boot programs are linked without the start-up code, which the
 hart never reaches, so that their code sits at 0x8000_0100. Their debug
 script halts the hart in cycle 9, reads ``mcause``, ``mtval``, ``mepc`` and
 ``dpc``, resumes, and after five more faults halts it and reads them again.
-The run ends there with ``+end_halted``, with six traps compared. All three
-also run without the checker hart.
+The run ends there with ``+end_halted``, with six traps compared. These
+three and ``boot_addr_odd_halt`` also run without the checker hart.
 
 Core reset block
 ~~~~~~~~~~~~~~~~
