@@ -79,5 +79,6 @@ rtl/slave/ams_axi_slave_write.sv
 rtl/slave/ams_axi_slave.sv
 rtl/master/ams_axi_master.sv
 rtl/top/ams_reset_ctrl.sv
+rtl/top/ams_hart_isolate.sv
 rtl/top/ams_core.sv
 rtl/top/ams_top.sv

@@ -26,6 +26,12 @@ rtl/core/ams_stack_checker.sv
 rtl/core/ams_stack_bind.sv
 rtl/top/ams_slot_counter_checker.sv
 rtl/top/ams_slot_counter_bind.sv
+rtl/top/ams_hart_isolate_checker.sv
+rtl/top/ams_hart_isolate_bind.sv
+rtl/top/ams_reset_ctrl_checker.sv
+rtl/top/ams_reset_ctrl_bind.sv
+rtl/top/ams_top_reset_checker.sv
+rtl/top/ams_top_reset_bind.sv
 rtl/debug/ams_debug_checker.sv
 rtl/debug/ams_debug_bind.sv
 rtl/irq/ams_irq_checker.sv

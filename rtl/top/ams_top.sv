@@ -142,53 +142,87 @@ module ams_top #(
       .hart_block_o(hart_block)
   );
 
+  // Outputs of the main hart, and the same outputs behind the block as the
+  // logic that keeps running sees them
+  itcm_fetch_req_t                                core_fetch_req;
+  tcm_req_t                                       core_itcm_data_req;
+  tcm_req_t                                       core_dtcm_data_req;
+  tcm_ecc_report_t                                core_itcm_fetch_even_ecc;
+  tcm_ecc_report_t                                core_itcm_fetch_odd_ecc;
+  tcm_ecc_report_t                                core_itcm_data_ecc;
+  tcm_ecc_report_t                                core_dtcm_data_ecc;
+  ams_master_pkg::periph_req_t                    core_master_req;
+  logic                                           core_master_ack;
+  logic                                           core_dbg_halted;
+  logic                                           core_dbg_havereset;
+  logic                                           core_dbg_reg_done;
+  logic                                           core_dbg_reg_error;
+  logic                        [31:0]             core_dbg_reg_rdata;
+  logic                                           core_sleep;
+  logic                                           core_ecc_uncorrectable;
+  logic                                           core_slot_hold;
+  logic                                           core_arb_slot_mode;
+  logic                                           core_itcm_capture_clear;
+  logic                                           core_dtcm_capture_clear;
+  logic                        [ 1:0]             core_regfile_we;
+  logic                        [ 1:0][REG_AW-1:0] core_regfile_waddr;
+  logic                        [ 1:0][  XLEN-1:0] core_regfile_wdata;
+
+  itcm_fetch_req_t                                fetch_req;
+  tcm_req_t                                       itcm_data_req;
+  tcm_req_t                                       dtcm_data_req;
+  tcm_ecc_report_t                                itcm_fetch_even_ecc;
+  tcm_ecc_report_t                                itcm_fetch_odd_ecc;
+  tcm_ecc_report_t                                itcm_data_ecc;
+  tcm_ecc_report_t                                dtcm_data_ecc;
+  ams_master_pkg::periph_req_t                    master_req;
+  logic                                           master_ack;
+  logic                                           dbg_halted;
+  logic                                           ecc_uncorrectable;
+  logic                                           slot_hold;
+  logic                                           arb_slot_mode;
+  logic                                           itcm_capture_clear;
+  logic                                           dtcm_capture_clear;
+  logic                        [ 1:0]             regfile_we;
+  logic                        [ 1:0][REG_AW-1:0] regfile_waddr;
+  logic                        [ 1:0][  XLEN-1:0] regfile_wdata;
+
   // Slot counter
-  logic       arb_slot_mode;
-  logic [3:0] slot_count;
-  logic       slot_now;
-  logic       itcm_slave_write_pending;
-  logic       itcm_slave_write_done;
-  logic       core_slot_hold;
+  logic                        [ 3:0]             slot_count;
+  logic                                           slot_now;
+  logic                                           itcm_slave_write_pending;
+  logic                                           itcm_slave_write_done;
 
   ams_slot_counter u_slot_counter (
       .clk_i               (clk_i),
       .rst_ni              (sys_rst_n),
       .slot_mode_i         (arb_slot_mode),
       .itcm_write_pending_i(itcm_slave_write_pending),
-      .hold_i              (core_slot_hold),
+      .hold_i              (slot_hold),
       .count_o             (slot_count),
       .slot_o              (slot_now)
   );
 
   // TCMs
-  itcm_fetch_req_t                   itcm_fetch_req;
   logic                              itcm_fetch_gnt;
-  tcm_req_t                          itcm_data_req;
   logic                              itcm_data_gnt;
   tcm_req_t                          itcm_slave_req;
   logic                              itcm_slave_gnt;
   logic             [TCM_WORD_W-1:0] itcm_even_rdata;
   logic             [TCM_WORD_W-1:0] itcm_odd_rdata;
   tcm_req_t                          itcm_snoop;
-  tcm_ecc_report_t                   itcm_fetch_even_ecc;
-  tcm_ecc_report_t                   itcm_fetch_odd_ecc;
-  tcm_ecc_report_t                   itcm_data_ecc;
   tcm_ecc_report_t                   itcm_slave_ecc;
   tcm_ecc_capture_t                  itcm_capture;
-  logic                              itcm_capture_clear;
   logic                              itcm_corrected;
   logic                              itcm_init_done;
 
-  tcm_req_t                          dtcm_data_req;
   logic                              dtcm_data_gnt;
   tcm_req_t                          dtcm_slave_req;
   logic                              dtcm_slave_gnt;
   logic             [TCM_WORD_W-1:0] dtcm_rdata;
   tcm_req_t                          dtcm_snoop;
-  tcm_ecc_report_t                   dtcm_data_ecc;
   tcm_ecc_report_t                   dtcm_slave_ecc;
   tcm_ecc_capture_t                  dtcm_capture;
-  logic                              dtcm_capture_clear;
   logic                              dtcm_corrected;
   logic                              dtcm_init_done;
 
@@ -198,9 +232,9 @@ module ams_top #(
       .hart_block_i    (hart_block),
       .init_done_o     (itcm_init_done),
       .slot_i          (slot_now),
-      .fetch_req_i     (itcm_fetch_req),
+      .fetch_req_i     (core_fetch_req),
       .fetch_gnt_o     (itcm_fetch_gnt),
-      .data_req_i      (itcm_data_req),
+      .data_req_i      (core_itcm_data_req),
       .data_gnt_o      (itcm_data_gnt),
       .slave_req_i     (itcm_slave_req),
       .slave_gnt_o     (itcm_slave_gnt),
@@ -222,7 +256,7 @@ module ams_top #(
       .hart_block_i   (hart_block),
       .init_done_o    (dtcm_init_done),
       .slot_i         (slot_now),
-      .data_req_i     (dtcm_data_req),
+      .data_req_i     (core_dtcm_data_req),
       .data_gnt_o     (dtcm_data_gnt),
       .slave_req_i    (dtcm_slave_req),
       .slave_gnt_o    (dtcm_slave_gnt),
@@ -301,6 +335,7 @@ module ams_top #(
   // Interrupt synchronizers, on the hart reset so that they sample nothing
   // while the hart is held in reset
   logic [NUM_IRQ-1:0] irq_sync;
+  logic [NUM_IRQ-1:0] irq;
 
   ams_sync #(
       .WIDTH(NUM_IRQ)
@@ -312,20 +347,11 @@ module ams_top #(
   );
 
   // Hart
-  logic                                          core_ecc_uncorrectable;
-  logic                                          tcm_ready;
-  logic                                          dbg_halted;
-  logic                                          slot_used;
-  logic                        [1:0]             ecc_corrected_count;
-  commit_trace_t                                 commit_trace;
-  ams_master_pkg::periph_req_t                   core_master_req;
-  ams_master_pkg::periph_rsp_t                   master_core_rsp;
-  logic                                          core_master_ack;
-
-  // Register-file write ports, for the lockstep compare
-  logic                        [1:0]             core_regfile_we;
-  logic                        [1:0][REG_AW-1:0] core_regfile_waddr;
-  logic                        [1:0][  XLEN-1:0] core_regfile_wdata;
+  logic                              tcm_ready;
+  logic                              slot_used;
+  logic                        [1:0] ecc_corrected_count;
+  commit_trace_t                     commit_trace;
+  ams_master_pkg::periph_rsp_t       master_core_rsp;
 
   assign tcm_ready           = itcm_init_done && dtcm_init_done && !hart_block;
   assign ecc_corrected_count = 2'(itcm_corrected) + 2'(dtcm_corrected);
@@ -342,7 +368,7 @@ module ams_top #(
   assign main_in.freeze           = slot_now;
   assign main_in.boot_addr        = boot_addr_i;
   assign main_in.hart_id          = hart_id_i;
-  assign main_in.irq              = ams_lockstep_pkg::NUM_IRQ_MAX'(irq_sync);
+  assign main_in.irq              = ams_lockstep_pkg::NUM_IRQ_MAX'(irq);
   assign main_in.itcm_fetch_gnt   = itcm_fetch_gnt;
   assign main_in.itcm_data_gnt    = itcm_data_gnt;
   assign main_in.itcm_even_rdata  = itcm_even_rdata;
@@ -378,47 +404,47 @@ module ams_top #(
       .boot_addr_i          (main_in.boot_addr),
       .hart_id_i            (main_in.hart_id),
       .irq_i                (main_in.irq[NUM_IRQ-1:0]),
-      .itcm_fetch_req_o     (itcm_fetch_req),
+      .itcm_fetch_req_o     (core_fetch_req),
       .itcm_fetch_gnt_i     (main_in.itcm_fetch_gnt),
-      .itcm_data_req_o      (itcm_data_req),
+      .itcm_data_req_o      (core_itcm_data_req),
       .itcm_data_gnt_i      (main_in.itcm_data_gnt),
       .itcm_even_rdata_i    (main_in.itcm_even_rdata),
       .itcm_odd_rdata_i     (main_in.itcm_odd_rdata),
       .itcm_snoop_i         (main_in.itcm_snoop),
-      .itcm_fetch_even_ecc_o(itcm_fetch_even_ecc),
-      .itcm_fetch_odd_ecc_o (itcm_fetch_odd_ecc),
-      .itcm_data_ecc_o      (itcm_data_ecc),
-      .dtcm_data_req_o      (dtcm_data_req),
+      .itcm_fetch_even_ecc_o(core_itcm_fetch_even_ecc),
+      .itcm_fetch_odd_ecc_o (core_itcm_fetch_odd_ecc),
+      .itcm_data_ecc_o      (core_itcm_data_ecc),
+      .dtcm_data_req_o      (core_dtcm_data_req),
       .dtcm_data_gnt_i      (main_in.dtcm_data_gnt),
       .dtcm_rdata_i         (main_in.dtcm_rdata),
       .dtcm_snoop_i         (main_in.dtcm_snoop),
-      .dtcm_data_ecc_o      (dtcm_data_ecc),
-      .arb_slot_mode_o      (arb_slot_mode),
+      .dtcm_data_ecc_o      (core_dtcm_data_ecc),
+      .arb_slot_mode_o      (core_arb_slot_mode),
       .slot_count_i         (main_in.slot_count),
       .itcm_capture_i       (main_in.itcm_capture),
       .dtcm_capture_i       (main_in.dtcm_capture),
-      .itcm_capture_clear_o (itcm_capture_clear),
-      .dtcm_capture_clear_o (dtcm_capture_clear),
+      .itcm_capture_clear_o (core_itcm_capture_clear),
+      .dtcm_capture_clear_o (core_dtcm_capture_clear),
       .ecc_corrected_i      (main_in.ecc_corrected),
       .slot_used_i          (main_in.slot_used),
       .itcm_slave_write_i   (main_in.itcm_slave_write),
       .slot_hold_o          (core_slot_hold),
       .dbg_halt_req_i       (main_in.dbg_halt_req),
       .dbg_resume_req_i     (main_in.dbg_resume_req),
-      .dbg_halted_o         (dbg_halted),
-      .dbg_havereset_o      (dbg_havereset_o),
+      .dbg_halted_o         (core_dbg_halted),
+      .dbg_havereset_o      (core_dbg_havereset),
       .dbg_ackhavereset_i   (main_in.dbg_ackhavereset),
       .dbg_reg_req_i        (main_in.dbg_reg_req),
       .dbg_reg_we_i         (main_in.dbg_reg_we),
       .dbg_reg_regno_i      (main_in.dbg_reg_regno),
       .dbg_reg_wdata_i      (main_in.dbg_reg_wdata),
-      .dbg_reg_rdata_o      (dbg_reg_rdata_o),
-      .dbg_reg_done_o       (dbg_reg_done_o),
-      .dbg_reg_error_o      (dbg_reg_error_o),
+      .dbg_reg_rdata_o      (core_dbg_reg_rdata),
+      .dbg_reg_done_o       (core_dbg_reg_done),
+      .dbg_reg_error_o      (core_dbg_reg_error),
       .periph_req_o         (core_master_req),
       .periph_rsp_i         (main_in.periph_rsp),
       .periph_ack_o         (core_master_ack),
-      .sleep_o              (sleep_o),
+      .sleep_o              (core_sleep),
       .ecc_uncorrectable_o  (core_ecc_uncorrectable),
       .commit_trace_o       (commit_trace),
       .regfile_we_o         (core_regfile_we),
@@ -426,36 +452,95 @@ module ams_top #(
       .regfile_wdata_o      (core_regfile_wdata)
   );
 
+  // Every output of the main hart into logic that keeps running passes the
+  // block, the compare included. The TCMs alone take their requests straight
+  // from the hart, because their arbiters block them themselves.
+  ams_hart_isolate #(
+      .NUM_IRQ(NUM_IRQ)
+  ) u_main_isolate (
+      .hart_block_i(hart_block),
+      .hart_fetch_req_i(core_fetch_req),
+      .hart_itcm_data_req_i(core_itcm_data_req),
+      .hart_dtcm_data_req_i(core_dtcm_data_req),
+      .hart_itcm_fetch_even_ecc_i(core_itcm_fetch_even_ecc),
+      .hart_itcm_fetch_odd_ecc_i(core_itcm_fetch_odd_ecc),
+      .hart_itcm_data_ecc_i(core_itcm_data_ecc),
+      .hart_dtcm_data_ecc_i(core_dtcm_data_ecc),
+      .hart_periph_req_i(core_master_req),
+      .hart_periph_ack_i(core_master_ack),
+      .hart_dbg_halted_i(core_dbg_halted),
+      .hart_dbg_havereset_i(core_dbg_havereset),
+      .hart_dbg_reg_done_i(core_dbg_reg_done),
+      .hart_dbg_reg_error_i(core_dbg_reg_error),
+      .hart_dbg_reg_rdata_i(core_dbg_reg_rdata),
+      .hart_sleep_i(core_sleep),
+      .hart_ecc_uncorrectable_i(core_ecc_uncorrectable),
+      .hart_slot_hold_i(core_slot_hold),
+      .hart_arb_slot_mode_i(core_arb_slot_mode),
+      .hart_itcm_capture_clear_i(core_itcm_capture_clear),
+      .hart_dtcm_capture_clear_i(core_dtcm_capture_clear),
+      .hart_regfile_we_i(core_regfile_we),
+      .hart_regfile_waddr_i(core_regfile_waddr),
+      .hart_regfile_wdata_i(core_regfile_wdata),
+      .hart_irq_i(irq_sync),
+      .fetch_req_o(fetch_req),
+      .itcm_data_req_o(itcm_data_req),
+      .dtcm_data_req_o(dtcm_data_req),
+      .itcm_fetch_even_ecc_o(itcm_fetch_even_ecc),
+      .itcm_fetch_odd_ecc_o(itcm_fetch_odd_ecc),
+      .itcm_data_ecc_o(itcm_data_ecc),
+      .dtcm_data_ecc_o(dtcm_data_ecc),
+      .periph_req_o(master_req),
+      .periph_ack_o(master_ack),
+      .dbg_halted_o(dbg_halted),
+      .dbg_havereset_o(dbg_havereset_o),
+      .dbg_reg_done_o(dbg_reg_done_o),
+      .dbg_reg_error_o(dbg_reg_error_o),
+      .dbg_reg_rdata_o(dbg_reg_rdata_o),
+      .sleep_o(sleep_o),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .slot_hold_o(slot_hold),
+      .arb_slot_mode_o(arb_slot_mode),
+      .itcm_capture_clear_o(itcm_capture_clear),
+      .dtcm_capture_clear_o(dtcm_capture_clear),
+      .regfile_we_o(regfile_we),
+      .regfile_waddr_o(regfile_waddr),
+      .regfile_wdata_o(regfile_wdata),
+      .irq_o(irq)
+  );
+
   // Compared outputs of the main hart
-  assign main_out.fetch.req                 = itcm_fetch_req;
-  assign main_out.itcm_data.req             = itcm_data_req;
-  assign main_out.dtcm_data.req             = dtcm_data_req;
-  assign main_out.ecc.itcm_fetch_even       = itcm_fetch_even_ecc;
-  assign main_out.ecc.itcm_fetch_odd        = itcm_fetch_odd_ecc;
-  assign main_out.ecc.itcm_data             = itcm_data_ecc;
-  assign main_out.ecc.dtcm_data             = dtcm_data_ecc;
-  assign main_out.periph.req                = core_master_req;
-  assign main_out.periph.ack                = core_master_ack;
-  assign main_out.debug.halted              = dbg_halted;
-  assign main_out.debug.havereset           = dbg_havereset_o;
-  assign main_out.debug.reg_done            = dbg_reg_done_o;
-  assign main_out.debug.reg_error           = dbg_reg_error_o;
-  assign main_out.debug.reg_rdata           = dbg_reg_rdata_o;
-  assign main_out.status.sleep              = sleep_o;
-  assign main_out.status.ecc_uncorrectable  = core_ecc_uncorrectable;
-  assign main_out.status.slot_hold          = core_slot_hold;
-  assign main_out.status.arb_slot_mode      = arb_slot_mode;
+  assign main_out.fetch.req = fetch_req;
+  assign main_out.itcm_data.req = itcm_data_req;
+  assign main_out.dtcm_data.req = dtcm_data_req;
+  assign main_out.ecc.itcm_fetch_even = itcm_fetch_even_ecc;
+  assign main_out.ecc.itcm_fetch_odd = itcm_fetch_odd_ecc;
+  assign main_out.ecc.itcm_data = itcm_data_ecc;
+  assign main_out.ecc.dtcm_data = dtcm_data_ecc;
+  assign main_out.periph.req = master_req;
+  assign main_out.periph.ack = master_ack;
+  assign main_out.debug.halted = dbg_halted;
+  assign main_out.debug.havereset = dbg_havereset_o;
+  assign main_out.debug.reg_done = dbg_reg_done_o;
+  assign main_out.debug.reg_error = dbg_reg_error_o;
+  assign main_out.debug.reg_rdata = dbg_reg_rdata_o;
+  assign main_out.status.sleep = sleep_o;
+  assign main_out.status.ecc_uncorrectable = ecc_uncorrectable;
+  assign main_out.status.slot_hold = slot_hold;
+  assign main_out.status.arb_slot_mode = arb_slot_mode;
   assign main_out.status.itcm_capture_clear = itcm_capture_clear;
   assign main_out.status.dtcm_capture_clear = dtcm_capture_clear;
-  assign main_out.regfile.we                = core_regfile_we;
-  assign main_out.regfile.waddr             = core_regfile_waddr;
-  assign main_out.regfile.wdata             = core_regfile_wdata;
+  assign main_out.regfile.we = regfile_we;
+  assign main_out.regfile.waddr = regfile_waddr;
+  assign main_out.regfile.wdata = regfile_wdata;
 
   // Checker hart and compare
   if (LOCKSTEP) begin : gen_lockstep
-    logic                        checker_rst_n;
-    ams_lockstep_pkg::core_in_t  checker_in;
-    ams_lockstep_pkg::core_out_t checker_out;
+    logic                              checker_rst_n;
+    logic                        [1:0] checker_block_q;
+    ams_lockstep_pkg::core_in_t        checker_in;
+    ams_lockstep_pkg::core_out_t       checker_hart_out;
+    ams_lockstep_pkg::core_out_t       checker_out;
 
     ams_lockstep u_lockstep (
         .clk_i         (clk_i),
@@ -487,54 +572,121 @@ module ams_top #(
         .boot_addr_i          (checker_in.boot_addr),
         .hart_id_i            (checker_in.hart_id),
         .irq_i                (checker_in.irq[NUM_IRQ-1:0]),
-        .itcm_fetch_req_o     (checker_out.fetch.req),
+        .itcm_fetch_req_o     (checker_hart_out.fetch.req),
         .itcm_fetch_gnt_i     (checker_in.itcm_fetch_gnt),
-        .itcm_data_req_o      (checker_out.itcm_data.req),
+        .itcm_data_req_o      (checker_hart_out.itcm_data.req),
         .itcm_data_gnt_i      (checker_in.itcm_data_gnt),
         .itcm_even_rdata_i    (checker_in.itcm_even_rdata),
         .itcm_odd_rdata_i     (checker_in.itcm_odd_rdata),
         .itcm_snoop_i         (checker_in.itcm_snoop),
-        .itcm_fetch_even_ecc_o(checker_out.ecc.itcm_fetch_even),
-        .itcm_fetch_odd_ecc_o (checker_out.ecc.itcm_fetch_odd),
-        .itcm_data_ecc_o      (checker_out.ecc.itcm_data),
-        .dtcm_data_req_o      (checker_out.dtcm_data.req),
+        .itcm_fetch_even_ecc_o(checker_hart_out.ecc.itcm_fetch_even),
+        .itcm_fetch_odd_ecc_o (checker_hart_out.ecc.itcm_fetch_odd),
+        .itcm_data_ecc_o      (checker_hart_out.ecc.itcm_data),
+        .dtcm_data_req_o      (checker_hart_out.dtcm_data.req),
         .dtcm_data_gnt_i      (checker_in.dtcm_data_gnt),
         .dtcm_rdata_i         (checker_in.dtcm_rdata),
         .dtcm_snoop_i         (checker_in.dtcm_snoop),
-        .dtcm_data_ecc_o      (checker_out.ecc.dtcm_data),
-        .arb_slot_mode_o      (checker_out.status.arb_slot_mode),
+        .dtcm_data_ecc_o      (checker_hart_out.ecc.dtcm_data),
+        .arb_slot_mode_o      (checker_hart_out.status.arb_slot_mode),
         .slot_count_i         (checker_in.slot_count),
         .itcm_capture_i       (checker_in.itcm_capture),
         .dtcm_capture_i       (checker_in.dtcm_capture),
-        .itcm_capture_clear_o (checker_out.status.itcm_capture_clear),
-        .dtcm_capture_clear_o (checker_out.status.dtcm_capture_clear),
+        .itcm_capture_clear_o (checker_hart_out.status.itcm_capture_clear),
+        .dtcm_capture_clear_o (checker_hart_out.status.dtcm_capture_clear),
         .ecc_corrected_i      (checker_in.ecc_corrected),
         .slot_used_i          (checker_in.slot_used),
         .itcm_slave_write_i   (checker_in.itcm_slave_write),
-        .slot_hold_o          (checker_out.status.slot_hold),
+        .slot_hold_o          (checker_hart_out.status.slot_hold),
         .dbg_halt_req_i       (checker_in.dbg_halt_req),
         .dbg_resume_req_i     (checker_in.dbg_resume_req),
-        .dbg_halted_o         (checker_out.debug.halted),
-        .dbg_havereset_o      (checker_out.debug.havereset),
+        .dbg_halted_o         (checker_hart_out.debug.halted),
+        .dbg_havereset_o      (checker_hart_out.debug.havereset),
         .dbg_ackhavereset_i   (checker_in.dbg_ackhavereset),
         .dbg_reg_req_i        (checker_in.dbg_reg_req),
         .dbg_reg_we_i         (checker_in.dbg_reg_we),
         .dbg_reg_regno_i      (checker_in.dbg_reg_regno),
         .dbg_reg_wdata_i      (checker_in.dbg_reg_wdata),
-        .dbg_reg_rdata_o      (checker_out.debug.reg_rdata),
-        .dbg_reg_done_o       (checker_out.debug.reg_done),
-        .dbg_reg_error_o      (checker_out.debug.reg_error),
-        .periph_req_o         (checker_out.periph.req),
+        .dbg_reg_rdata_o      (checker_hart_out.debug.reg_rdata),
+        .dbg_reg_done_o       (checker_hart_out.debug.reg_done),
+        .dbg_reg_error_o      (checker_hart_out.debug.reg_error),
+        .periph_req_o         (checker_hart_out.periph.req),
         .periph_rsp_i         (checker_in.periph_rsp),
-        .periph_ack_o         (checker_out.periph.ack),
-        .sleep_o              (checker_out.status.sleep),
-        .ecc_uncorrectable_o  (checker_out.status.ecc_uncorrectable),
+        .periph_ack_o         (checker_hart_out.periph.ack),
+        .sleep_o              (checker_hart_out.status.sleep),
+        .ecc_uncorrectable_o  (checker_hart_out.status.ecc_uncorrectable),
         /* verilator lint_off PINCONNECTEMPTY */
         .commit_trace_o       (),
         /* verilator lint_on PINCONNECTEMPTY */
-        .regfile_we_o         (checker_out.regfile.we),
-        .regfile_waddr_o      (checker_out.regfile.waddr),
-        .regfile_wdata_o      (checker_out.regfile.wdata)
+        .regfile_we_o         (checker_hart_out.regfile.we),
+        .regfile_waddr_o      (checker_hart_out.regfile.waddr),
+        .regfile_wdata_o      (checker_hart_out.regfile.wdata)
+    );
+
+    // The checker hart's block follows the main one through two flops, as its
+    // reset does, so both sides of the compare show the blocked values in step
+    always_ff @(posedge clk_i or negedge sys_rst_n) begin
+      if (!sys_rst_n) begin
+        checker_block_q <= 2'b11;
+      end else begin
+        checker_block_q <= {checker_block_q[0], hart_block};
+      end
+    end
+
+    // Its interrupt lines come from the input line, already behind the block
+    ams_hart_isolate #(
+        .NUM_IRQ(NUM_IRQ)
+    ) u_checker_isolate (
+        .hart_block_i(checker_block_q[1]),
+        .hart_fetch_req_i(checker_hart_out.fetch.req),
+        .hart_itcm_data_req_i(checker_hart_out.itcm_data.req),
+        .hart_dtcm_data_req_i(checker_hart_out.dtcm_data.req),
+        .hart_itcm_fetch_even_ecc_i(checker_hart_out.ecc.itcm_fetch_even),
+        .hart_itcm_fetch_odd_ecc_i(checker_hart_out.ecc.itcm_fetch_odd),
+        .hart_itcm_data_ecc_i(checker_hart_out.ecc.itcm_data),
+        .hart_dtcm_data_ecc_i(checker_hart_out.ecc.dtcm_data),
+        .hart_periph_req_i(checker_hart_out.periph.req),
+        .hart_periph_ack_i(checker_hart_out.periph.ack),
+        .hart_dbg_halted_i(checker_hart_out.debug.halted),
+        .hart_dbg_havereset_i(checker_hart_out.debug.havereset),
+        .hart_dbg_reg_done_i(checker_hart_out.debug.reg_done),
+        .hart_dbg_reg_error_i(checker_hart_out.debug.reg_error),
+        .hart_dbg_reg_rdata_i(checker_hart_out.debug.reg_rdata),
+        .hart_sleep_i(checker_hart_out.status.sleep),
+        .hart_ecc_uncorrectable_i(checker_hart_out.status.ecc_uncorrectable),
+        .hart_slot_hold_i(checker_hart_out.status.slot_hold),
+        .hart_arb_slot_mode_i(checker_hart_out.status.arb_slot_mode),
+        .hart_itcm_capture_clear_i(checker_hart_out.status.itcm_capture_clear),
+        .hart_dtcm_capture_clear_i(checker_hart_out.status.dtcm_capture_clear),
+        .hart_regfile_we_i(checker_hart_out.regfile.we),
+        .hart_regfile_waddr_i(checker_hart_out.regfile.waddr),
+        .hart_regfile_wdata_i(checker_hart_out.regfile.wdata),
+        .hart_irq_i('0),
+        .fetch_req_o(checker_out.fetch.req),
+        .itcm_data_req_o(checker_out.itcm_data.req),
+        .dtcm_data_req_o(checker_out.dtcm_data.req),
+        .itcm_fetch_even_ecc_o(checker_out.ecc.itcm_fetch_even),
+        .itcm_fetch_odd_ecc_o(checker_out.ecc.itcm_fetch_odd),
+        .itcm_data_ecc_o(checker_out.ecc.itcm_data),
+        .dtcm_data_ecc_o(checker_out.ecc.dtcm_data),
+        .periph_req_o(checker_out.periph.req),
+        .periph_ack_o(checker_out.periph.ack),
+        .dbg_halted_o(checker_out.debug.halted),
+        .dbg_havereset_o(checker_out.debug.havereset),
+        .dbg_reg_done_o(checker_out.debug.reg_done),
+        .dbg_reg_error_o(checker_out.debug.reg_error),
+        .dbg_reg_rdata_o(checker_out.debug.reg_rdata),
+        .sleep_o(checker_out.status.sleep),
+        .ecc_uncorrectable_o(checker_out.status.ecc_uncorrectable),
+        .slot_hold_o(checker_out.status.slot_hold),
+        .arb_slot_mode_o(checker_out.status.arb_slot_mode),
+        .itcm_capture_clear_o(checker_out.status.itcm_capture_clear),
+        .dtcm_capture_clear_o(checker_out.status.dtcm_capture_clear),
+        .regfile_we_o(checker_out.regfile.we),
+        .regfile_waddr_o(checker_out.regfile.waddr),
+        .regfile_wdata_o(checker_out.regfile.wdata),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .irq_o()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
   end else begin : gen_no_lockstep
     // Without a checker the self-test must fail, so the request comes back
@@ -560,9 +712,9 @@ module ams_top #(
       .clk_i          (clk_i),
       .rst_ni         (sys_rst_n),
       .hart_block_i   (hart_block),
-      .req_i          (core_master_req),
+      .req_i          (master_req),
       .rsp_o          (master_core_rsp),
-      .ack_i          (core_master_ack),
+      .ack_i          (master_ack),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),
       .m_axi_awid_o   (m_axi_awid_o),
@@ -600,7 +752,7 @@ module ams_top #(
       .m_axi_rlast_i  (m_axi_rlast_i)
   );
 
-  // Debug status: the halted flag lives in the hart's reset domain
+  // Debug status
   assign dbg_halted_o  = dbg_halted;
   assign dbg_running_o = hart_rst_n && !hart_block && !dbg_halted;
 
@@ -609,7 +761,7 @@ module ams_top #(
     if (!sys_rst_n) begin
       ecc_uncorrectable_o <= 1'b0;
     end else begin
-      ecc_uncorrectable_o <= core_ecc_uncorrectable;
+      ecc_uncorrectable_o <= ecc_uncorrectable;
     end
   end
 
