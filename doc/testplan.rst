@@ -535,6 +535,11 @@ slot cycle before the cycle in which a float op commits puts the slot in its
 WB, and the commit distances of ``rs3`` and of the CSR points count moving
 cycles only.
 
+The core reset points, also in ``dv/cov/ams_top_cover.sv``, count the block
+cycle before the hart reset asserts (the block high, the hart reset not yet)
+with a slot held by an interrupt entry, with an ECC report from the hart,
+with the hart halted, and with a debug register access that has not finished.
+
 Corner cases of the requirements
 --------------------------------
 

@@ -8,7 +8,17 @@ module ams_top_cover
     input logic                         rst_ni,
     input logic          [NUM_IRQ-1:0]  irq_i,
     input logic                         dbg_halted,
-    input commit_trace_t                commit_trace
+    input commit_trace_t                commit_trace,
+    input logic                         hart_block,
+    input logic                         hart_rst_n,
+    input logic                         core_slot_hold,
+    input tcm_ecc_report_t              core_itcm_fetch_even_ecc,
+    input tcm_ecc_report_t              core_itcm_fetch_odd_ecc,
+    input tcm_ecc_report_t              core_itcm_data_ecc,
+    input tcm_ecc_report_t              core_dtcm_data_ecc,
+    input logic                         core_dbg_halted,
+    input logic                         core_dbg_reg_done,
+    input logic                         dbg_reg_req_i
 );
   default clocking @(posedge clk_i);
   endclocking
@@ -19,6 +29,16 @@ module ams_top_cover
   lane1_exception_beside_lane0_commit : cover property (commit_trace.lane0.valid
       && !commit_trace.lane0.trap && commit_trace.lane1.valid && commit_trace.lane1.trap);
   interrupt_raised_while_halted : cover property (dbg_halted && (|(irq_i & ~$past(irq_i))));
+
+  // Block cycles before a core reset, with the hart still out of reset
+  logic block_cycle;
+  assign block_cycle = hart_block && hart_rst_n;
+
+  block_with_slot_held : cover property (block_cycle && core_slot_hold);
+  block_with_ecc_report : cover property (block_cycle && (core_itcm_fetch_even_ecc.valid
+      || core_itcm_fetch_odd_ecc.valid || core_itcm_data_ecc.valid || core_dtcm_data_ecc.valid));
+  block_with_hart_halted : cover property (block_cycle && core_dbg_halted);
+  block_with_debug_access_open : cover property (block_cycle && dbg_reg_req_i && !core_dbg_reg_done);
 endmodule
 
 bind ams_top ams_top_cover #(.NUM_IRQ(NUM_IRQ)) u_top_cover (.*);
