@@ -94,7 +94,14 @@ reset control, where ``rst_ni`` clears both flops of a reset synchronizer and
 and that false path is the only timing exception. Every reset inside the chip
 comes from a flop (a reset synchronizer, the hart reset flop of the reset
 control or the checker hart's delay line) and is timed like data, recovery
-and removal included, from placement on. Before placement the reset nets
+and removal included, from placement on. The clear and preset arcs of the
+flops stay untimed. Only the flops of the two harts and of the interrupt
+synchronizers clear while the logic around them keeps running, and every path
+from them into that logic passes ``ams_hart_isolate``, or the block inside the
+TCM arbiters for the TCM requests. The isolation shows the hart's reset values
+from the cycle before its reset asserts, and across the edge at which the
+reset asserts the block is held high by a synchronizer flop that stays low, so
+it carries no hazard. Before placement the reset nets
 are not buffered yet, so the floorplan step times data pins only
 (``pnr/before_place.tcl``).
 The floorplan's constraints, as written for the later steps, carry that
