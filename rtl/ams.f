@@ -2,6 +2,7 @@ rtl/fpu/ams_fpu_pkg.sv
 rtl/pkg/ams_pkg.sv
 rtl/lib/ams_sync.sv
 rtl/lib/ams_rst_sync.sv
+rtl/lib/ams_sync_steer.sv
 rtl/tcm/ams_secded_pkg.sv
 rtl/tcm/ams_secded_enc.sv
 rtl/tcm/ams_secded_syndrome.sv

@@ -494,7 +494,9 @@ module ams_backend
       .hart_freeze_i       (freeze_i),
       .start_i             (start_i),
       .run_i               (running_q),
-      .boot_addr_i         (boot_addr_i),
+      // Bit 0 of an odd boot address goes with the boot redirect alone, so
+      // a halt before the first instruction sees an even pc
+      .boot_addr_i         ({boot_addr_i[31:1], 1'b0}),
       .hart_id_i           (hart_id_i),
       .cycle_i             (cycle_q),
       .wb_i                (wb_view),

@@ -348,14 +348,12 @@ module ams_wb_ctrl
   assign commit_pc_o       = commit_pc;
   assign debug_enter_o     = debug_enter;
 
-  // pc after the last commit, or the boot address before the first. Bit 0
-  // of an odd boot address goes only with the boot redirect, which faults on
-  // it, so a halt before the first instruction redirects to an even pc.
+  // pc after the last commit, or the boot address before the first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_pc_q <= '0;
     end else if (start_i && !run_i) begin
-      commit_pc_q <= {boot_addr_i[31:1], 1'b0};
+      commit_pc_q <= boot_addr_i;
     end else if (stage_en && vector_done_i) begin
       commit_pc_q <= vector_target_i;
     end else if (commit_pc_we) begin

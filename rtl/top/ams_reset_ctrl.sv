@@ -14,7 +14,6 @@ module ams_reset_ctrl (
 );
 
   logic sys_rst_n;
-  logic core_run_meta_q;
   logic core_run_q;
   logic core_run_held_q;
   logic hold_run;
@@ -33,21 +32,17 @@ module ams_reset_ctrl (
   // hazard across the edge at which the hart reset asserts. At that edge
   // core_run_q is therefore held low, and the sample it would have taken goes
   // to core_run_held_q, which releases the hart one edge later exactly as
-  // core_run_q would have. Each edge feeds the first flop to only one of the
-  // two second flops, so they never disagree on a metastable sample.
+  // core_run_q would have.
   assign hold_run = !core_run_q && hart_rst_n_q;
 
-  always_ff @(posedge clk_i or negedge sys_rst_n) begin
-    if (!sys_rst_n) begin
-      core_run_meta_q <= 1'b0;
-      core_run_q      <= 1'b0;
-      core_run_held_q <= 1'b0;
-    end else begin
-      core_run_meta_q <= core_rst_ni;
-      core_run_q      <= core_run_meta_q && !hold_run;
-      core_run_held_q <= core_run_meta_q && hold_run;
-    end
-  end
+  ams_sync_steer u_core_rst_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (sys_rst_n),
+      .async_i  (core_rst_ni),
+      .steer_i  (hold_run),
+      .sync_o   (core_run_q),
+      .steered_o(core_run_held_q)
+  );
 
   // Hart reset one cycle after the block
   always_ff @(posedge clk_i or negedge sys_rst_n) begin
