@@ -1145,10 +1145,11 @@ register's old value. A write has the effect of the matching ``csrrw`` without
 its refetch, because the resume refetches anyway.
 
 The port is reset with the hart. An access whose ``done`` has not come when
-the hart's reset asserts is dropped, and ``done`` never pulses for it. With
+the request block rises is dropped, and ``done`` never pulses for it. With
 the edges numbered from the first one that samples ``core_rst_ni`` low (edge
-1), the hart is in reset from edge 3, so an access is dropped when its
-``done`` cycle would begin at edge 3 or later. After the release the port
+1), the requests are blocked from edge 2, so an access is dropped when its
+``done`` cycle would begin at edge 2 or later. A dropped write may still have
+changed a general-purpose register. After the release the port
 takes a request again in the cycle that begins at edge 3, numbered now from
 the first edge that samples ``core_rst_ni`` high. A request held high through
 the reset is therefore made in cycle 0 and answered in cycle 1, when the
