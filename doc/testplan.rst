@@ -832,10 +832,12 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
    * - a halt request, a register read and interrupt lines held through a
        core reset, and a read caught by it
      - ``debug_halt_from_reset.S`` (halted in cycle 0, ``dpc`` at the boot
-       address, cause 3), ``debug_access_core_reset.S`` (a read answered just
-       before the reset, one held through it answered in cycle 1 with an
-       error), ``debug_access_dropped.S`` (no done for a read whose done
-       would fall in the reset), ``core_reset_irq_held.S``
+       address, cause 3), ``debug_access_core_reset.S`` (two core resets, a
+       read done in the cycle before the first blocked cycle answered with
+       the register, and one whose done would fall in that cycle dropped and,
+       held through the reset, answered in cycle 1 with an error),
+       ``debug_access_dropped.S`` (no done for a read whose done would fall
+       in the reset), ``core_reset_irq_held.S``
    * - ``rst_ni`` alone in the middle of traffic, with no master valid
        raised while it is asserted
      - ``system_reset_mid_program.S``, ``system_reset_during_init.S``,

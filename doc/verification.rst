@@ -57,7 +57,16 @@ and holds it through the release. No commit then comes to place cycle 0, so
 the testbench places it by the reset rule, three cycles after the release
 (see *Reset programs*). ``rr:REG`` holds a read through a core reset and
 expects the error in cycle 1, and ``rr:REG:0`` raises it in the first cycle
-that sees the reset, so that its done would fall in the reset.
+that sees the reset, so that its done would fall after the request block
+has begun.
+
+An access whose done has not come when the request block begins is
+dropped. The debug module takes the block from the testbench's own copy of
+the core reset synchronizer, whose second flop going low begins it. It then
+checks that no done comes in the first blocked cycle, holds the request
+through the reset and expects the error in cycle 1, as for ``rr``. When the
+expected done cycle passes without a done before the block begins, the done
+is reported missing.
 
 Start and program loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -575,11 +584,10 @@ On the design today ``core_reset_block_slot_319``, ``_320`` and ``_323``
 fail because the held slot is released at the hart reset edge, a cycle after
 the first blocked cycle. ``core_reset_block_ecc_dtcm_dropped`` and
 ``itcm_dropped`` fail because the report of the first blocked cycle is
-captured and scrubbed. ``debug_core_reset``, ``debug_access_core_reset``,
-``debug_access_dropped`` and ``debug_havereset`` fail the port check in the
-first blocked cycle (``dbg_halted_o`` high, and ``dbg_reg_done_o`` with its
-data, or ``dbg_havereset_o`` still low). All nine are in the known-failure
-list.
+captured and scrubbed. ``debug_core_reset``, ``debug_access_dropped`` and
+``debug_havereset`` fail the port check in the first blocked cycle
+(``dbg_halted_o`` high, or ``dbg_havereset_o`` still low). All eight are in
+the known-failure list.
 
 After a core reset the hart fetches in cycle 0, one edge after its reset is
 released inside the reset control, and with ``+preload`` it does so in the

@@ -1022,12 +1022,26 @@ module ams_tb #(
     end
   endfunction
 
+  // The hart's requests are blocked from the second edge that sees the core
+  // reset asserted. No bus address may be taken from then on, and a debug
+  // access whose done has not come is dropped.
+  logic [1:0] core_reset_sync;
+  logic       hart_blocked;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) core_reset_sync <= '0;
+    else core_reset_sync <= {core_reset_sync[0], core_rst_n};
+  end
+
+  assign hart_blocked = !core_reset_sync[1];
+
   // Debug module, from the same cycle numbering
   ams_tb_debug u_debug (
       .clk_i          (clk),
       .cycle_known_i  (offset_known && running),
       .cycle_i        (run_cycle - cycle_offset),
       .hart_in_reset_i(in_reset),
+      .hart_blocked_i (hart_blocked),
       .halt_req_o     (dbg_halt_req),
       .resume_req_o   (dbg_resume_req),
       .ackhavereset_o (dbg_ackhavereset),
@@ -1269,18 +1283,6 @@ module ams_tb #(
       end
     end
   endfunction
-
-  // The hart's bus requests are blocked from the second edge that sees the
-  // core reset asserted, and no address may be taken from then on
-  logic [1:0] core_reset_sync;
-  logic       hart_blocked;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) core_reset_sync <= '0;
-    else core_reset_sync <= {core_reset_sync[0], core_rst_n};
-  end
-
-  assign hart_blocked = !core_reset_sync[1];
 
   // Peripheral bus, with the same cycle numbering
   ams_tb_axi_responder #(

@@ -4,6 +4,7 @@ module ams_tb_debug (
     input  logic        cycle_known_i,
     input  int          cycle_i,
     input  logic        hart_in_reset_i,
+    input  logic        hart_blocked_i,
     output logic        halt_req_o,
     output logic        resume_req_o,
     output logic        ackhavereset_o,
@@ -423,7 +424,9 @@ module ams_tb_debug (
   endtask
 
   // One access: captured in a, made in a+1, done in a+2. A slot cycle puts
-  // the access off by one cycle each.
+  // the access off by one cycle each. A core reset whose request block
+  // begins before done drops the access, and the request is then held until
+  // the restarted hart answers it.
   task automatic run_access(bit write, int unsigned regno, int unsigned value, bit hidden);
     int          start;
     int          access_cycle;
@@ -431,6 +434,7 @@ module ams_tb_debug (
     int unsigned expect_rdata;
     int          unknown;
     int unsigned waited;
+    bit          dropped;
 
     while (!cycle_known_i) next_cycle();
     start = now();
@@ -459,8 +463,13 @@ module ams_tb_debug (
 
     // done is sampled at the falling edges
     waited = 0;
+    dropped = 1'b0;
     forever begin
       sample_point();
+      if (hart_blocked_i === 1'b1) begin
+        dropped = 1'b1;
+        break;
+      end
       if (reg_done_i === 1'b1) break;
       waited++;
       if (waited > 64) begin
@@ -469,6 +478,23 @@ module ams_tb_debug (
         break;
       end
     end
+
+    if (dropped) begin
+      $display("ams_tb_debug: %s %04h in cycle %0d dropped by the request block in cycle %0d",
+               write ? "write" : "read", regno, start, cycle_i);
+      if (cycle_i > access_cycle + 1)
+        fail($sformatf("%s %04h in cycle %0d: no dbg_reg_done_o in cycle %0d, before the request block",
+                       write ? "write" : "read", regno, start, access_cycle + 1));
+      if (reg_done_i !== 1'b0)
+        fail($sformatf("%s %04h in cycle %0d: dbg_reg_done_o in cycle %0d, after the request block",
+                       write ? "write" : "read", regno, start, cycle_i));
+      if (hart_in_reset_i !== 1'b1)
+        fail($sformatf("%s %04h in cycle %0d: dropped by a reset other than a core reset",
+                       write ? "write" : "read", regno, start));
+      else answer_after_reset(write ? "write" : "read", regno, "held through the reset");
+      return;
+    end
+
     if (reg_done_i === 1'b1) begin
       if (cycle_i != access_cycle + 1)
         fail($sformatf("%s %04h requested in cycle %0d: done in cycle %0d, expected %0d",
@@ -497,14 +523,10 @@ module ams_tb_debug (
     next_cycle();
   endtask
 
-  // A read raised during a core reset and held: no answer while the hart is
-  // in reset, then the error of a hart that is not halted, in cycle 1. A read
-  // raised in the first cycle that sees the reset would be done two cycles
-  // later, when the hart is already in reset, so it is dropped as well.
+  // A read raised during a core reset and held. A read raised in the first
+  // cycle that sees the reset would be done two cycles later, after the
+  // request block has begun, so it is dropped as well.
   task automatic run_read_in_reset(int unsigned regno, int unsigned delay);
-    int unsigned waited;
-    int          done_cycle;
-
     while (hart_in_reset_i !== 1'b1) next_cycle();
     repeat (delay) next_cycle();
     if (hart_in_reset_i !== 1'b1) $fatal(1, "ams_tb_debug: the core reset is too short for 'rr'");
@@ -514,6 +536,15 @@ module ams_tb_debug (
     reg_wdata_o = '0;
     access_open = 1'b1;
     accesses++;
+    answer_after_reset("read", regno, "raised in reset");
+  endtask
+
+  // An access held through a core reset: no answer while the hart is in
+  // reset, then the error of a hart that is not halted, in cycle 1
+  task automatic answer_after_reset(string kind, int unsigned regno, string what);
+    int unsigned waited;
+    int          done_cycle;
+
     waited = 0;
     forever begin
       sample_point();
@@ -523,21 +554,21 @@ module ams_tb_debug (
     end
     done_cycle = since_release - ams_tb_pkg::HART_START_OFFSET;
     if (reg_done_i !== 1'b1) begin
-      fail($sformatf("read %04h raised in reset: no dbg_reg_done_o after the reset", regno));
+      fail($sformatf("%s %04h, %s: no dbg_reg_done_o after the reset", kind, regno, what));
     end else if (hart_in_reset_i === 1'b1 || since_release < 0) begin
-      fail($sformatf("read %04h raised in reset: answered while the hart is in reset", regno));
+      fail($sformatf("%s %04h, %s: answered while the hart is in reset", kind, regno, what));
     end else begin
       if (done_cycle != 1)
-        fail($sformatf("read %04h raised in reset: done in cycle %0d, expected 1", regno,
-                       done_cycle));
+        fail($sformatf("%s %04h, %s: done in cycle %0d, expected 1", kind, regno, what, done_cycle));
       if (reg_error_i !== 1'b1 || reg_rdata_i !== 32'h0)
-        fail($sformatf("read %04h raised in reset: error expected 1 seen %0b, rdata %08h", regno,
+        fail($sformatf("%s %04h, %s: error expected 1 seen %0b, rdata %08h", kind, regno, what,
                        reg_error_i, reg_rdata_i));
-      $display("ams_tb_debug: read %04h raised in reset, answered in cycle %0d: error %0b", regno,
+      $display("ams_tb_debug: %s %04h, %s, answered in cycle %0d: error %0b", kind, regno, what,
                done_cycle, reg_error_i);
     end
     next_cycle();
     reg_req_o = 1'b0;
+    reg_we_o = 1'b0;
     sample_point();
     access_open = 1'b0;
     next_cycle();
