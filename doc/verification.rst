@@ -67,6 +67,9 @@ checks that no done comes in the first blocked cycle, holds the request
 through the reset and expects the error in cycle 1, as for ``rr``. When the
 expected done cycle passes without a done before the block begins, the done
 is reported missing.
+``tb_catches_debug_drop`` runs ``debug_access_core_reset`` with the block
+seen a cycle late (``+dbg_block_delay=1``), and the dropped read must then be
+reported.
 
 Start and program loading
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -276,6 +279,9 @@ plusarg                             effect
                                     with the hart halted, instead of at ``tohost``
 ``+min_traps=N``                    fail unless at least ``N`` traps were compared
                                     with the model
+``+dbg_block_delay=N``              the debug module sees the request block ``N``
+                                    cycles late; only the check
+                                    ``tb_catches_debug_drop`` uses it
 ``+init_wait=N``                    cycles from the ``rst_ni`` release to the program
                                     load, 4096 + 64 by default
 ``+flip=A:B[,A:B...]``              invert bit ``B`` (0 to 71) of the TCM word holding

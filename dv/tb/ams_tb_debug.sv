@@ -94,6 +94,12 @@ module ams_tb_debug (
   // being 0. It is -1 while the hart is in reset and -2 before any core reset.
   int          since_release;
 
+  // Blocked cycles so far, counted at the falling edges. Only to show that
+  // the drop check can fail, +dbg_block_delay=N has an access see the
+  // request block N cycles late.
+  int unsigned blocked_for;
+  int unsigned block_delay;
+
   function automatic void fail(string text);
     error_count++;
     $error("ams_tb_debug: %s", text);
@@ -262,6 +268,9 @@ module ams_tb_debug (
     access_open = 1'b0;
     halt_through_reset = 1'b0;
     since_release = -2;
+    blocked_for = 0;
+    block_delay = 0;
+    void'($value$plusargs("dbg_block_delay=%d", block_delay));
     text = "";
     void'($value$plusargs("dbg=%s", text));
     parse_script(text);
@@ -336,6 +345,7 @@ module ams_tb_debug (
   always @(negedge clk_i) begin
     if (hart_in_reset_i) since_release = -1;
     else if (since_release >= -1) since_release++;
+    blocked_for = hart_blocked_i === 1'b1 ? blocked_for + 1 : 0;
   end
 
   // ---------------------------------------------------------------------------
@@ -466,7 +476,7 @@ module ams_tb_debug (
     dropped = 1'b0;
     forever begin
       sample_point();
-      if (hart_blocked_i === 1'b1) begin
+      if (blocked_for > block_delay) begin
         dropped = 1'b1;
         break;
       end

@@ -251,6 +251,25 @@ $(TB_BUILD)/run/tb_catches_debug_hidden_write.result: $(SW_BUILD)/debug_halt.hex
 
 TOP_RESULTS += $(TB_BUILD)/run/tb_catches_debug_hidden_write.result
 
+# The drop check must be able to fail: a debug module that sees the request
+# block a cycle late must miss the done of the read that the block drops
+DEBUG_DROP_SOURCE = dv/tests/cases/debug/debug_access_core_reset.S
+
+$(TB_BUILD)/run/tb_catches_debug_drop.result: $(SW_BUILD)/debug_access_core_reset.hex $(DEBUG_DROP_SOURCE) $(TB_DEPS)
+	@mkdir -p $(@D)
+	@log=$(@D)/tb_catches_debug_drop.log; \
+	args=$$(sed -n 's/^.*tb-args: *//p' $(DEBUG_DROP_SOURCE)); \
+	$(SIM) -f $(RTL_SIM_FILES) -f $(TB_FILES) $(TB_MODEL_C) --top ams_tb --seed 1 --random-init ams_top \
+	  +hex=$< $$args +dbg_block_delay=1 > $$log 2>&1 || true; \
+	if grep -q "^ERROR.*ams_tb_debug: read 100a in cycle 297: no dbg_reg_done_o in cycle 299" $$log && \
+	   ! grep -q "^ams_tb: PASS" $$log; then \
+	  echo "PASS tb_catches_debug_drop" > $@; \
+	else \
+	  echo "FAIL tb_catches_debug_drop (a missing done before the request block was not reported)" > $@; \
+	fi
+
+TOP_RESULTS += $(TB_BUILD)/run/tb_catches_debug_drop.result
+
 # The bus check must be able to fail: a model told one cycle more than the
 # responder's latency must see every response come early
 $(TB_BUILD)/run/tb_catches_bus_latency.result: $(SW_BUILD)/periph_lat3.hex $(TB_DEPS)
