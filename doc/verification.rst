@@ -586,15 +586,6 @@ program                         what it shows
                                 under DMA bursts in slot mode, on two seeds
 ==============================  ============================================================
 
-On the design today ``core_reset_block_slot_319``, ``_320`` and ``_323``
-fail because the held slot is released at the hart reset edge, a cycle after
-the first blocked cycle. ``core_reset_block_ecc_dtcm_dropped`` and
-``itcm_dropped`` fail because the report of the first blocked cycle is
-captured and scrubbed. ``debug_core_reset``, ``debug_access_dropped`` and
-``debug_havereset`` fail the port check in the first blocked cycle
-(``dbg_halted_o`` high, or ``dbg_havereset_o`` still low). All eight are in
-the known-failure list.
-
 After a core reset the hart fetches in cycle 0, one edge after its reset is
 released inside the reset control, and with ``+preload`` it does so in the
 first cycle after the initializer. These
