@@ -928,8 +928,8 @@ program                             fault (site, hart, bit)   first   what it sh
                                     713
 ``lockstep_fetch_address``          IF1 address, 1, 6         01      the next fetch goes to another packet
 ``lockstep_pipeline_if2``           IF2, 1, 0                 any     a pipeline register of each stage, with
-``lockstep_pipeline_if3``           IF3, 1, 67                        straight-line ALU code filling every stage
-``lockstep_pipeline_queue``         fetch queue, 1, 0
+``lockstep_pipeline_if3``           IF3, 1, 69                        straight-line ALU code filling every stage
+``lockstep_pipeline_queue``         fetch queue, 1, 1
 ``lockstep_pipeline_ex``            EX, 1, 547
 ``lockstep_pipeline_mem``           MEM, 1, 681
 ``lockstep_pipeline_wb``            WB, 1, 681

@@ -2,7 +2,7 @@
 // straight-line ALU work fills every stage. The layout of the register is
 // the design's own, so the bit was picked from a few tried for one that
 // reaches an output, and the groups are those our compare finds.
-// tb-args: +lockstep_fault=queue:1:0:120 +lockstep_expect=any
+// tb-args: +lockstep_fault=queue:1:1:120 +lockstep_expect=any
 #include "lockstep.h"
 
   TEST_BEGIN
