@@ -281,8 +281,8 @@ blocked cycle has written its word, and a later one has not written anything.
 The block covers every other signal that the hart drives into logic that
 keeps running, so nothing there changes at the edge at which the hart reset
 asserts. From the first blocked cycle the hart holds no slot, ``mtcmarb``
-counts as strict mode, and the hart's ECC reports and capture clears are
-dropped. A slot that an interrupt entry holds is therefore taken in the first
+counts as strict mode, the hart's ECC reports and capture clears are
+dropped, and the synchronized interrupt lines read low to both harts. A slot that an interrupt entry holds is therefore taken in the first
 blocked cycle, and a correction that the hart reports in that cycle is
 neither captured nor scrubbed. At the ports, ``sleep_o``, ``dbg_halted_o``,
 ``dbg_reg_done_o`` and ``dbg_reg_error_o`` are low, ``dbg_reg_rdata_o`` is
