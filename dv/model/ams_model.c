@@ -367,6 +367,9 @@ typedef struct {
   int64_t wb_hart;
   int steps;
 
+  /* First blocked cycle of a core reset, -1 for none */
+  int64_t block;
+
   /* Interrupt controller, run cycle by cycle behind the commits */
   int irq_present;
   irq_event_t irq_event[IRQ_EVENT_MAX];
@@ -1056,13 +1059,26 @@ static uint32_t slot_count(int64_t real) {
   return (uint32_t)(count < 0 ? count + SLOT_PERIOD : count);
 }
 
+/* From the first blocked cycle of a core reset on the hart holds no slot and
+   mtcmarb counts as strict */
+static int blocked(int64_t real) { return m->block >= 0 && real >= m->block; }
+static int slot_mode_at(int64_t real) { return m->mtcmarb && !blocked(real); }
+
 static void segment_start(int64_t hart, int64_t real, int slot) {
-  if (slot && slot_count(real) == SLOT_CYCLE) real++;
+  if (slot && !blocked(real) && slot_count(real) == SLOT_CYCLE) real++;
+  if (blocked(real)) slot = 0;
   segment_t *next = &m->segment[m->segments % SEGMENT_RING];
   next->hart = hart;
   next->real = real;
   next->slot = slot;
   m->segments++;
+
+  /* Slot mode ends at the block: the hart cycle that would come after a
+     count of 15 there runs in the blocked cycle itself */
+  if (slot && m->block > real) {
+    int64_t n = m->block - real;
+    segment_start(hart + n - (n + slot_count(real)) / SLOT_PERIOD, m->block, 0);
+  }
 }
 
 /* Real cycle of a hart cycle. In slot mode the k-th hart cycle of a segment
@@ -1130,8 +1146,8 @@ static int64_t slave_slot(void) {
     if (m->slave_write[m->slave_next - 1].cancelled) due++;
   }
   for (int64_t c = due; c < due + 4 * SLOT_PERIOD; c++) {
-    if (!m->mtcmarb && slot_count(c) == SLOT_CYCLE) return c;
-    if (m->mtcmarb && ((slot_count(c) == SLOT_CYCLE && is_slot(c)) || held_slot(c))) return c;
+    if (!slot_mode_at(c) && slot_count(c) == SLOT_CYCLE) return c;
+    if (slot_mode_at(c) && ((slot_count(c) == SLOT_CYCLE && is_slot(c)) || held_slot(c))) return c;
   }
   model_error("no slot found for the slave write pending from cycle %lld", (long long)due);
   return -1;
@@ -1153,27 +1169,39 @@ static void slot_hold_window(int64_t hart, int64_t n, int64_t first, int64_t las
     return;
   }
 
+  /* A block inside the window ends it, and the slots owed so far are taken
+     from the first blocked cycle on. The hart cycle due there then waits for
+     them. */
+  int64_t earliest = n + (resume - hart);
+  if (m->block >= first && m->block <= last) {
+    if (m->block >= n && m->block < earliest) {
+      resume = hart + (m->block - n);
+      earliest = m->block;
+    }
+    last = m->block - 1;
+  }
+
   /* A slave write due in the window takes the first owed slot. In strict
      mode only such a write makes a slot. */
   int owed = 0;
   int64_t write_slot = slave_slot();
   if (write_slot >= first && write_slot <= last) {
-    owed += !m->mtcmarb;
+    owed += !slot_mode_at(write_slot);
     m->slave_write[m->slave_next].slot = last + 1;
     m->slave_write[m->slave_next].frozen = 1;
   }
   while (m->segments > 1 && m->segment[(m->segments - 1) % SEGMENT_RING].hart > hart)
     m->segments--;
-  if (m->mtcmarb)
-    for (int64_t r = first; r <= last; r++) owed += slot_count(r) == SLOT_CYCLE;
+  for (int64_t r = first; r <= last; r++) owed += slot_mode_at(r) && slot_count(r) == SLOT_CYCLE;
 
   int64_t real = last + 1;
   for (; owed > 0; owed--, real++) {
-    if (m->mtcmarb && slot_count(real) == SLOT_CYCLE) owed++;
+    if (slot_mode_at(real) && slot_count(real) == SLOT_CYCLE) owed++;
     m->held_slot[m->held_slots++ % HELD_SLOT_RING] = real;
   }
+  if (real < earliest) real = earliest;
   segment_start(hart, n, 0);
-  segment_start(resume, real, m->slot_phase_known && m->mtcmarb);
+  segment_start(resume, real, (int)m->mtcmarb);
 }
 
 /* The hart stands still from real cycle `start`, in which hart cycle `hart`
@@ -1182,18 +1210,17 @@ static int irq_take_window(int64_t first, int64_t last, int *source);
 static int64_t slave_slot(void);
 
 static void bus_stall(int64_t hart, int64_t start) {
-  int slot = m->slot_phase_known && m->mtcmarb;
-
   /* The response is registered, so the access commits a cycle after it. A
      slot in that cycle, or a strict-mode slot for a slave write, moves the
      commit on, unless a take that was due in the wait or is due then holds
      it off. */
   int64_t resume = start + m->bus_latency + 1;
+  int slot = m->slot_phase_known && slot_mode_at(resume);
   int write_slot = !slot && slave_slot() == resume;
   int source;
   int held = 0;
   if ((write_slot || (slot && slot_count(resume) == SLOT_CYCLE)) && !m->stepping &&
-      irq_take_window(start, resume, &source)) {
+      !blocked(resume) && irq_take_window(start, resume, &source)) {
     held = slot;
     write_slot = 0;
   }
@@ -1274,7 +1301,7 @@ static void btic_fill_end(int64_t redirect, int64_t issue) {
    of yet, unless a take placed it. */
 static void slave_write_apply(int64_t slot, int freeze_slot) {
   slave_write_t *write = &m->slave_write[m->slave_next];
-  if (freeze_slot && !write->frozen && !m->mtcmarb) {
+  if (freeze_slot && !write->frozen && !slot_mode_at(slot)) {
     segment_start(hart_at(slot), slot + 1, 0);
     write->frozen = 1;
   }
@@ -2647,6 +2674,7 @@ int ams_model_init(const char *hex_path, unsigned boot_addr, unsigned hart_id) {
   m->decided = -1;
   m->frame_mem_wait = -10;
   m->hold_from = -1;
+  m->block = -1;
   m->inited = 1;
   ecc_reset();
   return 0;
@@ -2837,6 +2865,18 @@ int ams_model_debug_resume(unsigned cycle) {
   m->decided = r;
   if (m->irq_checked < r) m->irq_checked = r;
   return (int)r;
+}
+
+void ams_model_core_reset_block(unsigned cycle) {
+  if (!m || !m->inited || m->steps || m->decided >= 0) {
+    model_error("core_reset_block must come after init and before the first step");
+    return;
+  }
+  m->block = cycle;
+  if (m->slot_phase_known) {
+    m->segments = 0;
+    segment_start(0, 0, (int)m->mtcmarb);
+  }
 }
 
 int ams_model_slot_cycle(unsigned cycle) {
@@ -3067,8 +3107,8 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
     if (!stalled && slave_at >= wb_first && partner_goes_out(&in, issue)) slave_at = -1;
     if (!stalled && slave_at >= 0 && !(stacked_return && slave_at >= wb_first) &&
         (slave_at < wb_real ||
-         (slave_at == wb_real && !take_now && !stacked_return &&
-          !m->slave_write[m->slave_next].frozen && !m->mtcmarb))) {
+         (slave_at == wb_real && (!take_now || blocked(slave_at)) && !stacked_return &&
+          !m->slave_write[m->slave_next].frozen && !slot_mode_at(slave_at)))) {
       /* A take in the first unfrozen cycle after the slot wins over the
          refetch. WB then commits in that cycle, while the write and the
          flush stay, so the fill of an older miss is not undone. */
@@ -3115,7 +3155,9 @@ int ams_model_step(unsigned *cycle, unsigned *pc, unsigned *instr,
         segment_start(wb, wb_real, 0);
         m->hold_from = first;
       } else {
+        /* A block in the last WB cycle takes an owed slot there */
         slot_hold_window(wb, wb_real, first, wb_real, wb + 1);
+        wb_real = real_cycle(wb);
       }
       if (m->irq_present) irq_advance(wb_real);
     }

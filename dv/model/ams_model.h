@@ -143,6 +143,13 @@ void ams_model_debug_halt_from_reset(void);
    halted. Returns the cycle the resume is taken in, or -1. */
 int ams_model_debug_resume(unsigned cycle);
 
+/* The request block of a core reset begins in `cycle`, and the hart is in
+   reset from the cycle after it. From that cycle on the hart holds no slot
+   and mtcmarb counts as strict, so slots owed to the slave port are taken
+   there and a count of 15 is a slot only for a waiting ITCM write. Call
+   after init and before the first step. */
+void ams_model_core_reset_block(unsigned cycle);
+
 /* 1 when the hart is frozen by a slave slot in `cycle`, as far as the model
    knows the slot counter's phase and the mode */
 int ams_model_slot_cycle(unsigned cycle);

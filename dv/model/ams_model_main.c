@@ -12,7 +12,8 @@ static void usage(const char *name) {
           "       [--slot-mode] [--irq CYCLE:SOURCE:LEVEL]... [--irq-on] [--bus-latency N]\n"
           "       [--bus-mem BASE:LAST] [--bus-slverr BASE:LAST] [--bus-decerr BASE:LAST]\n"
           "       [--bus-off] [--bus-trace] [--bus-write ADDR:WORD]...\n"
-          "       [--slave-write CYCLE:ADDR:SOURCE:WORDS[:STRB]]... [--frame-trace] [--quiet]\n",
+          "       [--slave-write CYCLE:ADDR:SOURCE:WORDS[:STRB]]... [--core-reset-block CYCLE]\n"
+          "       [--frame-trace] [--quiet]\n",
           name);
 }
 
@@ -22,6 +23,7 @@ int main(int argc, char **argv) {
   unsigned long max_steps = 2000000;
   int quiet = 0;
   int slot_phase = -1, slot_mode = 0;
+  long block = -1;
   unsigned bad[64];
   int bad_count = 0;
   unsigned flip[64][2];
@@ -95,6 +97,8 @@ int main(int argc, char **argv) {
         return 2;
       }
       slaves++;
+    } else if (!strcmp(argv[i], "--core-reset-block") && i + 1 < argc) {
+      block = (long)strtoul(argv[++i], NULL, 0);
     } else if (!strcmp(argv[i], "--bus-off")) {
       bus_on = 0;
     } else if (!strcmp(argv[i], "--bus-trace")) {
@@ -122,6 +126,7 @@ int main(int argc, char **argv) {
     return 2;
   }
   if (slot_phase >= 0) ams_model_set_slot_phase((unsigned)slot_phase, slot_mode);
+  if (block >= 0) ams_model_core_reset_block((unsigned)block);
   for (int i = 0; i < slaves; i++) {
     for (unsigned word = 0; word < slave[i][3]; word++) {
       unsigned low, high;
