@@ -118,6 +118,17 @@ that has not come by its cycle are errors as well. The testbench also checks,
 independently of the model, that the model commits the first instruction in
 cycle 6 (issue in cycle 3).
 
+A core reset ends a run with its first blocked cycle, in which the hart
+still commits but holds no slot. The testbench drops ``core_rst_ni`` after
+the check of run cycle ``R``, so the block begins in run cycle ``R + 2``, and
+it hands that cycle to the model with ``ams_model_core_reset_block`` before
+the first step. The first commit has not fixed the offset by then, so the
+start rule's three cycles are assumed and checked at that commit. The
+testbench's own copy of the synchronizer must then show the block beginning
+in that cycle. Commits are compared up to and including the first blocked
+cycle, and a commit predicted there that does not come is reported in the
+cycle after.
+
 Every write into the TCMs that the design commits also goes into the DMA
 master's copy of both TCMs. At the end of the run every word of both TCMs,
 check bits included, is compared with that copy, except the words that an
@@ -309,8 +320,8 @@ plusarg                             effect
                                     the image again at every falling edge until the
                                     first commit, so the first fetch comes right
                                     behind the initializer (no ``+flip``, ``+double``,
-                                    ``+dma_boot``, ``+dma_hold`` or ``+slot_phase``
-                                    with it)
+                                    ``+dma_boot``, ``+dma_hold``, ``+slot_phase`` or
+                                    ``+core_reset_at`` with it)
 ``+start_offset=N``                 require cycle 0 to lie ``N`` cycles after the first
                                     edge that sees the core reset release
 ``+slot_phase=N``                   start the hart when the slot counter will read

@@ -705,6 +705,27 @@ module ams_tb #(
     $display("ams_tb: the slot counter reads %0d in cycle 0", slot_phase_at_release());
   endfunction
 
+  // The core reset of the run drops core_rst_ni after the check of run
+  // cycle R, so its request block begins two edges later, in run cycle R + 2.
+  // The model needs it before its first step, which is before the first
+  // commit fixes the offset, so the start rule's offset is assumed here and
+  // checked at that commit.
+  int block_cycle;
+  bit blocked_before;
+
+  // Blocks told to the model, as counts of checked cycles since the start.
+  // A core reset shorter than two cycles blocks only after its release.
+  int unsigned block_due[$];
+
+  function automatic void model_block();
+    block_cycle = -1;
+    if (core_reset_at < 0 || core_reset_at + 2 < HART_START_OFFSET) return;
+    block_cycle = core_reset_at + 2 - HART_START_OFFSET;
+    block_due.push_back(total_cycles + 1 + core_reset_at + 2);
+    ams_model_core_reset_block(block_cycle);
+    $display("ams_tb: the request block of the core reset begins in cycle %0d", block_cycle);
+  endfunction
+
   function automatic void fetch_pending();
     pending.status = ams_model_step(
         pending.cycle,
@@ -772,6 +793,11 @@ module ams_tb #(
         error_count++;
         $error("ams_tb: %s cycle 0 lies %0d cycles after the %s release, expected %0d", hex_path,
                cycle_offset, reset_name(), start_offset);
+      end
+      if (block_cycle >= 0 && cycle_offset != HART_START_OFFSET) begin
+        error_count++;
+        $error("ams_tb: %s the model has the request block in cycle %0d for cycle 0 %0d cycles after the release, but it lies %0d after",
+               hex_path, block_cycle, HART_START_OFFSET, cycle_offset);
       end
       if (pending.pc == boot_addr && pending.cycle != FIRST_COMMIT_CYCLE) begin
         error_count++;
@@ -1008,9 +1034,10 @@ module ams_tb #(
     if (trace.lane1.valid && !program_done) check_lane(trace.lane1, trace.cycle, 1);
     check_bus(1'b0);
 
-    // A predicted commit that has not come
-    if (!cycle_check_off && !program_done && !trace.lane0.valid && offset_known && !in_reset &&
-        !u_debug.model_halted) begin
+    // A predicted commit that has not come. The hart runs in the first
+    // blocked cycle, so a commit predicted there is late in the next one.
+    if (!cycle_check_off && !program_done && !trace.lane0.valid && offset_known &&
+        (!in_reset || run_cycle - cycle_offset <= block_cycle + 1) && !u_debug.model_halted) begin
       if (!have_pending) fetch_pending();
       if (have_pending && run_cycle - cycle_offset > int'(pending.cycle) && !late_reported) begin
         late_reported = 1'b1;
@@ -1034,6 +1061,28 @@ module ams_tb #(
   end
 
   assign hart_blocked = !core_reset_sync[1];
+
+  // The block must begin where the model expects it, as the testbench's copy
+  // of the synchronizer sees it
+  function automatic void check_block_start();
+    int unsigned due;
+
+    if (!running || !hart_blocked || blocked_before) return;
+    // A run that ended early, or a system reset, leaves its block behind
+    while (block_due.size() > 0 && block_due[0] < total_cycles) void'(block_due.pop_front());
+    if (block_due.size() == 0) begin
+      error_count++;
+      $error("ams_tb: %s the request block begins in run cycle %0d, but the model was not told",
+             hex_path, run_cycle);
+      return;
+    end
+    due = block_due.pop_front();
+    if (total_cycles != due) begin
+      error_count++;
+      $error("ams_tb: %s the request block begins %0d cycles from the start, the model has it %0d from the start",
+             hex_path, total_cycles, due);
+    end
+  endfunction
 
   // Debug module, from the same cycle numbering
   ams_tb_debug u_debug (
@@ -1431,6 +1480,7 @@ module ams_tb #(
       end
       core_rst_n = 1'b1;
       model_slot_phase();
+      model_block();
       running = 1'b1;
       u_dma.traffic_on = dma_traffic;
 
@@ -1493,6 +1543,8 @@ module ams_tb #(
     core_rst_n = 1'b0;
     running = 1'b0;
     in_reset = 1'b0;
+    block_cycle = -1;
+    blocked_before = 1'b1;
     program_done = 1'b0;
     commit_count = 0;
     traps_checked = 0;
@@ -1575,6 +1627,8 @@ module ams_tb #(
     if (preload && (flip_list != "" || double_list != "")) begin
       $fatal(1, "ams_tb: +preload does not take +flip or +double");
     end
+    // The first run's request block is placed by the start rule's offset
+    if (preload && core_reset_at >= 0) $fatal(1, "ams_tb: +preload does not take +core_reset_at");
 
     repeat (8) @(negedge clk);
     bring_up();
@@ -1586,6 +1640,7 @@ module ams_tb #(
     if (running) begin
       run_cycle++;
       total_cycles++;
+      check_block_start();
       // A hart halted from cycle 0 commits nothing to place cycle 0 by
       if (!offset_known && !preload && u_debug.halt_through_reset &&
           run_cycle == HART_START_OFFSET) begin
@@ -1639,8 +1694,10 @@ module ams_tb #(
             running = 1'b0;
             core_rst_n = 1'b1;
             restarts++;
+            core_reset_at = core_reset_more.size() > 0 ? core_reset_more.pop_front() : -1;
             model_start();
             model_slot_phase();
+            model_block();
             mark_uncorrectable();
             if (dma_traffic) begin
               u_dma.traffic_on = 1'b1;
@@ -1649,7 +1706,6 @@ module ams_tb #(
             in_reset = 1'b0;
             running  = 1'b1;
             $display("ams_tb: core_rst_ni released");
-            if (core_reset_more.size() > 0) core_reset_at = core_reset_more.pop_front();
           end
         join_none
       end
@@ -1671,6 +1727,7 @@ module ams_tb #(
         join_none
       end
     end
+    blocked_before = hart_blocked;
   end
 
 endmodule

@@ -44,6 +44,9 @@ package ams_tb_pkg;
     input int          slot_mode_from_reset
   );
 
+  // First blocked cycle of the run's core reset
+  import "DPI-C" function void ams_model_core_reset_block(input int unsigned cycle);
+
   // 1 when the last step's rd value cannot be predicted (slot counter, error
   // captures, corrected-error and slot event counters)
   import "DPI-C" function int ams_model_rd_unknown();
