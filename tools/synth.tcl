@@ -46,6 +46,19 @@ if {$keep ne ""} {
 }
 read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions {*}$sources
 read_sdc $sdc
+# Nets listed in SYNTH_NAMED_NETS keep their names in the netlist, so that
+# timing checks on it can find them. gatesyn keeps every net that a
+# constraint names, and a path group changes no timing. Names that the
+# design lacks (a unit alone) are passed over.
+if {[info exists ::env(SYNTH_NAMED_NETS)]} {
+  set index 0
+  foreach name $::env(SYNTH_NAMED_NETS) {
+    set nets [get_nets -quiet $name]
+    if {[llength $nets] > 0} {
+      group_path -name named_net_[incr index] -through $nets
+    }
+  }
+}
 if {$stages_dir ne ""} {
   file mkdir $stages_dir
   synthesize -effort $effort -goal speed -stages $stages_dir
