@@ -7,6 +7,8 @@
 #                with and without the checker hart
 #   make ipc     IPC of the field-oriented-control step
 #   make synth   synthesis of the full-size design at the slow corner, with timing
+#                and the hart reset path check
+#   make reset-paths  the hart reset path check alone, on the netlist of make synth
 #   make formal  proofs at small sizes
 #   make ci      every check of CI under one make -j
 
@@ -79,15 +81,44 @@ elab:
 # below the target, or none that can be read, fails the target.
 SYNTH_SLACK_TARGET_PS = 0
 
+SYNTH_THREADS ?= $(shell nproc)
+
 synth:
 	@mkdir -p $(BUILD_DIR)
-	$(SYNTH_CHIP) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(shell nproc) | tee $(BUILD_DIR)/synth.log
-	@slack=$$($(SYNTH_SLACK) $(BUILD_DIR)/synth.log) || \
-	  { echo "synth: no worst slack figure in $(BUILD_DIR)/synth.log" >&2; exit 1; }; \
-	  awk -v slack="$$slack" -v target=$(SYNTH_SLACK_TARGET_PS) 'BEGIN { \
-	    met = slack + 0 >= target + 0; \
-	    printf "synth: worst slack %+.1f ps (target at least %s ps, %s)\n", slack, target, met ? "met" : "missed"; \
-	    exit !met }'
+	$(SYNTH_CHIP) $(BUILD_DIR)/synth $(RTL_FILES) $(TOP) syn/ams_top.sdc $(SYNTH_THREADS) | tee $(BUILD_DIR)/synth.log
+	@status=0; \
+	  if slack=$$($(SYNTH_SLACK) $(BUILD_DIR)/synth.log); then \
+	    awk -v slack="$$slack" -v target=$(SYNTH_SLACK_TARGET_PS) 'BEGIN { \
+	      met = slack + 0 >= target + 0; \
+	      printf "synth: worst slack %+.1f ps (target at least %s ps, %s)\n", slack, target, met ? "met" : "missed"; \
+	      exit !met }' || status=1; \
+	  else \
+	    echo "synth: no worst slack figure in $(BUILD_DIR)/synth.log" >&2; status=1; \
+	  fi; \
+	  $(MAKE) --no-print-directory reset-paths || status=1; \
+	  exit $$status
+
+# Hart reset paths through set and clear arcs, on the netlist of make synth
+# (pnr/reset_paths.tcl). Synthesis keeps the block nets under their names,
+# because the check sets them to a constant.
+RESET_BLOCK_NETS := hart_block gen_lockstep.checker_block
+export SYNTH_NAMED_NETS := $(RESET_BLOCK_NETS)
+RESET_PATHS_NETLIST ?= $(BUILD_DIR)/synth/$(TOP).v
+RESET_PATHS_REPORT = $(BUILD_DIR)/reset_paths.rpt
+
+.PHONY: reset-paths
+reset-paths:
+	@[ -f $(RESET_PATHS_NETLIST) ] || { echo "reset-paths: $(RESET_PATHS_NETLIST) missing, run make synth" >&2; exit 1; }
+	@rm -f $(RESET_PATHS_REPORT)
+	@status=0; RESET_PATHS_NETLIST=$(RESET_PATHS_NETLIST) RESET_PATHS_REPORT=$(RESET_PATHS_REPORT) RESET_PATHS_TOP=$(TOP) \
+	  sta -no_init -no_splash -exit syn/reset_paths.tcl > $(BUILD_DIR)/reset_paths.log 2>&1 || status=$$?; \
+	  [ -f $(RESET_PATHS_REPORT) ] && [ "$$(tail -n 1 $(RESET_PATHS_REPORT))" = "section end" ] || \
+	    { echo "reset-paths: no whole report, see $(BUILD_DIR)/reset_paths.log" >&2; exit 1; }; \
+	  grep -E '^(hart|start|endpoint|failure) ' $(RESET_PATHS_REPORT) | sed 's/^/reset-paths: /'; \
+	  unblocked=$$(awk '$$1 == "unblocked_paths" { print $$2 }' $(RESET_PATHS_REPORT)); \
+	  result=$$(awk '$$1 == "result" { print $$2 }' $(RESET_PATHS_REPORT)); \
+	  echo "reset-paths: $$unblocked unblocked paths, $$result (report $(RESET_PATHS_REPORT))"; \
+	  [ $$status -eq 0 ] && [ "$$result" = pass ] && [ "$$unblocked" = 0 ]
 
 # One module alone, for its size (make synth-unit UNIT=ams_stack). Its ports
 # have no delays of their own, so its slack says nothing of the chip.

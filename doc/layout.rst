@@ -101,6 +101,61 @@ The floorplan's constraints, as written for the later steps, carry that
 setting along, so ``pnr/after_floorplan.tcl`` turns the checks on again
 before they are written.
 
+Hart reset paths
+----------------
+
+The timer leaves the arcs from a flop's set or clear pin to its output
+untimed unless ``sta_preset_clear_arcs_enabled`` is set. A path from the hart
+reset flop through the clear arc of a hart flop into logic that keeps running
+through a core reset therefore has no setup check at all. The design makes
+such paths harmless instead of timing them. Every hart output into that logic
+is blocked by ``hart_block`` one cycle before the hart reset asserts, and
+every output of the checker hart by the block delayed as its reset is.
+
+``pnr/reset_paths.tcl`` proves structurally that none of these paths is left
+open. It turns the set and clear arcs on and sets each hart's block net to 1
+by case analysis, so that the blocking gates hold constants. It then searches
+for timing paths that start at a hart reset flop, pass a set or clear arc and
+end outside both harts. The hart reset flops are found as the flops that
+drive the set and clear pins of the harts (``hart_rst_n_q`` of the reset
+control and the last flop of the lockstep unit's reset delay line). An end at
+a flop that a hart reset clears or sets does not count, since that flop is in
+reset itself. The search keeps one path for each endpoint. The check fails on
+any path it finds, and also when a block net is missing from the netlist,
+when no hart reset flop or no path through a set or clear arc is found at
+all, or when a path passes none of the listed set and clear pins.
+
+=================================  ================================
+hart instance                      block net
+=================================  ================================
+``u_core``                         ``hart_block``
+``gen_lockstep.u_checker_core``    ``gen_lockstep.checker_block``
+=================================  ================================
+
+Synthesis keeps these nets under their own names (``RESET_BLOCK_NETS`` in
+the ``Makefile``), because the check looks them up by name. ``make synth``
+runs the check on its netlist, and ``make reset-paths`` runs it alone on the
+netlist that ``make synth`` left. The layout runs it again on the routed chip
+at the end of ``pnr/corner_report.tcl``, and ``make pnr`` fails unless it
+passes there. Each run writes ``reset_paths.rpt``, which lists every path with
+its start, the flop whose set or clear arc it passes and its endpoint, then
+one line for each endpoint register, macro or port.
+
+The constants propagate one gate at a time. Where synthesis merges a blocking
+gate into deeper logic, so that the block net reaches the path only through
+reconvergent logic, the check reports a path that is in fact blocked. An open
+path is never taken for a blocked one. Only ends with a timing check are
+searched, which every register, macro pin and chip output has under the
+chip's constraints.
+
+On the RTL before the hart outputs were blocked (commit ea9a364), the check
+found 2,844 open paths into 60 endpoint registers, macros and ports. Among
+them were the slot counter's ``owed_q`` through the hart's slot hold, both
+capture registers, the scrubbers, the TCM macros' pins, the slave and master
+ports, the lockstep unit's input and output lines (the interrupt
+synchronizers included), ``sleep_o``, the ``dbg_*`` outputs and
+``ecc_uncorrectable_o``. The checker hart's block net did not exist yet.
+
 Equivalence
 -----------
 
