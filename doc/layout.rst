@@ -141,6 +141,13 @@ passes there. Each run writes ``reset_paths.rpt``, which lists every path with
 its start, the flop whose set or clear arc it passes and its endpoint, then
 one line for each endpoint register, macro or port.
 
+``make reset-paths-test`` runs the check on three small netlists of two
+harts in ``syn/reset_paths_test``, with the verdict of each fixed in its
+script. With every output blocked it must pass. With ``sleep_o`` and the
+compare input of the checker hart left open it must fail on exactly those two
+endpoints. With the checker's block net under another name it must fail on
+the missing net and on the compare input, which is then open.
+
 The constants propagate one gate at a time. Where synthesis merges a blocking
 gate into deeper logic, so that the block net reaches the path only through
 reconvergent logic, the check reports a path that is in fact blocked. An open

@@ -1,9 +1,13 @@
 # Hart reset path check on the netlist of synthesis, at the slow corner
-# Usage: RESET_PATHS_NETLIST=.. RESET_PATHS_REPORT=.. RESET_PATHS_TOP=.. sta -exit syn/reset_paths.tcl
+# Usage: RESET_PATHS_NETLIST=.. RESET_PATHS_REPORT=.. RESET_PATHS_TOP=.. [RESET_PATHS_SDC=..] sta -exit syn/reset_paths.tcl
 set netlist $::env(RESET_PATHS_NETLIST)
 set reset_paths_report $::env(RESET_PATHS_REPORT)
 set top $::env(RESET_PATHS_TOP)
 set source_dir [file dirname [file dirname [file normalize [info script]]]]
+set sdc $source_dir/syn/ams_top.sdc
+if {[info exists ::env(RESET_PATHS_SDC)]} {
+  set sdc $::env(RESET_PATHS_SDC)
+}
 
 # Libraries of synthesis
 set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -22,7 +26,7 @@ foreach lib $libs {
 
 read_verilog $netlist
 link_design $top
-read_sdc $source_dir/syn/ams_top.sdc
+read_sdc $sdc
 
 source $source_dir/pnr/reset_paths.tcl
 exit [expr {$::reset_paths_result eq "pass" ? 0 : 1}]
