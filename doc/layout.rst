@@ -107,12 +107,13 @@ Hart reset paths
 The timer leaves the arcs from a flop's set or clear pin to its output
 untimed unless ``sta_preset_clear_arcs_enabled`` is set. A path from the hart
 reset flop through the clear arc of a hart flop into logic that keeps running
-through a core reset therefore has no setup check at all. The design makes
-such paths harmless instead of timing them. Every hart output into that logic
-is blocked by ``hart_block`` one cycle before the hart reset asserts, and
-every output of the checker hart by the block delayed as its reset is.
+through a core reset therefore has no setup check at all. Such paths are
+blocked instead of timed. Every hart output into that logic must be blocked
+by ``hart_block`` from one cycle before the hart reset asserts (see *Core
+reset* in the interface specification), and every output of the checker hart
+by the block delayed as its reset is.
 
-``pnr/reset_paths.tcl`` proves structurally that none of these paths is left
+``pnr/reset_paths.tcl`` checks structurally that none of these paths is left
 open. It turns the set and clear arcs on and sets each hart's block net to 1
 by case analysis, so that the blocking gates hold constants. It then searches
 for timing paths that start at a hart reset flop, pass a set or clear arc and
@@ -150,13 +151,13 @@ the missing net and on the compare input, which is then open.
 
 The constants propagate one gate at a time. Where synthesis merges a blocking
 gate into deeper logic, so that the block net reaches the path only through
-reconvergent logic, the check reports a path that is in fact blocked. An open
+reconvergent logic, the check can report a path that is in fact blocked. An open
 path is never taken for a blocked one. Only ends with a timing check are
 searched, which every register, macro pin and chip output has under the
 chip's constraints.
 
-On the RTL before the hart outputs were blocked (commit ea9a364), the check
-found 2,844 open paths into 60 endpoint registers, macros and ports. Among
+On the RTL of commit ea9a364, whose hart outputs are not all blocked, the
+check found 2,844 open paths into 60 endpoint registers, macros and ports. Among
 them were the slot counter's ``owed_q`` through the hart's slot hold, both
 capture registers, the scrubbers, the TCM macros' pins, the slave and master
 ports, the lockstep unit's input and output lines (the interrupt
