@@ -102,7 +102,7 @@ synth:
 # Hart reset paths through set and clear arcs, on the netlist of make synth
 # (pnr/reset_paths.tcl). Synthesis keeps the block nets under their names,
 # because the check sets them to a constant.
-RESET_BLOCK_NETS := hart_block gen_lockstep.checker_block
+RESET_BLOCK_NETS := hart_block gen_lockstep.checker_block_q[1]
 export SYNTH_NAMED_NETS := $(RESET_BLOCK_NETS)
 RESET_PATHS_NETLIST ?= $(BUILD_DIR)/synth/$(TOP).v
 RESET_PATHS_REPORT = $(BUILD_DIR)/reset_paths.rpt

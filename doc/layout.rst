@@ -133,12 +133,12 @@ any path it finds, and also when a block net is missing from the netlist,
 when no hart reset flop or no path through a set or clear arc is found at
 all, or when a path passes none of the listed set and clear pins.
 
-=================================  ================================
+=================================  =====================================
 hart instance                      block net
-=================================  ================================
+=================================  =====================================
 ``u_core``                         ``hart_block``
-``gen_lockstep.u_checker_core``    ``gen_lockstep.checker_block``
-=================================  ================================
+``gen_lockstep.u_checker_core``    ``gen_lockstep.checker_block_q[1]``
+=================================  =====================================
 
 Synthesis keeps these nets under their own names (``RESET_BLOCK_NETS`` in
 the ``Makefile``), because the check looks them up by name. ``make synth``

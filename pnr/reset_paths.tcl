@@ -5,7 +5,7 @@
 # Each hart, by the prefix of its registers, and the net that blocks its outputs
 set reset_paths_harts {
   u_core hart_block
-  gen_lockstep.u_checker_core gen_lockstep.checker_block
+  gen_lockstep.u_checker_core gen_lockstep.checker_block_q[1]
 }
 
 # Instance of a pin name, or the name itself for a port

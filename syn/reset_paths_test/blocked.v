@@ -8,7 +8,7 @@ module ams_top (clk_i, run_i, d_i, sleep_o, owed_o, compare_o);
   output compare_o;
   wire one, hart_rst_qn, hart_rst_n, hart_block, hart_open;
   wire d1_qn, d1, d2_qn, checker_rst_n;
-  wire b1_qn, b1, b2_qn, \gen_lockstep.checker_block , checker_open;
+  wire b1_qn, b1, b2_qn, \gen_lockstep.checker_block_q[1] , checker_open;
   wire x_qn, x, y_qn, cx_qn, cx, hold, owed_qn, cmp_d, cmp_qn;
 
   TIEHIx1_ASAP7_75t_R tie (.H(one));
@@ -27,8 +27,8 @@ module ams_top (clk_i, run_i, d_i, sleep_o, owed_o, compare_o);
   DFFASRHQNx1_ASAP7_75t_R \gen_lockstep.block_d1_q  (.CLK(clk_i), .D(hart_block), .QN(b1_qn), .RESETN(one), .SETN(one));
   INVx1_ASAP7_75t_R b1_inv (.A(b1_qn), .Y(b1));
   DFFASRHQNx1_ASAP7_75t_R \gen_lockstep.block_d2_q  (.CLK(clk_i), .D(b1), .QN(b2_qn), .RESETN(one), .SETN(one));
-  INVx1_ASAP7_75t_R b2_inv (.A(b2_qn), .Y(\gen_lockstep.checker_block ));
-  INVx1_ASAP7_75t_R checker_block_inv (.A(\gen_lockstep.checker_block ), .Y(checker_open));
+  INVx1_ASAP7_75t_R b2_inv (.A(b2_qn), .Y(\gen_lockstep.checker_block_q[1] ));
+  INVx1_ASAP7_75t_R checker_block_inv (.A(\gen_lockstep.checker_block_q[1] ), .Y(checker_open));
 
   // Main hart, with a flop inside it behind the first
   DFFASRHQNx1_ASAP7_75t_R \u_core.x_q  (.CLK(clk_i), .D(d_i), .QN(x_qn), .RESETN(hart_rst_n), .SETN(one));

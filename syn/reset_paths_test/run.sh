@@ -7,7 +7,7 @@ out="$1"
 mkdir -p "$out"
 
 # The blocked netlist with the checker's block net under another name
-sed 's/\\gen_lockstep\.checker_block /\\gen_lockstep.other_block /g' "$here/blocked.v" > "$out/renamed.v"
+sed 's/\\gen_lockstep\.checker_block_q\[1\] /\\gen_lockstep.other_block /g' "$here/blocked.v" > "$out/renamed.v"
 grep -q 'other_block' "$out/renamed.v" || { echo "reset-paths-test: renamed netlist not made" >&2; exit 1; }
 
 check() {
@@ -44,6 +44,6 @@ failure 2 unblocked paths" || status=1
 # Without its block net the checker's compare input is open as well
 expect renamed "$(check renamed "$out/renamed.v")" 1 fail 1 \
 "endpoint gen_lockstep.u_lockstep.u_out_line.checker_cmp_q paths 1 first_reset_flop gen_lockstep.u_checker_core.x_q
-failure block net gen_lockstep.checker_block of gen_lockstep.u_checker_core missing
+failure block net gen_lockstep.checker_block_q[1] of gen_lockstep.u_checker_core missing
 failure 1 unblocked paths" || status=1
 exit $status
