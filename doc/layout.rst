@@ -171,6 +171,33 @@ ports, the lockstep unit's input and output lines (the interrupt
 synchronizers included), ``sleep_o``, the ``dbg_*`` outputs and
 ``ecc_uncorrectable_o``. The checker hart's block net did not exist yet.
 
+With the hart outputs passed through ``ams_hart_isolate`` (merge b1db56f) the
+check still fails, with 240 paths, all from the main hart and none from the
+checker hart:
+
+======================================  =====  ==================================
+endpoint                                paths  first flop on the path
+======================================  =====  ==================================
+``u_itcm.u_scrub``, four registers         90  ``u_core.u_fetch.u_btic.fill_head_q``
+``u_dtcm.u_scrub``, four registers         81  ``mstatus_mpp_q`` of the hart's CSRs
+``u_slave.u_write``, eight registers       41  either of the two
+``main_checker_in_d1_q`` (lockstep)        15  either of the two
+``addr_in[10]`` of the DTCM macros         12  ``mstatus_mpp_q`` of the hart's CSRs
+``u_dtcm.u_ram.read_row_q``                 1  ``mstatus_mpp_q`` of the hart's CSRs
+======================================  =====  ==================================
+
+The scrubbers' registers are ``data_q``, ``addr_q``, ``last_write_addr_q``
+and ``valid_q``, and those of the slave port's write channel ``snoop_q``,
+``burst_q``, ``run_left_q``, ``count_q``, ``state_q``, ``bresp_q``,
+``bvalid_q`` and ``read_ptr_q``.
+
+Every one of them runs from the hart's TCM requests into the TCMs. Those
+requests are blocked inside the TCM arbiters (``fetch_valid`` and
+``data_valid`` of ``ams_tcm_arb``), and in the flat netlist that block is
+merged into the grant and select logic, where the constant does not reach
+the paths gate by gate. They are most likely blocked, but the check cannot
+show it.
+
 Equivalence
 -----------
 
