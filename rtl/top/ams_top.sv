@@ -232,9 +232,9 @@ module ams_top #(
       .hart_block_i    (hart_block),
       .init_done_o     (itcm_init_done),
       .slot_i          (slot_now),
-      .fetch_req_i     (fetch_req),
+      .fetch_req_i     (core_fetch_req),
       .fetch_gnt_o     (itcm_fetch_gnt),
-      .data_req_i      (itcm_data_req),
+      .data_req_i      (core_itcm_data_req),
       .data_gnt_o      (itcm_data_gnt),
       .slave_req_i     (itcm_slave_req),
       .slave_gnt_o     (itcm_slave_gnt),
@@ -256,7 +256,7 @@ module ams_top #(
       .hart_block_i   (hart_block),
       .init_done_o    (dtcm_init_done),
       .slot_i         (slot_now),
-      .data_req_i     (dtcm_data_req),
+      .data_req_i     (core_dtcm_data_req),
       .data_gnt_o     (dtcm_data_gnt),
       .slave_req_i    (dtcm_slave_req),
       .slave_gnt_o    (dtcm_slave_gnt),
@@ -453,9 +453,8 @@ module ams_top #(
   );
 
   // Every output of the main hart into logic that keeps running passes the
-  // block, the compare included. The arbiters also block the TCM requests
-  // themselves, but their payloads reach the macros and the snoops through
-  // muxes, so the whole request is blocked here as well.
+  // block, the compare included. The TCMs alone take their requests straight
+  // from the hart, because their arbiters block them themselves.
   ams_hart_isolate #(
       .NUM_IRQ(NUM_IRQ)
   ) u_main_isolate (
