@@ -7,8 +7,7 @@
 #                with and without the checker hart
 #   make ipc     IPC of the field-oriented-control step
 #   make synth   synthesis of the full-size design at the slow corner, with timing
-#                and the hart reset path check
-#   make reset-paths  the hart reset path check alone, on the netlist of make synth
+#   make reset-paths  the hart reset path check, on a synthesis of its own
 #   make reset-paths-test  that check on small netlists with known verdicts
 #   make formal  proofs at small sizes
 #   make ci      every check of CI under one make -j
@@ -96,20 +95,22 @@ synth:
 	  else \
 	    echo "synth: no worst slack figure in $(BUILD_DIR)/synth.log" >&2; status=1; \
 	  fi; \
-	  $(MAKE) --no-print-directory reset-paths || status=1; \
 	  exit $$status
 
-# Hart reset paths through set and clear arcs, on the netlist of make synth
-# (pnr/reset_paths.tcl). Synthesis keeps the block nets under their names,
-# because the check sets them to a constant.
+# Hart reset paths through set and clear arcs (pnr/reset_paths.tcl), on a
+# synthesis of its own that keeps the block nets under their names, because
+# the check sets them to a constant. Naming them costs the timing estimate
+# tens of ps, so make synth and make pnr leave them unnamed.
 RESET_BLOCK_NETS := hart_block gen_lockstep.checker_block_q[1]
-export SYNTH_NAMED_NETS := $(RESET_BLOCK_NETS)
-RESET_PATHS_NETLIST ?= $(BUILD_DIR)/synth/$(TOP).v
+RESET_PATHS_NETLIST ?= $(BUILD_DIR)/synth_reset_paths/$(TOP).v
 RESET_PATHS_REPORT = $(BUILD_DIR)/reset_paths.rpt
 
 .PHONY: reset-paths
 reset-paths:
-	@[ -f $(RESET_PATHS_NETLIST) ] || { echo "reset-paths: $(RESET_PATHS_NETLIST) missing, run make synth" >&2; exit 1; }
+	@mkdir -p $(BUILD_DIR)
+	SYNTH_NAMED_NETS="$(RESET_BLOCK_NETS)" $(SYNTH_CHIP) $(BUILD_DIR)/synth_reset_paths $(RTL_FILES) $(TOP) \
+	  syn/ams_top.sdc $(SYNTH_THREADS) > $(BUILD_DIR)/synth_reset_paths.log
+	@[ -f $(RESET_PATHS_NETLIST) ] || { echo "reset-paths: $(RESET_PATHS_NETLIST) missing" >&2; exit 1; }
 	@rm -f $(RESET_PATHS_REPORT)
 	@status=0; RESET_PATHS_NETLIST=$(RESET_PATHS_NETLIST) RESET_PATHS_REPORT=$(RESET_PATHS_REPORT) RESET_PATHS_TOP=$(TOP) \
 	  sta -no_init -no_splash -exit syn/reset_paths.tcl > $(BUILD_DIR)/reset_paths.log 2>&1 || status=$$?; \

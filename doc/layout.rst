@@ -112,26 +112,25 @@ Hart reset paths
 ----------------
 
 The timer leaves the arcs from a flop's set or clear pin to its output
-untimed unless ``sta_preset_clear_arcs_enabled`` is set. A path from the hart
-reset flop through the clear arc of a hart flop into logic that keeps running
-through a core reset therefore has no setup check at all. Such paths are
-blocked instead of timed. Every hart output into that logic must be blocked
-by ``hart_block`` from one cycle before the hart reset asserts (see *Core
+untimed unless ``sta_preset_clear_arcs_enabled`` is set, so a path from the
+hart reset flop through the clear arc of a hart flop into logic that keeps
+running through a core reset has no setup check. Such paths are blocked
+instead of timed. Every hart output into that logic is blocked by
+``hart_block`` from one cycle before the hart reset asserts (see *Core
 reset* in the interface specification), and every output of the checker hart
 by the block delayed as its reset is.
 
-``pnr/reset_paths.tcl`` checks structurally that none of these paths is left
-open. It turns the set and clear arcs on and sets each hart's block net to 1
-by case analysis, so that the blocking gates hold constants. It then searches
-for timing paths that start at a hart reset flop, pass a set or clear arc and
-end outside both harts. The hart reset flops are found as the flops that
-drive the set and clear pins of the harts (``hart_rst_n_q`` of the reset
-control and the last flop of the lockstep unit's reset delay line). An end at
-a flop that a hart reset clears or sets does not count, since that flop is in
-reset itself. The search keeps one path for each endpoint. The check fails on
-any path it finds, and also when a block net is missing from the netlist,
-when no hart reset flop or no path through a set or clear arc is found at
-all, or when a path passes none of the listed set and clear pins.
+``make reset-paths`` checks this on a synthesis of its own, in which the two
+block nets keep their names. ``pnr/reset_paths.tcl`` turns the set and clear
+arcs on, sets each block net to 1 by case analysis so that the blocking gates
+hold constants, and searches for timing paths that start at a hart reset
+flop, pass a set or clear arc and end outside both harts, at a register, a
+macro pin or a chip output that the hart reset does not itself clear. Any such
+path fails the check, and so does a missing block net, a missing hart reset
+flop or a search that finds no path through a set or clear arc at all. The
+report lists every path with its start, the flop whose arc it passes and its
+end. Naming the block nets costs the timing estimate tens of ps, so ``make
+synth`` and ``make pnr`` leave them unnamed and do not run the check.
 
 =================================  =====================================
 hart instance                      block net
@@ -140,63 +139,26 @@ hart instance                      block net
 ``gen_lockstep.u_checker_core``    ``gen_lockstep.checker_block_q[1]``
 =================================  =====================================
 
-Synthesis keeps these nets under their own names (``RESET_BLOCK_NETS`` in
-the ``Makefile``), because the check looks them up by name. ``make synth``
-runs the check on its netlist, and ``make reset-paths`` runs it alone on the
-netlist that ``make synth`` left. The layout runs it again on the routed chip
-at the end of ``pnr/corner_report.tcl``, and ``make pnr`` fails unless it
-passes there. Each run writes ``reset_paths.rpt``, which lists every path with
-its start, the flop whose set or clear arc it passes and its endpoint, then
-one line for each endpoint register, macro or port.
-
 ``make reset-paths-test`` runs the check on three small netlists of two
-harts in ``syn/reset_paths_test``, with the verdict of each fixed in its
-script. With every output blocked it must pass. With ``sleep_o`` and the
-compare input of the checker hart left open it must fail on exactly those two
-endpoints. With the checker's block net under another name it must fail on
-the missing net and on the compare input, which is then open.
+harts in ``syn/reset_paths_test``. With every output blocked it must pass.
+With ``sleep_o`` and the checker hart's compare input left open it must fail
+on exactly those two ends, and with the checker's block net renamed it must
+fail on the missing net.
 
-The constants propagate one gate at a time. Where synthesis merges a blocking
-gate into deeper logic, so that the block net reaches the path only through
-reconvergent logic, the check can report a path that is in fact blocked. An open
-path is never taken for a blocked one. Only ends with a timing check are
-searched, which every register, macro pin and chip output has under the
-chip's constraints.
-
-On the RTL of commit ea9a364, whose hart outputs are not all blocked, the
-check found 2,844 open paths into 60 endpoint registers, macros and ports. Among
-them were the slot counter's ``owed_q`` through the hart's slot hold, both
-capture registers, the scrubbers, the TCM macros' pins, the slave and master
-ports, the lockstep unit's input and output lines (the interrupt
-synchronizers included), ``sleep_o``, the ``dbg_*`` outputs and
-``ecc_uncorrectable_o``. The checker hart's block net did not exist yet.
-
-With the hart outputs passed through ``ams_hart_isolate`` (merge b1db56f) the
-check still fails, with 240 paths, all from the main hart and none from the
-checker hart:
-
-======================================  =====  ==================================
-endpoint                                paths  first flop on the path
-======================================  =====  ==================================
-``u_itcm.u_scrub``, four registers         90  ``u_core.u_fetch.u_btic.fill_head_q``
-``u_dtcm.u_scrub``, four registers         81  ``mstatus_mpp_q`` of the hart's CSRs
-``u_slave.u_write``, eight registers       41  either of the two
-``main_checker_in_d1_q`` (lockstep)        15  either of the two
-``addr_in[10]`` of the DTCM macros         12  ``mstatus_mpp_q`` of the hart's CSRs
-``u_dtcm.u_ram.read_row_q``                 1  ``mstatus_mpp_q`` of the hart's CSRs
-======================================  =====  ==================================
-
-The scrubbers' registers are ``data_q``, ``addr_q``, ``last_write_addr_q``
-and ``valid_q``, and those of the slave port's write channel ``snoop_q``,
-``burst_q``, ``run_left_q``, ``count_q``, ``state_q``, ``bresp_q``,
-``bvalid_q`` and ``read_ptr_q``.
-
-Every one of them runs from the hart's TCM requests into the TCMs. Those
-requests are blocked inside the TCM arbiters (``fetch_valid`` and
-``data_valid`` of ``ams_tcm_arb``), and in the flat netlist that block is
-merged into the grant and select logic, where the constant does not reach
-the paths gate by gate. They are most likely blocked, but the check cannot
-show it.
+The constants propagate one gate at a time, so a blocking gate that
+synthesis merges into deeper logic can leave a blocked path looking open,
+while an open path is never taken for a blocked one. On the present RTL the
+check fails with 240 paths, all from the main hart's TCM requests into the
+scrubbers, the slave port's write channel, the lockstep unit's input line and
+the DTCM macros' address pins. The TCM arbiters block those requests
+(``fetch_valid`` and ``data_valid`` of ``ams_tcm_arb``), and the request
+payloads reach these ends only through muxes selected by the hart's grants,
+which the block holds low. In the flat netlist that block is merged into the
+grant and select logic, where the constant does not reach the paths gate by
+gate, so the check cannot show that they are blocked. Gating the payloads in
+``ams_hart_isolate`` as well did not change that, because synthesis removes
+the gate as redundant behind the grant. *Known issues* in the README lists
+this.
 
 Equivalence
 -----------

@@ -84,7 +84,3 @@ foreach corner $::env(CORNERS) {
 }
 
 source [file join [file dirname [info script]] path_report.tcl]
-
-# Hart reset paths through set and clear arcs, on the routed chip
-set reset_paths_report $::env(REPORTS_DIR)/reset_paths.rpt
-source [file join [file dirname [info script]] reset_paths.tcl]

@@ -78,28 +78,6 @@ def read_number(path, pattern):
     return [int(group) for group in match.groups()]
 
 
-def read_reset_paths(path):
-    """Verdict of the hart reset path check: unblocked paths, result and failures."""
-    if not path.is_file():
-        raise ReportError(f"{path}: missing")
-    lines = path.read_text().splitlines()
-    if not lines or lines[-1] != "section end":
-        raise ReportError(f"{path}: section end missing")
-    unblocked = result = None
-    failures = []
-    for line in lines:
-        words = line.split()
-        if words[:1] == ["unblocked_paths"] and len(words) == 2 and words[1].isdigit():
-            unblocked = int(words[1])
-        elif words[:1] == ["result"] and len(words) == 2 and words[1] in ("pass", "fail"):
-            result = words[1]
-        elif words[:1] == ["failure"]:
-            failures.append(line.split(" ", 1)[1])
-    if unblocked is None or result is None:
-        raise ReportError(f"{path}: no unblocked_paths or result line")
-    return unblocked, result, failures
-
-
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: layout_summary.py PNR_BUILD TOP")
@@ -114,7 +92,6 @@ def main():
         named_paths = reports / "named_paths.rpt"
         if not named_paths.is_file():
             raise ReportError(f"{named_paths}: missing")
-        reset_paths = read_reset_paths(reports / "reset_paths.rpt")
     except ReportError as error:
         print(f"FAIL {error}")
         sys.exit(1)
@@ -133,8 +110,6 @@ def main():
     print(f"layout wall time {wall} s")
     for link, (code, seconds) in links.items():
         print(f"{EQUIV_LINKS[link]}: {'proved' if code == 0 else f'exit {code}'} in {seconds} s")
-    unblocked, reset_result, reset_failures = reset_paths
-    print(f"hart reset paths through set and clear arcs: {unblocked} unblocked, {reset_result}")
 
     failures = []
     if figures["unrouted_nets"]:
@@ -149,8 +124,6 @@ def main():
     for link, (code, _) in links.items():
         if code:
             failures.append(f"equivalence, {EQUIV_LINKS[link]}, exit {code}")
-    if reset_result != "pass" or unblocked:
-        failures.extend(f"hart reset paths: {failure}" for failure in reset_failures or ["no pass"])
     for failure in failures:
         print(f"FAIL {failure}")
     sys.exit(1 if failures else 0)

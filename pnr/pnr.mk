@@ -4,8 +4,7 @@
 PNR_CORES ?= 3
 PNR_BUILD = $(BUILD_DIR)/pnr
 PNR_DEPS = $(RTL_FILES) $(shell cat $(RTL_FILES)) syn/ams_top.sdc
-PNR_FLOW_DEPS = pnr/config.mk pnr/before_place.tcl pnr/after_floorplan.tcl pnr/corner_report.tcl pnr/path_report.tcl \
-  pnr/reset_paths.tcl
+PNR_FLOW_DEPS = pnr/config.mk pnr/before_place.tcl pnr/after_floorplan.tcl pnr/corner_report.tcl pnr/path_report.tcl
 PNR_RESULTS = $(PNR_BUILD)/flow/results/asap7/$(TOP)/base
 PNR_NETLIST = $(PNR_RESULTS)/6_final.v
 

@@ -94,8 +94,8 @@ Every command runs from the repository root, and outputs go to `build/`
 make lint     # Verilator -Wall and slang at full and proof sizes, with and without the checker hart, Verible format check
 make test     # unit tests and top-level programs, with assertions on
 make elab     # synthesis front end on both builds: latches, loops, undriven and multiply driven nets
-make synth    # synthesis of the full-size design with a timing estimate and the hart reset path check
-make reset-paths   # the hart reset path check alone, on the netlist of make synth (doc/layout.rst)
+make synth    # synthesis of the full-size design with a timing estimate
+make reset-paths   # synthesis with the hart block nets named, and the hart reset path check (doc/layout.rst)
 make pnr      # layout of the whole chip at both corners, equivalence, gate-level runs
 make formal   # proofs at small sizes
 make formal-lockstep-walk   # the two whole-walk runs of the lockstep self-test (outside make formal and CI)
