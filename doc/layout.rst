@@ -156,9 +156,9 @@ payloads reach these ends only through muxes selected by the hart's grants,
 which the block holds low. In the flat netlist that block is merged into the
 grant and select logic, where the constant does not reach the paths gate by
 gate, so the check cannot show that they are blocked. Gating the payloads in
-``ams_hart_isolate`` as well did not change that, because synthesis removes
-the gate as redundant behind the grant. *Known issues* in the README lists
-this.
+``ams_hart_isolate`` as well was tried and left such paths open, most likely
+because synthesis drops that gate as redundant behind the grant, so it was
+taken back. *Known issues* in the README lists this.
 
 Equivalence
 -----------
