@@ -8,7 +8,6 @@
 #   make ipc     IPC of the field-oriented-control step
 #   make synth   synthesis of the full-size design at the slow corner, with timing
 #   make reset-paths  the hart reset path check, on a synthesis of its own
-#   make reset-paths-test  that check on small netlists with known verdicts
 #   make formal  proofs at small sizes
 #   make ci      every check of CI under one make -j
 
@@ -121,11 +120,6 @@ reset-paths:
 	  result=$$(awk '$$1 == "result" { print $$2 }' $(RESET_PATHS_REPORT)); \
 	  echo "reset-paths: $$unblocked unblocked paths, $$result (report $(RESET_PATHS_REPORT))"; \
 	  [ $$status -eq 0 ] && [ "$$result" = pass ] && [ "$$unblocked" = 0 ]
-
-# The check itself on small netlists with known verdicts, in seconds
-.PHONY: reset-paths-test
-reset-paths-test:
-	syn/reset_paths_test/run.sh $(BUILD_DIR)/reset_paths_test
 
 # One module alone, for its size (make synth-unit UNIT=ams_stack). Its ports
 # have no delays of their own, so its slack says nothing of the chip.

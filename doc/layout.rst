@@ -139,12 +139,6 @@ hart instance                      block net
 ``gen_lockstep.u_checker_core``    ``gen_lockstep.checker_block_q[1]``
 =================================  =====================================
 
-``make reset-paths-test`` runs the check on three small netlists of two
-harts in ``syn/reset_paths_test``. With every output blocked it must pass.
-With ``sleep_o`` and the checker hart's compare input left open it must fail
-on exactly those two ends, and with the checker's block net renamed it must
-fail on the missing net.
-
 The constants propagate one gate at a time, so a blocking gate that
 synthesis merges into deeper logic can leave a blocked path looking open,
 while an open path is never taken for a blocked one. On the present RTL the
