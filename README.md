@@ -312,3 +312,30 @@ hold, 222,137 cells).
 - No top-level program distinguishes the cycle in which an interrupt line
   held through a core reset reaches the controller (the first read comes in
   cycle 6).
+- `make reset-paths` fails. It times the hart reset's paths through the
+  flops' clear and preset arcs with the hart block held at 1, and finds 240
+  paths, all from the main hart's TCM requests into the scrubbers, the slave
+  port's write channel, the lockstep unit's input line and the DTCM macros'
+  address pins. The TCM arbiters block those requests by their grants, but
+  in the flat netlist the block is merged into the grant and select logic,
+  where the timer's constants do not reach the paths, so the check cannot
+  show that they are blocked (*Layout*, section *Hart reset paths*). Every
+  other hart output into logic that keeps running passes `ams_hart_isolate`,
+  which the check finds blocked. The check is not part of CI, `make synth` or
+  `make pnr`.
+- The assertion that nothing behind `ams_hart_isolate` changes at the edge
+  at which the hart reset asserts covers the main hart. For the checker hart
+  only the reset values during its block are asserted.
+- At the proof sizes (a fetch queue of two packets) the timing rules do not
+  hold, as *Interface*, section *Parameters*, says. The proof-size runs of
+  the short-queue programs compare every commit's values with the model but
+  not its cycle, and nothing bounds how late issue may be there but the
+  testbench's cycle watchdog.
+- A debug write dropped by a core reset may still have changed a
+  general-purpose register, which the specification leaves free. No test
+  looks at that register after the restart.
+- The core reset programs place a corrected ECC report in the first blocked
+  cycle only with loaded words, since the specification does not fix when
+  fetch reports a packet that it reads ahead. The model's rule for the first
+  blocked cycle is exercised by `core_reset_block_dma` (a slot due in that
+  cycle) but not for an interrupt take in it while a slave ITCM write waits.
