@@ -24,9 +24,11 @@ slow corner with RVT cells, at high effort, and writes one flat netlist.
 Registers keep the polarity of the RTL, so that the equivalence check can pair
 them. Registers that are constant or equal to another are kept as well, so
 that the flat netlist and the netlist with the units kept (see
-*Equivalence*) hold the same registers. That costs 527 flops, and the
-estimate of the flat chip meets 2.5 ns by 91.0 ps instead of 193.0 ps. The
-steps of synthesis are kept as hints for the equivalence check.
+*Equivalence*) hold the same registers. That costs about 500 flops, and on
+the RTL of release 1.4 the estimate of this synthesis misses 2.5 ns by
+61.9 ps on a path into the FPU's EX to MEM register, which the layout's
+repair closes (see *Results*). The steps of synthesis are kept as hints for
+the equivalence check.
 
 We also tried to lay out the chip with the units kept as modules of their
 own. With ``ams_core`` and the seven other units of ``ams_top`` kept at their
@@ -267,30 +269,28 @@ on.
 Results
 -------
 
-The figures below come from ``make pnr`` on the RTL of release 1.3, with
-both syntheses keeping constant and equal registers. The column *before*
-gives the first layout of release 1.3 (commit 7ffb131), whose synthesis
-merged and dropped such registers and whose check against the RTL was one
-flat check. Slack is in picoseconds at 2.5 ns and includes the recovery and
-removal checks of the reset pins.
+The figures below come from ``make pnr`` on the RTL of release 1.4, with
+both syntheses keeping constant and equal registers. The column *1.3* gives
+the layout of release 1.3 from the same flow. Slack is in picoseconds at
+2.5 ns and includes the recovery and removal checks of the reset pins.
 
 ==============================  ================  ================
-figure                          this layout       before
+figure                          release 1.4       1.3
 ==============================  ================  ================
-WC setup slack                            -65.2             -0.3
-BC setup slack                           +475.7           +494.3
-WC hold slack                             +51.9            +61.8
-BC hold slack                             +16.6            +17.3
-die (um)                          423.9 x 423.9    423.2 x 423.2
-core (um2)                              176,138          175,504
-utilization                              41.4 %           41.4 %
-standard cells                          237,779          236,775
-standard cell area (um2)                 32,363           32,060
-hold buffers                             15,078           16,076
+WC setup slack                             +4.8            -65.2
+BC setup slack                           +512.8           +475.7
+WC hold slack                             +48.3            +51.9
+BC hold slack                             +14.7            +16.6
+die (um)                          420.9 x 420.9    423.9 x 423.9
+core (um2)                              173,654          176,138
+utilization                              41.5 %           41.4 %
+standard cells                          227,228          237,779
+standard cell area (um2)                 31,443           32,363
+hold buffers                             16,416           15,078
 macros                           12, 40,644 um2   12, 40,644 um2
-nets routed, unrouted                241,194, 0       240,169, 0
+nets routed, unrouted                230,944, 0       241,194, 0
 router DRC violations                         0                0
-wall time of the layout (s)               1,301            1,168
+wall time of the layout (s)                 671            1,301
 ==============================  ================  ================
 
 Every link of the chain ended in a proof. The times are those of ``make
@@ -300,32 +300,29 @@ machine that other jobs shared.
 ====  =========================================================  ===========
 link  result                                                     wall time
 ====  =========================================================  ===========
-1     26 modules proved (the top, ``ams_core``, twelve units      294 s
+1     26 modules proved (the top, ``ams_core``, twelve units      296 s
       and twelve more variants of ``ams_pmp``); the longest
-      were ``ams_fetch`` (93 s) and ``ams_backend`` (54 s)
-2     proved, 30,710 registers and the 12 macros paired by        214 s
-      name; the netlist with the units kept has 150 more
+      were ``ams_fetch`` (107 s) and ``ams_backend`` (50 s)
+2     proved, 30,761 registers and the 12 macros paired by        242 s
+      name; the netlist with the units kept has 134 more
       registers, every one of them listed as unused in the
       record of the flat synthesis, and nothing compared
       reads them
-3     proved, all 30,710 registers and the 12 macros paired       35 s
+3     proved, all 30,761 registers and the 12 macros paired       15 s
       by name
 ====  =========================================================  ===========
 
 The gate-level runs pass on this layout, with no unknown control output and
 ``lockstep_error_o`` low: ``muldiv.S`` writes ``tohost`` in cycle 7959,
 ``fpu_csr.S`` in cycle 8503 and ``stack_frame_pmp.S`` in cycle 7747, the
-same cycles as before.
+same cycles as on release 1.3.
 
-The slow corner misses by 65.2 ps on the path from the chip input
-``s_axi_awlen_i[0]`` into the slave port's ``burst_q``. The input has 1.5 ns
-of outside delay, and hold repair padded the same path with buffers for its
-minimum delay of 5 % of the period. The first layout of release 1.3 missed by
-0.3 ps on the same kind of path (from ``s_axi_awvalid_i``), and a second
-attempt there with ``HOLD_SLACK_MARGIN`` at 10 ps instead of 20 placed fewer
-hold buffers (9,676) but missed by 23.5 ps, so the setting stays at 20. The
-miss is listed among the README's known issues. Only one layout was run with
-the kept registers.
+The tightest path at the slow corner runs from the chip input
+``s_axi_awvalid_i`` into the slave port's ``burst_q`` (+4.8 ps). The input
+has 1.5 ns of outside delay, and hold repair pads the same path with buffers
+for its minimum delay of 5 % of the period. On release 1.3 the same kind of
+path missed by 65.2 ps, so the margin of this path depends on how synthesis
+and placement fall, not on the RTL behind it.
 
 The same flow on the RTL of release 1.2 met at both corners. Synthesis then
 used the constraints of release 1.2, which give the whole chip the same
