@@ -48,14 +48,14 @@ the split, so both harts see the same synchronized lines.
 
 ## Features
 
-Version 1.3. Every feature below is built, wired into the top level and
+Version 1.4. Every feature below is built, wired into the top level and
 tested there by programs checked commit by commit and cycle by cycle against
 the reference model. The programs named are examples, and the test plan
 (*Test plan*, section *Release traceability*) lists them all.
 
 | feature | top-level programs (examples) |
 |---|---|
-| top level, reset control (system reset, core reset synchronized on both edges), each reset alone in mid-traffic | `system_reset_mid_program`, `core_reset_mid_program`, `irq_core_reset`, `periph_system_reset_load`, `dma_slot_core_reset`, `debug_core_reset` |
+| top level, reset control (system reset, core reset synchronized on both edges, every hart output into logic that keeps running blocked a cycle before the hart reset), each reset alone in mid-traffic, boot address checks | `system_reset_mid_program`, `core_reset_mid_program`, `irq_core_reset`, `periph_system_reset_load`, `dma_slot_core_reset`, `debug_core_reset`, `core_reset_block_slot_320`, `core_reset_block_ecc_itcm_dropped`, `boot_addr_odd` |
 | fetch with IF1 to IF3, SECDED correction in a fixed stage, 4-packet fetch queue and RVC aligner | `rvc`, `target_offsets`, `ecc_fetch_corrected`, `ecc_fetched_not_executed` |
 | lookahead decoder with its static rule, and the 16-entry lockable BTIC (`mbticsel`, `mbtictag`) | `branches`, `btic_loops`, `btic_lock`, `btic_spans`, `btic_short_fill`, `dma_itcm_btic_lock` |
 | RV32IMC decoder, dual issue and pairing, scoreboard and bypass | `alu_pairs`, `use_latency`, `c_kernels`, the random programs |
@@ -153,8 +153,8 @@ the landed commit. The register header is `sw/include/ams_regs.h`.
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
 | worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue. `make synth` fails on a figure below 0 ps or on a log it cannot read one from | `make synth` |
 | size of the stacking sequencer of one hart, synthesized alone | no target | `ams_stack` with its frame data path 10,231 cells (330 flops, 1,192.5 µm²) and `mstack` 38 cells, so about 20,500 cells for both harts before the whole chip is optimized together | `make synth-unit UNIT=ams_stack`, `UNIT=ams_csr_stack` |
-| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.3: every net routed, no DRC violation, hold met (+51.9 ps WC, +16.6 ps BC), setup met at BC (+475.7 ps) and missed at WC by 65.2 ps on slave port inputs, with 237,779 cells and the 12 macros on a die of 423.9 µm by 423.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (26 modules against their RTL in 294 s, the netlist with the units kept against the flat one in 214 s, the flat one against the routed one in 35 s). A layout whose synthesis merged and dropped registers missed WC by only 0.3 ps but had no proof against the RTL (see *Known issues*) | `make pnr` |
-| routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.3 layout (both layouts above) `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
+| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.4: every net routed, no DRC violation, setup met (+4.8 ps WC, +512.8 ps BC) and hold met (+48.3 ps WC, +14.7 ps BC), with 227,228 cells and the 12 macros on a die of 420.9 µm by 420.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (26 modules against their RTL in 296 s, the netlist with the units kept against the flat one in 242 s, the flat one against the routed one in 15 s) | `make pnr` |
+| routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.4 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 26 of 26 tasks of `make formal`, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked `mret` closes by induction at depth 5, and the return's issue at depth 12, with stacked takes and the PMP held off; the stacked take's proofs have no answer (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed, M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`) proved equivalent over 46 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3672 of 3672) and 99.9% of branches (1561 of 1562) over 387 runs, one exclusion with its reason | `make coverage` |
@@ -165,40 +165,35 @@ FPUs and stacking sequencers, the lockstep unit and the 12 TCM macros, from
 one netlist of the whole chip and its own constraints. The specification lets
 a block of more than 40,000 cells be laid out at reduced sizes or unit by
 unit, but it does not forbid one layout of the whole, and the router takes
-the chip from netlist to GDS in about 20 minutes on 3 cores. Slack is in ps
-at 2.5 ns, with the recovery and removal checks of the reset pins, and cells
-are standard cells after layout, hold buffers included (*Layout*). The
-figures are those of `make pnr` on the release 1.3 RTL, in which both
+the chip from netlist to GDS in about 11 to 22 minutes on 3 cores. Slack is
+in ps at 2.5 ns, with the recovery and removal checks of the reset pins, and
+cells are standard cells after layout, hold buffers included (*Layout*). The
+figures are those of `make pnr` on the release 1.4 RTL, in which both
 syntheses keep constant and equal registers so that the chain of
-equivalence proofs can pair them (527 more flops). The column *before* is
-the first layout of the same RTL, whose synthesis merged and dropped such
-registers; a second attempt at that one, with hold repair aiming 10 ps
-above zero instead of 20, missed the slow corner by 23.5 ps.
+equivalence proofs can pair them. The column *1.3* is the layout of release
+1.3 from the same flow.
 
-| figure | WC | BC | WC before | BC before |
+| figure | WC | BC | WC 1.3 | BC 1.3 |
 |---|---|---|---|---|
-| setup slack | −65.2 | +475.7 | −0.3 | +494.3 |
-| hold slack | +51.9 | +16.6 | +61.8 | +17.3 |
+| setup slack | +4.8 | +512.8 | −65.2 | +475.7 |
+| hold slack | +48.3 | +14.7 | +51.9 | +16.6 |
 
-| figure | value | before |
+| figure | value | 1.3 |
 |---|---|---|
-| standard cells | 237,779 (15,078 hold buffers), 32,363 µm² | 236,775 (16,076 hold buffers), 32,060 µm² |
+| standard cells | 227,228 (16,416 hold buffers), 31,443 µm² | 237,779 (15,078 hold buffers), 32,363 µm² |
 | macros | 12, 40,644 µm² | the same |
-| die | 423.9 µm by 423.9 µm, utilization 41.4 % | 423.2 µm by 423.2 µm, 41.4 % |
-| routed nets | 241,194, none unrouted, no router DRC violation | 240,169, none unrouted, none |
-| wall time of the layout | 1,301 s on 3 cores | 1,168 s |
-| equivalence with the RTL | proved by the chain of three links (294 s, 214 s, 35 s) | stopped without an answer after 268 s; none within 5,400 s on release 1.2 |
+| die | 420.9 µm by 420.9 µm, utilization 41.5 % | 423.9 µm by 423.9 µm, 41.4 % |
+| routed nets | 230,944, none unrouted, no router DRC violation | 241,194, none unrouted, none |
+| wall time of the layout | 671 s on 3 cores | 1,301 s |
+| equivalence with the RTL | proved by the chain of three links (296 s, 242 s, 15 s) | proved (294 s, 214 s, 35 s) |
 
-Every path that misses at the slow corner runs from a chip input of the
-slave port's address channels (`s_axi_awlen_i[0]`, `s_axi_arvalid_i`,
-`s_axi_awvalid_i`) into the channel's `burst_q`. Those inputs have 1.5 ns of
-outside delay and a minimum delay of 5 % of the period, measured from the
-clock at the chip pin, while the clock reaches the flops about 340 ps later.
-Hold repair, which must meet the fast corner, pads such a path with
-buffers, and the worst path carries 32 of them (about 1.1 ns at the slow
-corner) around 0.25 ns of logic. On release 1.2's RTL the same
-flow met at both corners (+89.5 ps and +475.1 ps setup, +45.0 ps and +16.2 ps
-hold, 222,137 cells).
+The tightest path at the slow corner runs from the slave port's input
+`s_axi_awvalid_i` into the write channel's `burst_q` (+4.8 ps). Those inputs
+have 1.5 ns of outside delay and a minimum delay of 5 % of the period,
+measured from the clock at the chip pin, while the clock reaches the flops
+about 340 ps later, so hold repair pads such a path with buffers. The same
+kind of path missed by 65.2 ps on release 1.3, so its margin depends on how
+synthesis and placement fall.
 
 ## Known issues
 
@@ -210,16 +205,6 @@ hold, 222,137 cells).
   single results (`dma_slot_mode` 240 CPU seconds and `dma_slot_core_reset`
   210 for four seeds each). No test, seed or proof has been dropped to save
   time.
-- The layout misses setup at the slow corner by 65.2 ps, on paths from the
-  slave port's address-channel inputs into its `burst_q`, which hold repair
-  padded with buffers (*Layout*). Its synthesis keeps constant and equal
-  registers, which the chain of equivalence proofs needs. The first layout
-  of the same RTL, whose synthesis merged such registers, missed by 0.3 ps
-  on the same kind of path but had no proof against the RTL, and a second
-  attempt at it missed by 23.5 ps. These are the three attempts made on
-  release 1.3. The inputs' minimum delay is measured from the clock at the
-  pin while the clock tree delivers the flops' clock about 340 ps later, so
-  every input path needs about that much padding for hold.
 - The whole-hart proofs of stacked takes have no answer. `make
   formal-stack-prove` (program free) and `make formal-stack-save` (no
   stacked `mret` in the program) hold the 10-cycle entry for stacked takes
