@@ -2,6 +2,7 @@
 bind ams_core ams_stack_frame_checker u_stack_frame_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .tcm_ready_i(tcm_ready_i),
     .freeze_i(freeze_i),
     .take_i(backend_irq_take),
     .chain_take_i(backend_irq_chain_take),

@@ -9,6 +9,7 @@ module ams_stack_frame_checker
 ) (
     input logic                                        clk_i,
     input logic                                        rst_ni,
+    input logic                                        tcm_ready_i,
     input logic                                        freeze_i,
     input logic                                        take_i,
     input logic                                        chain_take_i,
@@ -173,7 +174,9 @@ module ams_stack_frame_checker
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  // The checks stop with a core reset's block, which frees a held slot in
+  // the cycle before the hart reset
+  default disable iff (!rst_ni || !tcm_ready_i);
 
   // Frame writes: exactly the due ones, each the right word at its address
   frame_write_when_due :

@@ -2,6 +2,7 @@
 bind ams_core ams_stack_restore_checker u_stack_restore_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .tcm_ready_i(tcm_ready_i),
     .hart_freeze_i(hart_freeze),
     .mret_ready_i(u_backend.u_wb_ctrl.u_wb_commit.lane0_mret_raw),
     .chain_i(backend_irq_chain_take),

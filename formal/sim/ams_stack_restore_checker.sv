@@ -10,6 +10,7 @@ module ams_stack_restore_checker
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
+    input logic                                   tcm_ready_i,
     input logic                                   hart_freeze_i,
     // WB
     input logic                                   mret_ready_i,
@@ -215,7 +216,9 @@ module ams_stack_restore_checker
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  // The checks stop with a core reset's block, which frees a held slot in
+  // the cycle before the hart reset
+  default disable iff (!rst_ni || !tcm_ready_i);
 
   // Reads
   first_read_when_due :
