@@ -151,7 +151,7 @@ the landed commit. The register header is `sw/include/ams_regs.h`.
 | stacked `mret`, from its first WB cycle to the first returning instruction's issue | 12 cycles (a plain `mret` 4) | equal to the model in `stack_entry`, `stack_mret_sweep`, `stack_nested_c` and `stack_context_switch`; a chain during the reads enters in 10 cycles (`stack_chain_arrival`, `stack_chain_ecc`). With stacked takes and every PMP entry held off, the reads, the restored registers and CSRs, the read faults, the commit in `m+11` and the return's issue are proved on the whole hart by induction, and `ams_stack_restore_checker` holds the same rules in every run | `make test-top`, `make formal-stack_restore-prove_pmp_off`, `make formal-stack_restore-return_issue_pmp_off` |
 | the FOC step in a C interrupt handler behind a call and an `mret`, with stacking | no target; the model predicts its cycles | 278.9 cycles a step in the handler; 13 cycles from the request to the handler's first read of `mcycle` and 26 from its last read to the thread's, against 44 and 34 with stacking off and a handler that saves its registers itself | `make ipc` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
-| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +193.0 ps with both harts, their FPUs, their stacking sequencers and the lockstep unit (205,310 cells, area 69,881 µm²; release 1.2 had 190,107 cells), at high synthesis effort, worst path in the checker hart's fetch queue. `make synth` fails on a figure below 0 ps or on a log it cannot read one from | `make synth` |
+| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | −38.2 ps (missed, see *Known issues*) with both harts, their FPUs, their stacking sequencers and the lockstep unit (198,699 cells, area 69,025 µm²), at high synthesis effort, worst path from the checker hart's WB register through its isolation into the lockstep unit's compare register. Release 1.3 had +193.0 ps. `make synth` fails on a figure below 0 ps or on a log it cannot read one from | `make synth` |
 | size of the stacking sequencer of one hart, synthesized alone | no target | `ams_stack` with its frame data path 10,231 cells (330 flops, 1,192.5 µm²) and `mstack` 38 cells, so about 20,500 cells for both harts before the whole chip is optimized together | `make synth-unit UNIT=ams_stack`, `UNIT=ams_csr_stack` |
 | layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.4: every net routed, no DRC violation, setup met (+4.8 ps WC, +512.8 ps BC) and hold met (+48.3 ps WC, +14.7 ps BC), with 227,228 cells and the 12 macros on a die of 420.9 µm by 420.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (26 modules against their RTL in 296 s, the netlist with the units kept against the flat one in 242 s, the flat one against the routed one in 15 s) | `make pnr` |
 | routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.4 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
@@ -297,6 +297,16 @@ synthesis and placement fall.
 - No top-level program distinguishes the cycle in which an interrupt line
   held through a core reset reaches the controller (the first read comes in
   cycle 6).
+- `make synth` misses its target by 38.2 ps (the same with 4 and 8
+  threads). The worst path runs from the checker hart's WB register through
+  the gates of `ams_hart_isolate` that hold its compared outputs during a
+  core reset into the lockstep unit's compare register, and the next ones
+  through the checker hart's FPU. The layout of the same RTL meets the slow
+  corner (+4.8 ps), because its repair of setup closes such paths, so the
+  requirement's 400 MHz at the slow corner holds after layout, but the
+  estimate before layout does not show it. One synthesis of the release RTL
+  was made. Moving the checker side's block behind the compare register
+  would shorten the path; it was not tried.
 - `make reset-paths` fails. It times the hart reset's paths through the
   flops' clear and preset arcs with the hart block held at 1, and finds 240
   paths, all from the main hart's TCM requests into the scrubbers, the slave
