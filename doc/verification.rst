@@ -1521,23 +1521,22 @@ state that every run uses.
 Results
 -------
 
-Measured by ``.ci/run`` in a clean clone at commit 0fee91e, where every
-part passed. The model and QEMU targets ran as part of ``make test``, and
-``make ipc`` was run on the same RTL.
+Measured by ``.ci/run`` in a clean clone at commit 11bc1af (release 1.4's
+RTL), where lint, elaboration, the tests and the mutants passed. Its coverage
+part failed on three runs and its formal part on one task (the README's
+*Measured results* gives both and what followed). The model and QEMU targets
+ran as part of ``make test``, and ``make ipc`` was run on the same RTL.
 
 ==========================  ======================================================
 target                      result
 ==========================  ======================================================
-``make test-top``           329 passed, 0 failed, no known failure, with
+``make test-top``           365 passed, 0 failed, no known failure, with
                             ``lockstep_error_o`` checked in every cycle of every
-                            run. Among them are the 25 stacking programs, the 15
-                            float programs, the 31 lockstep programs, the 15
-                            runs without the checker hart, ``foc_stack`` and
-                            ``foc_stack_off``, and the 51 programs with traffic
-                            (34 ``random_traffic_N``, 5 ``mixed_traffic_N``, 6
-                            ``float_traffic_N``, 4 ``stack_traffic_N``,
-                            ``stack_mixed_traffic_3`` and
-                            ``stack_float_traffic_6``). A soak over seeds 41 to
+                            run. Among them are the boot address programs, the
+                            core reset block programs, the short-queue programs
+                            at the proof sizes, the stacking, float and lockstep
+                            programs, the runs without the checker hart and the
+                            programs with traffic. A soak over seeds 41 to
                             400 of ``--traffic`` and 1 to 120 of ``--mixed``,
                             run outside CI before the FPU, found four model
                             faults, which are fixed, and three disagreements
@@ -1678,25 +1677,27 @@ edge, so bound checkers fail on random state there. The simulator runs of
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make coverage`` in the CI run at 0fee91e: 387 runs, all
-passing, over the design with both harts, their FPUs and register stacking.
+Measured by ``make coverage`` alone on release 1.4's RTL, after the entry
+and stacking checkers were made to stop at a core reset's block: 408 runs,
+all passing, over the design with both harts, their FPUs and register
+stacking.
 
 ==========  =====  ===================  ===================
 folder      files  lines                branches
 ==========  =====  ===================  ===================
 core        24     1677 / 1677, 100%    743 / 744, 99.9%
 debug       2      132 / 132, 100%      62 / 62, 100%
-fetch       6      756 / 756, 100%      251 / 251, 100%
+fetch       6      769 / 769, 100%      253 / 253, 100%
 fpu         10     414 / 414, 100%      197 / 197, 100%
 irq         2      123 / 123, 100%      67 / 67, 100%
-lib         2      14 / 14, 100%        4 / 4, 100%
+lib         3      23 / 23, 100%        6 / 6, 100%
 lockstep    4      55 / 55, 100%        22 / 22, 100%
 master      1      49 / 49, 100%        35 / 35, 100%
 pmp         1      8 / 8, 100%          6 / 6, 100%
 slave       4      263 / 263, 100%      117 / 117, 100%
 tcm         10     171 / 171, 100%      53 / 53, 100%
-top         2      10 / 10, 100%        4 / 4, 100%
-total       68     3672 / 3672, 100%    1561 / 1562, 99.9%
+top         3      28 / 28, 100%        32 / 32, 100%
+total       70     3712 / 3712, 100%    1593 / 1594, 99.9%
 ==========  =====  ===================  ===================
 
 ``ams_fpu_align.sv``, ``ams_fpu_normalize.sv``, ``ams_lockstep.sv``,
@@ -1716,7 +1717,7 @@ debug mode) by the instruction in pipe 1.
 Cover point results
 ~~~~~~~~~~~~~~~~~~~
 
-The same run counted 1203 points, 1201 hit, 2 excluded with their reasons
+The same run counted 1210 points, 1208 hit, 2 excluded with their reasons
 and none missed. The owed slots of ``ams_stack_slot_cover``,
 ``two_slots_owed`` and ``slot_due_while_owed_taken``, are reached by
 ``stack_owed_slots`` on every seed, and ``chain_keeps_frame`` of

@@ -139,7 +139,7 @@ the landed commit. The register header is `sw/include/ams_regs.h`.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | unit tests | all pass | all 14 pass (decoder, fetch, issue, load-store unit, CSR file, multiply and divide, TCM, slave, master, interrupt controller, PMP, debug, lockstep unit, FPU with 565,556 pipelined ops and about 6,700 divides and square roots a run against the model) | the `test-*` targets of `make test` |
-| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 329 of 329 pass and none is listed as a known failure, among them 25 stacking programs, 6 random stacking programs with traffic, the stacked FOC step and its stacking-off twin, the float programs, the programs with interrupt, DMA, peripheral and debug traffic, the lockstep programs (one fault run in the stacking sequencer), the runs without the checker hart and the checks that must fail | `make test-top` |
+| top-level runs against the reference model, every commit and its cycle, `lockstep_error_o` low in every cycle | all pass | 365 of 365 pass and none is listed as a known failure, among them the boot address programs, the core reset block programs (a held slot, an ECC report and the debug and status ports in the first blocked cycle, 16 resets at successive phases with the checker hart), the short-queue programs at the proof sizes with values compared, 25 stacking programs, 6 random stacking programs with traffic, the stacked FOC step and its stacking-off twin, the float programs, the programs with interrupt, DMA, peripheral and debug traffic, the lockstep programs, the runs without the checker hart and the checks that must fail | `make test-top` |
 | IPC on the FOC step | at least 1.25 | 1.305 (2725 instructions in 2088 cycles over 16 steps). A figure below the target fails both `make test` and `make ipc` | `make ipc`, and the result `foc_ipc` of `make test-top` |
 | the float FOC step in single precision (`-march=rv32imc_zfinx`) | no target; the model predicts its cycles | 2961 instructions in 3725 cycles over 16 steps (232.8 cycles a step), IPC 0.795, equal to the model and bit for bit equal to a host build | `make ipc` |
 | float use latencies | 2 for every float op but `fdiv.s` and `fsqrt.s`, 18 for those | equal to the model on `fpu_timing.S` and `fp_timing.S`; commit and flags in the third moving cycle after issue (the eighteenth for `fdiv.s` and `fsqrt.s`) and nothing from a flushed op, proved on the whole hart by induction | `make test-top`, `make formal-fpu_latency-prove` |
@@ -157,8 +157,8 @@ the landed commit. The register header is `sw/include/ams_regs.h`.
 | routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.4 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 26 of 26 tasks of `make formal`, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked `mret` closes by induction at depth 5, and the return's issue at depth 12, with stacked takes and the PMP held off; the stacked take's proofs have no answer (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed, M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`) proved equivalent over 46 rows, none waived | `make mutants` |
-| line and branch coverage of the RTL | at least 90% | 100.0% of lines (3672 of 3672) and 99.9% of branches (1561 of 1562) over 387 runs, one exclusion with its reason | `make coverage` |
-| cover points of the test plan | every point hit or excluded with its reason | 1203 points, 1201 hit and 2 excluded with their reasons, among them the owed-slot points `two_slots_owed` and `slot_due_while_owed_taken` (`stack_owed_slots`) and `chain_keeps_frame` | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 100.0% of lines (3712 of 3712) and 99.9% of branches (1593 of 1594) over 408 runs, one exclusion with its reason | `make coverage` |
+| cover points of the test plan | every point hit or excluded with its reason | 1210 points, 1208 hit and 2 excluded with their reasons, among them the owed-slot points `two_slots_owed` and `slot_due_while_owed_taken` (`stack_owed_slots`), `chain_keeps_frame`, the odd boot address points and the block points of `ams_hart_isolate` | `make coverage` |
 
 The chip is laid out in one piece by `make pnr`, with both harts and their
 FPUs and stacking sequencers, the lockstep unit and the 12 TCM macros, from
