@@ -1149,10 +1149,13 @@ task                        method       depth  result                      time
                                                 induction step was still    after 13
                                                 undecided when stopped,     minutes
                                                 so not closed
-``return_issue_pmp_off``    k-induction  12     pass                        296 s
+``return_issue_pmp_off``    k-induction  12     pass (bitwuzla)             about 4 min
 ``pmp_equal``               k-induction  2      pass (bitwuzla)             17 s
 ``prove_pmp_shared``        k-induction  5      pass                        74 s
 ==========================  ===========  =====  ==========================  ========
+
+``return_issue_pmp_off`` runs on bitwuzla, because on release 1.4's RTL its
+induction step had no answer from yices after 75 minutes.
 
 ``make formal`` runs the two ``pmp_off`` tasks. ``prove`` stays out of it
 and runs on its own as ``make formal-stack_restore-prove``, and so do

@@ -1,7 +1,7 @@
 [tasks]
 prove
 prove_pmp_off
-return_issue_pmp_off
+return_issue_pmp_off bitwuzla
 pmp_equal bitwuzla
 prove_pmp_shared
 

@@ -123,18 +123,21 @@ described in `tools/README.rst`, and the documents start at `doc/index.rst`.
 
 ## Measured results
 
-Measured in a clean clone with an empty home folder, on Debian's Python
-without the user's tools first on the path, by `.ci/run` at commit 0fee91e:
-every part passed (lint, elaboration, 26 proof tasks, coverage with every
-cover point hit or excluded, the tests and 46 mutant rows) in 48 min 32 s of
-wall time and 316 min of CPU time with 8 job slots on the 8-core developer
-machine, which ran proof tasks of other work beside it. An earlier run at
-a701d30 (47 min 29 s) failed only on five mutant rows whose lines a change
-of comments had moved. The later commits add proof tasks outside `make
-formal` (with the engine lines of the stacked `mret`'s proof file made per
-task, after which its two tasks in `make formal` passed again) and change
-documents. `make synth`, `make pnr` and `make ipc` were run on the RTL of
-the landed commit. The register header is `sw/include/ams_regs.h`.
+Measured in a clean clone with an empty home folder by `.ci/run` at commit
+11bc1af, which holds release 1.4's RTL: lint, elaboration, the tests and
+the 46 mutant rows passed, and two parts failed. In coverage, the Verilator
+runs of three `core_reset_block_slot_*` programs failed on the interrupt
+entry and stacking checkers, which Verilator disables a cycle later than
+the simulator at the edge at which the hart reset asserts. In formal, the
+task `stack_restore` `return_issue_pmp_off` had no answer from yices after
+75 minutes and was stopped, which ended the run at 76 min 1 s of wall time
+and 185 min of CPU time with 8 job slots on the 8-core developer machine,
+beside the layout run. The checkers now stop at a core reset's block, and
+that task now runs on bitwuzla. On the commit that made those two changes
+`make coverage` and `make formal-sva` passed, and the task passed alone
+(k-induction at depth 12 in about 4 minutes), but `.ci/run` was not run again. `make synth`, `make
+pnr` and `make ipc` were run on the release RTL. The register header is
+`sw/include/ams_regs.h`.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -155,7 +158,7 @@ the landed commit. The register header is `sw/include/ams_regs.h`.
 | size of the stacking sequencer of one hart, synthesized alone | no target | `ams_stack` with its frame data path 10,231 cells (330 flops, 1,192.5 µm²) and `mstack` 38 cells, so about 20,500 cells for both harts before the whole chip is optimized together | `make synth-unit UNIT=ams_stack`, `UNIT=ams_csr_stack` |
 | layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.4: every net routed, no DRC violation, setup met (+4.8 ps WC, +512.8 ps BC) and hold met (+48.3 ps WC, +14.7 ps BC), with 227,228 cells and the 12 macros on a die of 420.9 µm by 420.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (26 modules against their RTL in 296 s, the netlist with the units kept against the flat one in 242 s, the flat one against the routed one in 15 s) | `make pnr` |
 | routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.4 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
-| formal proofs | all pass | 26 of 26 tasks of `make formal`, the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked `mret` closes by induction at depth 5, and the return's issue at depth 12, with stacked takes and the PMP held off; the stacked take's proofs have no answer (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
+| formal proofs | all pass | 25 of the 26 tasks of `make formal` passed in the CI run, and the 26th (`stack_restore` `return_issue_pmp_off`), which had no answer there from yices, passed alone on bitwuzla; the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked `mret` closes by induction at depth 5, and the return's issue at depth 12, with stacked takes and the PMP held off; the stacked take's proofs have no answer (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed, M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`) proved equivalent over 46 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3712 of 3712) and 99.9% of branches (1593 of 1594) over 408 runs, one exclusion with its reason | `make coverage` |
 | cover points of the test plan | every point hit or excluded with its reason | 1210 points, 1208 hit and 2 excluded with their reasons, among them the owed-slot points `two_slots_owed` and `slot_due_while_owed_taken` (`stack_owed_slots`), `chain_keeps_frame`, the odd boot address points and the block points of `ams_hart_isolate` | `make coverage` |
@@ -197,7 +200,11 @@ synthesis and placement fall.
 
 ## Known issues
 
-- `.ci/run` takes longer than its half hour: 48 min 32 s at 0fee91e with 316 min of CPU time beside other work, against 43 min 37 s at 159f6f2. The
+- `.ci/run` takes longer than its half hour: 48 min 32 s at 0fee91e with
+  316 min of CPU time beside other work, and 76 min 1 s at 11bc1af, where
+  one proof task without an answer was stopped after 75 minutes (see
+  *Measured results*), so the release 1.4 RTL has no CI time of a whole
+  passing run. The
   machine is busy with the checks from start to end, so only less work
   shortens it. The simulator's runs of the top-level programs cost the most
   CPU (about 100 to 130 minutes), then the coverage runs (about 50) and the
