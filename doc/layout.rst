@@ -143,15 +143,20 @@ hart instance                      block net
 
 The constants propagate one gate at a time, so a blocking gate that
 synthesis merges into deeper logic can leave a blocked path looking open,
-while an open path is never taken for a blocked one. On the present RTL the
-check fails with 240 paths, all from the main hart's TCM requests into the
-scrubbers, the slave port's write channel, the lockstep unit's input line and
-the DTCM macros' address pins. The TCM arbiters block those requests
-(``fetch_valid`` and ``data_valid`` of ``ams_tcm_arb``), and the request
-payloads reach these ends only through muxes selected by the hart's grants,
-which the block holds low. In the flat netlist that block is merged into the
-grant and select logic, where the constant does not reach the paths gate by
-gate, so the check cannot show that they are blocked. Gating the payloads in
+while an open path is never taken for a blocked one. On the RTL of release
+1.4 the check fails with 1,094 paths, all from the main hart: into the pins
+of the ITCM and DTCM macros (584), the lockstep unit's input line (171), the
+slave port's write and read channels (about 150), the scrubbers (178) and
+three bits of ``m_axi_wdata_o``. All but the last run from the hart's TCM
+requests, which the TCM arbiters block (``fetch_valid`` and ``data_valid``
+of ``ams_tcm_arb``), and whose payloads reach these ends only through muxes
+selected by the hart's grants, which the block holds low. The three bits of
+``m_axi_wdata_o`` pass ``ams_hart_isolate``, which zeroes the whole
+peripheral request during the block. In the flat netlist synthesis merges
+the arbiters' block into the grant and select logic, and the isolation gates
+into the master port's data path, where the constant does not reach the
+paths gate by gate, so the check cannot show that they are blocked. The count depends on how synthesis
+falls: a synthesis of nearly the same RTL gave 240. Gating the payloads in
 ``ams_hart_isolate`` as well was tried and left such paths open, most likely
 because synthesis drops that gate as redundant behind the grant, so it was
 taken back. *Known issues* in the README lists this.

@@ -315,16 +315,16 @@ synthesis and placement fall.
   was made. Moving the checker side's block behind the compare register
   would shorten the path; it was not tried.
 - `make reset-paths` fails. It times the hart reset's paths through the
-  flops' clear and preset arcs with the hart block held at 1, and finds 240
-  paths, all from the main hart's TCM requests into the scrubbers, the slave
-  port's write channel, the lockstep unit's input line and the DTCM macros'
-  address pins. The TCM arbiters block those requests by their grants, but
-  in the flat netlist the block is merged into the grant and select logic,
-  where the timer's constants do not reach the paths, so the check cannot
-  show that they are blocked (*Layout*, section *Hart reset paths*). Every
-  other hart output into logic that keeps running passes `ams_hart_isolate`,
-  which the check finds blocked. The check is not part of CI, `make synth` or
-  `make pnr`.
+  flops' clear and preset arcs with the hart block held at 1, and on the
+  release RTL finds 1,094 paths from the main hart: into the TCM macros'
+  pins, the lockstep unit's input line, the slave port's channels and the
+  scrubbers, from the hart's TCM requests, and three into `m_axi_wdata_o`
+  through `ams_hart_isolate`. The RTL blocks all of them (the arbiters by
+  their grants, the isolation by zeroing the request), but in the flat
+  netlist the block is merged into deeper logic, where the timer's constants
+  do not reach the paths, so the check cannot show it (*Layout*, section
+  *Hart reset paths*). The check is not part of CI, `make synth` or `make
+  pnr`.
 - The assertion that nothing behind `ams_hart_isolate` changes at the edge
   at which the hart reset asserts covers the main hart. For the checker hart
   only the reset values during its block are asserted.
