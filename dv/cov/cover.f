@@ -13,6 +13,7 @@ dv/cov/ams_fpu_cover.sv
 dv/cov/ams_fetch_cover.sv
 dv/cov/ams_top_cover.sv
 dv/cov/ams_lockstep_cover.sv
+dv/cov/ams_lockstep_block_cover.sv
 dv/cov/ams_stack_cover.sv
 formal/common/ams_stack_frame_pkg.sv
 formal/common/ams_stack_frame_track.sv

@@ -1,14 +1,15 @@
 // Delayed lockstep unit between the main hart and the checker hart.
 // The checker hart gets every input of the main hart two cycles late through
-// the input delay line, and its reset the same way. The main hart's compared
-// outputs pass three flops and the checker hart's one, so both reach the
-// compare in step, and a difference in cycle t shows on error_o in t + 4.
+// the input delay line, and its reset and block the same way. The main hart's
+// compared outputs pass three flops and the checker hart's one, so both reach
+// the compare in step, and a difference in cycle t shows on error_o in t + 4.
 module ams_lockstep
   import ams_lockstep_pkg::*;
 (
     input  logic                                                       clk_i,
     input  logic                                                       rst_ni,
     input  logic                                                       hart_rst_ni,
+    input  logic                                                       hart_block_i,
     output logic                                                       checker_rst_no,
     input  ams_lockstep_pkg::core_in_t                                 main_in_i,
     output ams_lockstep_pkg::core_in_t                                 checker_in_o,
@@ -21,6 +22,7 @@ module ams_lockstep
     output logic                                                       test_fail_o
 );
 
+  logic                       checker_block;
   core_out_t                  main_cmp;
   core_out_t                  checker_cmp;
   logic                       compare_armed;
@@ -28,22 +30,26 @@ module ams_lockstep
   logic      [    GROUPS-1:0] compare_differ;
 
   ams_lockstep_in_line u_in_line (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .hart_rst_ni   (hart_rst_ni),
-      .checker_rst_no(checker_rst_no),
-      .main_in_i     (main_in_i),
-      .checker_in_o  (checker_in_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hart_rst_ni    (hart_rst_ni),
+      .hart_block_i   (hart_block_i),
+      .checker_rst_no (checker_rst_no),
+      .checker_block_o(checker_block),
+      .main_in_i      (main_in_i),
+      .checker_in_o   (checker_in_o)
   );
 
   ams_lockstep_out_line u_out_line (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .main_out_i   (main_out_i),
-      .checker_out_i(checker_out_i),
-      .main_cmp_o   (main_cmp),
-      .checker_cmp_o(checker_cmp),
-      .armed_o      (compare_armed)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .checker_rst_ni (checker_rst_no),
+      .checker_block_i(checker_block),
+      .main_out_i     (main_out_i),
+      .checker_out_i  (checker_out_i),
+      .main_cmp_o     (main_cmp),
+      .checker_cmp_o  (checker_cmp),
+      .armed_o        (compare_armed)
   );
 
   ams_lockstep_compare u_compare (

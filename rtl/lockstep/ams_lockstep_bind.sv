@@ -3,6 +3,7 @@ bind ams_lockstep ams_lockstep_checker u_lockstep_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .hart_rst_ni   (hart_rst_ni),
+    .hart_block_i  (hart_block_i),
     .checker_rst_no(checker_rst_no),
     .main_in_i     (main_in_i),
     .checker_in_o  (checker_in_o),

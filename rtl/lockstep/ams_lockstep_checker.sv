@@ -6,6 +6,7 @@ module ams_lockstep_checker
     input logic                       clk_i,
     input logic                       rst_ni,
     input logic                       hart_rst_ni,
+    input logic                       hart_block_i,
     input logic                       checker_rst_no,
     input core_in_t                   main_in_i,
     input core_in_t                   checker_in_o,
@@ -106,6 +107,22 @@ module ams_lockstep_checker
     main_history_2_q <= main_history_1_q;
   end
 
+  // Checker side as the compare takes it for main cycle t, seen in t + 2:
+  // blocked with the main hart's block of cycle t, or while the checker
+  // hart's reset (the hart reset of t and t + 1) clears the register
+  logic      [1:0] block_history_q;
+  logic      [1:0] reset_history_q;
+  logic            checker_blocked_c;
+  core_out_t       checker_side_c;
+
+  always_ff @(posedge clk_i) begin
+    block_history_q <= {block_history_q[0], hart_block_i};
+    reset_history_q <= {reset_history_q[0], hart_rst_ni};
+  end
+
+  assign checker_blocked_c = block_history_q[1] || !(&reset_history_q);
+  assign checker_side_c    = checker_blocked_c ? blocked_out() : checker_out_i;
+
   // Difference of main(t) and checker(t + 2), seen in t + 2. Samples from
   // before the release of rst_ni never count.
   core_out_t seen_diff_c;
@@ -114,7 +131,7 @@ module ams_lockstep_checker
   assign seen_diff_c = age_q >= 3'd2 ? qualified(
       main_history_2_q, main_history_2_q
   ) ^ qualified(
-      checker_out_i, main_history_2_q
+      checker_side_c, main_history_2_q
   ) : '0;
 
   always_ff @(posedge clk_i) begin
@@ -163,10 +180,14 @@ module ams_lockstep_checker
   ))
   else $error("main output line is not three cycles");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) age_q >= 3'd1 |-> checker_cmp === $past(
-      checker_out_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age_q >= 3'd3 |-> checker_cmp === $past(
+      checker_side_c
   ))
-  else $error("checker output register is not one cycle");
+  else $error("checker output register is not one cycle, or not blocked with the hart");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age_q >= 3'd2 && !checker_rst_no |=>
+    checker_cmp == blocked_out())
+  else $error("checker side not blocked while the checker hart is in reset");
 
   // Checker hart reset
   assert property (@(posedge clk_i) !rst_ni |-> !checker_rst_no)

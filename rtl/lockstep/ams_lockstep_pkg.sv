@@ -200,4 +200,12 @@ package ams_lockstep_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A blocked hart's compared outputs: nothing valid, havereset set
+  function automatic core_out_t blocked_out();
+    core_out_t out;
+    out                 = '0;
+    out.debug.havereset = 1'b1;
+    return out;
+  endfunction
+
 endpackage

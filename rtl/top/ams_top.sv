@@ -536,16 +536,15 @@ module ams_top #(
 
   // Checker hart and compare
   if (LOCKSTEP) begin : gen_lockstep
-    logic                              checker_rst_n;
-    logic                        [1:0] checker_block_q;
-    ams_lockstep_pkg::core_in_t        checker_in;
-    ams_lockstep_pkg::core_out_t       checker_hart_out;
-    ams_lockstep_pkg::core_out_t       checker_out;
+    logic                        checker_rst_n;
+    ams_lockstep_pkg::core_in_t  checker_in;
+    ams_lockstep_pkg::core_out_t checker_out;
 
     ams_lockstep u_lockstep (
         .clk_i         (clk_i),
         .rst_ni        (sys_rst_n),
         .hart_rst_ni   (hart_rst_n),
+        .hart_block_i  (hart_block),
         .checker_rst_no(checker_rst_n),
         .main_in_i     (main_in),
         .checker_in_o  (checker_in),
@@ -572,121 +571,54 @@ module ams_top #(
         .boot_addr_i          (checker_in.boot_addr),
         .hart_id_i            (checker_in.hart_id),
         .irq_i                (checker_in.irq[NUM_IRQ-1:0]),
-        .itcm_fetch_req_o     (checker_hart_out.fetch.req),
+        .itcm_fetch_req_o     (checker_out.fetch.req),
         .itcm_fetch_gnt_i     (checker_in.itcm_fetch_gnt),
-        .itcm_data_req_o      (checker_hart_out.itcm_data.req),
+        .itcm_data_req_o      (checker_out.itcm_data.req),
         .itcm_data_gnt_i      (checker_in.itcm_data_gnt),
         .itcm_even_rdata_i    (checker_in.itcm_even_rdata),
         .itcm_odd_rdata_i     (checker_in.itcm_odd_rdata),
         .itcm_snoop_i         (checker_in.itcm_snoop),
-        .itcm_fetch_even_ecc_o(checker_hart_out.ecc.itcm_fetch_even),
-        .itcm_fetch_odd_ecc_o (checker_hart_out.ecc.itcm_fetch_odd),
-        .itcm_data_ecc_o      (checker_hart_out.ecc.itcm_data),
-        .dtcm_data_req_o      (checker_hart_out.dtcm_data.req),
+        .itcm_fetch_even_ecc_o(checker_out.ecc.itcm_fetch_even),
+        .itcm_fetch_odd_ecc_o (checker_out.ecc.itcm_fetch_odd),
+        .itcm_data_ecc_o      (checker_out.ecc.itcm_data),
+        .dtcm_data_req_o      (checker_out.dtcm_data.req),
         .dtcm_data_gnt_i      (checker_in.dtcm_data_gnt),
         .dtcm_rdata_i         (checker_in.dtcm_rdata),
         .dtcm_snoop_i         (checker_in.dtcm_snoop),
-        .dtcm_data_ecc_o      (checker_hart_out.ecc.dtcm_data),
-        .arb_slot_mode_o      (checker_hart_out.status.arb_slot_mode),
+        .dtcm_data_ecc_o      (checker_out.ecc.dtcm_data),
+        .arb_slot_mode_o      (checker_out.status.arb_slot_mode),
         .slot_count_i         (checker_in.slot_count),
         .itcm_capture_i       (checker_in.itcm_capture),
         .dtcm_capture_i       (checker_in.dtcm_capture),
-        .itcm_capture_clear_o (checker_hart_out.status.itcm_capture_clear),
-        .dtcm_capture_clear_o (checker_hart_out.status.dtcm_capture_clear),
+        .itcm_capture_clear_o (checker_out.status.itcm_capture_clear),
+        .dtcm_capture_clear_o (checker_out.status.dtcm_capture_clear),
         .ecc_corrected_i      (checker_in.ecc_corrected),
         .slot_used_i          (checker_in.slot_used),
         .itcm_slave_write_i   (checker_in.itcm_slave_write),
-        .slot_hold_o          (checker_hart_out.status.slot_hold),
+        .slot_hold_o          (checker_out.status.slot_hold),
         .dbg_halt_req_i       (checker_in.dbg_halt_req),
         .dbg_resume_req_i     (checker_in.dbg_resume_req),
-        .dbg_halted_o         (checker_hart_out.debug.halted),
-        .dbg_havereset_o      (checker_hart_out.debug.havereset),
+        .dbg_halted_o         (checker_out.debug.halted),
+        .dbg_havereset_o      (checker_out.debug.havereset),
         .dbg_ackhavereset_i   (checker_in.dbg_ackhavereset),
         .dbg_reg_req_i        (checker_in.dbg_reg_req),
         .dbg_reg_we_i         (checker_in.dbg_reg_we),
         .dbg_reg_regno_i      (checker_in.dbg_reg_regno),
         .dbg_reg_wdata_i      (checker_in.dbg_reg_wdata),
-        .dbg_reg_rdata_o      (checker_hart_out.debug.reg_rdata),
-        .dbg_reg_done_o       (checker_hart_out.debug.reg_done),
-        .dbg_reg_error_o      (checker_hart_out.debug.reg_error),
-        .periph_req_o         (checker_hart_out.periph.req),
+        .dbg_reg_rdata_o      (checker_out.debug.reg_rdata),
+        .dbg_reg_done_o       (checker_out.debug.reg_done),
+        .dbg_reg_error_o      (checker_out.debug.reg_error),
+        .periph_req_o         (checker_out.periph.req),
         .periph_rsp_i         (checker_in.periph_rsp),
-        .periph_ack_o         (checker_hart_out.periph.ack),
-        .sleep_o              (checker_hart_out.status.sleep),
-        .ecc_uncorrectable_o  (checker_hart_out.status.ecc_uncorrectable),
+        .periph_ack_o         (checker_out.periph.ack),
+        .sleep_o              (checker_out.status.sleep),
+        .ecc_uncorrectable_o  (checker_out.status.ecc_uncorrectable),
         /* verilator lint_off PINCONNECTEMPTY */
         .commit_trace_o       (),
         /* verilator lint_on PINCONNECTEMPTY */
-        .regfile_we_o         (checker_hart_out.regfile.we),
-        .regfile_waddr_o      (checker_hart_out.regfile.waddr),
-        .regfile_wdata_o      (checker_hart_out.regfile.wdata)
-    );
-
-    // The checker hart's block follows the main one through two flops, as its
-    // reset does, so both sides of the compare show the blocked values in step
-    always_ff @(posedge clk_i or negedge sys_rst_n) begin
-      if (!sys_rst_n) begin
-        checker_block_q <= 2'b11;
-      end else begin
-        checker_block_q <= {checker_block_q[0], hart_block};
-      end
-    end
-
-    // Its interrupt lines come from the input line, already behind the block
-    ams_hart_isolate #(
-        .NUM_IRQ(NUM_IRQ)
-    ) u_checker_isolate (
-        .hart_block_i(checker_block_q[1]),
-        .hart_fetch_req_i(checker_hart_out.fetch.req),
-        .hart_itcm_data_req_i(checker_hart_out.itcm_data.req),
-        .hart_dtcm_data_req_i(checker_hart_out.dtcm_data.req),
-        .hart_itcm_fetch_even_ecc_i(checker_hart_out.ecc.itcm_fetch_even),
-        .hart_itcm_fetch_odd_ecc_i(checker_hart_out.ecc.itcm_fetch_odd),
-        .hart_itcm_data_ecc_i(checker_hart_out.ecc.itcm_data),
-        .hart_dtcm_data_ecc_i(checker_hart_out.ecc.dtcm_data),
-        .hart_periph_req_i(checker_hart_out.periph.req),
-        .hart_periph_ack_i(checker_hart_out.periph.ack),
-        .hart_dbg_halted_i(checker_hart_out.debug.halted),
-        .hart_dbg_havereset_i(checker_hart_out.debug.havereset),
-        .hart_dbg_reg_done_i(checker_hart_out.debug.reg_done),
-        .hart_dbg_reg_error_i(checker_hart_out.debug.reg_error),
-        .hart_dbg_reg_rdata_i(checker_hart_out.debug.reg_rdata),
-        .hart_sleep_i(checker_hart_out.status.sleep),
-        .hart_ecc_uncorrectable_i(checker_hart_out.status.ecc_uncorrectable),
-        .hart_slot_hold_i(checker_hart_out.status.slot_hold),
-        .hart_arb_slot_mode_i(checker_hart_out.status.arb_slot_mode),
-        .hart_itcm_capture_clear_i(checker_hart_out.status.itcm_capture_clear),
-        .hart_dtcm_capture_clear_i(checker_hart_out.status.dtcm_capture_clear),
-        .hart_regfile_we_i(checker_hart_out.regfile.we),
-        .hart_regfile_waddr_i(checker_hart_out.regfile.waddr),
-        .hart_regfile_wdata_i(checker_hart_out.regfile.wdata),
-        .hart_irq_i('0),
-        .fetch_req_o(checker_out.fetch.req),
-        .itcm_data_req_o(checker_out.itcm_data.req),
-        .dtcm_data_req_o(checker_out.dtcm_data.req),
-        .itcm_fetch_even_ecc_o(checker_out.ecc.itcm_fetch_even),
-        .itcm_fetch_odd_ecc_o(checker_out.ecc.itcm_fetch_odd),
-        .itcm_data_ecc_o(checker_out.ecc.itcm_data),
-        .dtcm_data_ecc_o(checker_out.ecc.dtcm_data),
-        .periph_req_o(checker_out.periph.req),
-        .periph_ack_o(checker_out.periph.ack),
-        .dbg_halted_o(checker_out.debug.halted),
-        .dbg_havereset_o(checker_out.debug.havereset),
-        .dbg_reg_done_o(checker_out.debug.reg_done),
-        .dbg_reg_error_o(checker_out.debug.reg_error),
-        .dbg_reg_rdata_o(checker_out.debug.reg_rdata),
-        .sleep_o(checker_out.status.sleep),
-        .ecc_uncorrectable_o(checker_out.status.ecc_uncorrectable),
-        .slot_hold_o(checker_out.status.slot_hold),
-        .arb_slot_mode_o(checker_out.status.arb_slot_mode),
-        .itcm_capture_clear_o(checker_out.status.itcm_capture_clear),
-        .dtcm_capture_clear_o(checker_out.status.dtcm_capture_clear),
-        .regfile_we_o(checker_out.regfile.we),
-        .regfile_waddr_o(checker_out.regfile.waddr),
-        .regfile_wdata_o(checker_out.regfile.wdata),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .irq_o()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .regfile_we_o         (checker_out.regfile.we),
+        .regfile_waddr_o      (checker_out.regfile.waddr),
+        .regfile_wdata_o      (checker_out.regfile.wdata)
     );
   end else begin : gen_no_lockstep
     // Without a checker the self-test must fail, so the request comes back
