@@ -2,7 +2,8 @@
 // A cycle model of the interface rules predicts the flags, the error, the
 // test fail flag, the checker hart's reset and its inputs in every cycle. The
 // checker stream is the main stream two cycles late, with single-bit
-// differences, clears, self-tests, core resets and rst_ni laid on top.
+// differences, clears, self-tests, core resets, hart blocks and rst_ni laid
+// on top.
 module tb_lockstep;
   import ams_pkg::*;
   import ams_lockstep_pkg::*;
@@ -22,6 +23,7 @@ module tb_lockstep;
   logic              clk;
   logic              rst_n;
   logic              hart_rst_n;
+  logic              hart_block;
   logic              checker_rst_n;
   core_in_t          main_in;
   core_in_t          checker_in;
@@ -37,6 +39,7 @@ module tb_lockstep;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .hart_rst_ni   (hart_rst_n),
+      .hart_block_i  (hart_block),
       .checker_rst_no(checker_rst_n),
       .main_in_i     (main_in),
       .checker_in_o  (checker_in),
@@ -56,8 +59,8 @@ module tb_lockstep;
   // Random numbers and failures
   // ---------------------------------------------------------------------------
 
-  // One stream per process, so the order in which a simulator runs them does
-  // not change the stimulus
+  // Core resets and blocks draw from a stream of their own, so the data
+  // stream stays the same whatever they plan
   int unsigned rng;
   int unsigned core_reset_rng;
   int          errors;
@@ -247,6 +250,14 @@ module tb_lockstep;
     return view;
   endfunction
 
+  // What a blocked hart drives
+  function automatic core_out_t blocked_value();
+    core_out_t value;
+    value = '0;
+    value.debug.havereset = 1'b1;
+    return value;
+  endfunction
+
   // Bits compared in every cycle: valids and handshakes
   function automatic core_out_t handshake_bits();
     core_out_t bits;
@@ -327,16 +338,31 @@ module tb_lockstep;
   // Drivers
   // ---------------------------------------------------------------------------
 
+  // Hart reset and block levels of one cycle
+  typedef struct packed {
+    logic block;
+    logic hart_reset_n;
+    logic main_blocked;
+  } core_step_t;
+
+  localparam core_step_t IDLE_STEP = '{block: 1'b0, hart_reset_n: 1'b1, main_blocked: 1'b0};
+
+  core_step_t core_plan[$];
+
   // What was driven in the last cycles, newest first
   core_out_t main_driven     [2];
+  logic      block_driven    [2];
   int        released_cycles;  // cycles since the release of rst_n, -1 in reset
 
   // Knobs of the next cycle
   logic      flip_request;
   logic      flip_handshake;
+  logic      main_flip_request;
+  logic      main_flip_handshake;
   logic      clear_request;
   logic      quiet;
   core_out_t last_flip;
+  core_out_t last_main_flip;
 
   // Counts of what the run reached
   int        cycles_run;
@@ -350,6 +376,14 @@ module tb_lockstep;
   int        tests_failed;
   int        clears_in_test;
   int        core_resets;
+  int        blocks_alone;
+  int        resets_alone;
+  int        resets_skewed;
+  int        window_main_flips;
+  int        window_checker_cycles;
+  int        block_hidden;
+  int        block_flagged;
+  int        reset_outside_block;
   int        system_resets;
   int        cycles_unmatched;
 
@@ -361,17 +395,87 @@ module tb_lockstep;
     return payload_index[random_below(payload_index.size())];
   endfunction
 
+  // Core resets and blocks, planned a whole event ahead
+  function automatic int unsigned core_reset_random(int unsigned bound);
+    core_reset_rng = xorshift(core_reset_rng);
+    return core_reset_rng % bound;
+  endfunction
+
+  // As the reset control drives them: the block rises a cycle ahead of the
+  // hart reset and falls with its release, and the main side is blocked
+  function automatic void plan_chip_reset(int unsigned length);
+    core_plan.push_back('{block: 1'b1, hart_reset_n: 1'b1, main_blocked: 1'b1});
+    repeat (length) core_plan.push_back('{block: 1'b1, hart_reset_n: 1'b0, main_blocked: 1'b1});
+    core_resets++;
+  endfunction
+
+  function automatic void plan_core_reset();
+    int unsigned kind;
+    int unsigned length;
+    logic        main_blocked;
+
+    if (core_reset_random(100) != 0) return;
+    kind = core_reset_random(20);
+    length = 1 + core_reset_random(8);
+    main_blocked = core_reset_random(4) != 0;
+    if (kind < 12) begin
+      plan_chip_reset(length);
+    end else if (kind < 15) begin
+      repeat (length) begin
+        core_plan.push_back('{block: 1'b1, hart_reset_n: 1'b1, main_blocked: main_blocked});
+      end
+      blocks_alone++;
+    end else if (kind < 17) begin
+      repeat (length) core_plan.push_back('{block: 1'b0, hart_reset_n: 1'b0, main_blocked: 1'b0});
+      resets_alone++;
+    end else begin
+      int unsigned block_start;
+      int unsigned block_end;
+      int unsigned reset_start;
+      int unsigned reset_end;
+      block_start = core_reset_random(6);
+      block_end   = block_start + 1 + core_reset_random(8);
+      reset_start = core_reset_random(6);
+      reset_end   = reset_start + length;
+      for (int unsigned cycle = 0; cycle < block_end || cycle < reset_end; cycle++) begin
+        core_step_t step;
+        step.block        = cycle >= block_start && cycle < block_end;
+        step.hart_reset_n = !(cycle >= reset_start && cycle < reset_end);
+        step.main_blocked = step.block && main_blocked;
+        core_plan.push_back(step);
+      end
+      resets_skewed++;
+    end
+  endfunction
+
   // One cycle of stimulus, applied at the falling edge
   task automatic drive_cycle(input logic test_level);
     core_out_t next_main;
     core_out_t next_checker;
+    core_step_t step;
     logic [OUT_W-1:0] flip;
 
     @(negedge clk);
+    if (core_plan.size() == 0 && !quiet) plan_core_reset();
+    step = core_plan.size() > 0 ? core_plan.pop_front() : IDLE_STEP;
+
     next_main = core_out_t'(random_bits_out());
     if (chance(30)) next_main = blank_payloads(next_main);
     if (released_cycles < 0) begin
       if (chance(50)) next_main = 'x;
+    end
+
+    // A main hart behind its block, now and then with a bit of its own
+    if (step.main_blocked) begin
+      next_main = blocked_value();
+      if (main_flip_request || (!quiet && chance(3))) begin
+        logic [OUT_W-1:0] main_flip;
+        main_flip = '0;
+        main_flip[pick_bit(main_flip_request ? main_flip_handshake : chance(50))] = 1'b1;
+        next_main = core_out_t'(OUT_W'(next_main) ^ main_flip);
+        last_main_flip = core_out_t'(main_flip);
+        window_main_flips++;
+      end
     end
 
     flip = '0;
@@ -390,6 +494,15 @@ module tb_lockstep;
       cycles_unmatched++;
     end
 
+    // The unit must ignore the checker hart while the main sample's block
+    // was high, so it drives anything then
+    if (released_cycles >= 2 && block_driven[1]) begin
+      next_checker = chance(50) ? core_out_t'(random_bits_out()) : 'x;
+      window_checker_cycles++;
+    end
+
+    hart_block  = step.block;
+    hart_rst_n  = step.hart_reset_n;
     main_out    = next_main;
     checker_out = next_checker;
     main_in     = core_in_t'(random_bits_in());
@@ -398,8 +511,10 @@ module tb_lockstep;
     if (clear) clears++;
     if (clear && test_level) clears_in_test++;
 
-    main_driven[1] = main_driven[0];
-    main_driven[0] = next_main;
+    main_driven[1]  = main_driven[0];
+    main_driven[0]  = next_main;
+    block_driven[1] = block_driven[0];
+    block_driven[0] = step.block;
     if (rst_n) released_cycles++;
   endtask
 
@@ -410,6 +525,7 @@ module tb_lockstep;
   // Earlier cycles, newest first
   core_out_t         model_main_history   [3];
   core_out_t         model_checker_previous;
+  logic              model_block_history  [3];
   core_in_t          model_in_history     [2];
   int                model_in_known;
 
@@ -420,6 +536,7 @@ module tb_lockstep;
   int unsigned       model_test_count;
   int unsigned       model_age;
   logic        [1:0] model_checker_rst;
+  logic              model_checker_rst_last;
 
   task automatic model_reset();
     model_error       = 1'b0;
@@ -429,6 +546,7 @@ module tb_lockstep;
     model_test_count  = 0;
     model_age         = 0;
     model_checker_rst = '0;
+    model_checker_rst_last = 1'b0;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -457,6 +575,7 @@ module tb_lockstep;
       logic [GROUPS-1:0] compare;
       core_out_t         main_sample;
       core_out_t         checker_sample;
+      logic              checker_blocked;
       logic              walk_short;
 
       cycles_run++;
@@ -473,9 +592,19 @@ module tb_lockstep;
         fail($sformatf("checker_rst_no %b, expected %b", checker_rst_n, model_checker_rst[1]));
       end
 
-      // Compare of this cycle: main(c - 3) against checker(c - 1)
-      main_sample    = model_main_history[2];
-      checker_sample = model_checker_previous;
+      // Compare of this cycle: main(c - 3) against checker(c - 1), or
+      // against the blocked values when the block was high in c - 3
+      main_sample     = model_main_history[2];
+      checker_blocked = model_block_history[2];
+
+      // The checker hart's reset clears the checker register to the blocked
+      // values at once and holds it through the edge of its release. With
+      // the block as the reset control drives it this lies inside the block.
+      if (!model_checker_rst[1] || !model_checker_rst_last) begin
+        if (!checker_blocked && model_age >= 3) reset_outside_block++;
+        checker_blocked = 1'b1;
+      end
+      checker_sample = checker_blocked ? blocked_value() : model_checker_previous;
       for (int unsigned group = 0; group < GROUPS; group++) begin
         logic armed;
         armed = model_age >= 3;
@@ -500,6 +629,15 @@ module tb_lockstep;
         if (|compare) flips_counted++;
         else flips_masked++;
       end
+      if (!model_test_active && model_age >= 3 && checker_blocked) begin
+        logic hidden;
+        hidden = 1'b0;
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          hidden |= group_differs(main_sample, model_checker_previous, group);
+        end
+        if (hidden) block_hidden++;
+        if (|compare) block_flagged++;
+      end
 
       walk_short = model_test_count < WALK_LENGTH - 1;
       if (test && !model_test_active) begin
@@ -518,6 +656,7 @@ module tb_lockstep;
 
       model_test_count  = model_test_active ? model_test_count + 1 : 0;
       model_test_active = test;
+      model_checker_rst_last = model_checker_rst[1];
       model_checker_rst = {model_checker_rst[0], hart_rst_n};
       if (model_age < 8) model_age++;
     end
@@ -527,6 +666,9 @@ module tb_lockstep;
     model_main_history[1]  = model_main_history[0];
     model_main_history[0]  = main_out;
     model_checker_previous = checker_out;
+    model_block_history[2] = model_block_history[1];
+    model_block_history[1] = model_block_history[0];
+    model_block_history[0] = hart_block;
     model_in_history[1]    = model_in_history[0];
     model_in_history[0]    = main_in;
     if (model_in_known < 2) model_in_known++;
@@ -576,8 +718,9 @@ module tb_lockstep;
     end
   endtask
 
-  task automatic run_test(input int unsigned length);
+  task automatic run_test(input int unsigned length, input int block_at = -1);
     for (int unsigned cycle = 0; cycle < length; cycle++) begin
+      if (int'(cycle) == block_at) plan_chip_reset(1 + random_below(8));
       flip_request = !quiet && chance(1);
       flip_handshake = chance(40);
       if (flip_request) flips_in_test++;
@@ -589,10 +732,10 @@ module tb_lockstep;
   endtask
 
   // The safety controller's procedure, with its expectations checked here
-  task automatic safety_procedure();
+  task automatic safety_procedure(input int block_at = -1);
     quiet = 1'b1;
     repeat (4) drive_cycle(1'b0);
-    run_test(WALK_LENGTH + 4);
+    run_test(WALK_LENGTH + 4, block_at);
     drive_cycle(1'b0);
     drive_cycle(1'b0);
     @(posedge clk);
@@ -637,24 +780,79 @@ module tb_lockstep;
     quiet = 1'b0;
   endtask
 
-  // Core reset pulses, driven beside everything else
-  int core_reset_left;
-
-  function automatic int unsigned core_reset_random(int unsigned bound);
-    core_reset_rng = xorshift(core_reset_rng);
-    return core_reset_rng % bound;
-  endfunction
-
-  always @(negedge clk) begin
-    if (core_reset_left > 0) begin
-      core_reset_left--;
-      hart_rst_n = core_reset_left == 0;
-    end else if (!quiet && core_reset_random(100) == 0) begin
-      core_reset_left = 1 + core_reset_random(8);
-      hart_rst_n = 1'b0;
-      core_resets++;
+  // Empty pipeline and flags, checked
+  task automatic settle_and_clear();
+    repeat (5) drive_cycle(1'b0);
+    clear_request = 1'b1;
+    drive_cycle(1'b0);
+    clear_request = 1'b0;
+    drive_cycle(1'b0);
+    @(posedge clk);
+    #1ns;
+    if (error !== 1'b0 || groups !== '0) begin
+      fail($sformatf("flags before a directed block: error %b groups %b", error, groups));
     end
-  end
+  endtask
+
+  // Where a directed core reset carries its one difference
+  typedef enum int {
+    PLANT_NONE,
+    PLANT_BEFORE,
+    PLANT_AFTER,
+    PLANT_MAIN_HANDSHAKE,
+    PLANT_MAIN_PAYLOAD
+  } plant_t;
+
+  // A core reset as the reset control drives it, the block high in cycles
+  // b to r - 1 and the checker hart random behind it. Offsets count from b.
+  // Exactly the planted difference may set a flag, in its cycle t + 4.
+  task automatic directed_block(input plant_t plant, input int unsigned length);
+    int unsigned release_at;
+    int          main_at;
+    int          flag_at;
+    int unsigned group;
+
+    quiet = 1'b1;
+    settle_and_clear();
+    release_at = length + 1;
+    case (plant)
+      PLANT_BEFORE:         main_at = -1;
+      PLANT_AFTER:          main_at = release_at;
+      PLANT_MAIN_HANDSHAKE: main_at = random_below(release_at);
+      PLANT_MAIN_PAYLOAD:   main_at = random_below(release_at);
+      default:              main_at = -10;
+    endcase
+    flag_at = plant inside {PLANT_BEFORE, PLANT_AFTER, PLANT_MAIN_HANDSHAKE} ? main_at + 4 : -1;
+    group = GROUPS;
+
+    plan_chip_reset(length);
+    for (int offset = 0; offset <= release_at + 6; offset++) begin
+      flip_request        = plant inside {PLANT_BEFORE, PLANT_AFTER} && offset == main_at + 2;
+      flip_handshake      = 1'b1;
+      main_flip_request   = plant inside {PLANT_MAIN_HANDSHAKE, PLANT_MAIN_PAYLOAD}
+                            && offset == main_at;
+      main_flip_handshake = plant == PLANT_MAIN_HANDSHAKE;
+      drive_cycle(1'b0);
+      if (flip_request) group = group_of(last_flip);
+      if (main_flip_request) group = group_of(last_main_flip);
+      flip_request      = 1'b0;
+      main_flip_request = 1'b0;
+
+      // Outputs of cycle offset + 1
+      @(posedge clk);
+      #1ns;
+      if (flag_at < 0 || offset + 1 < flag_at) begin
+        if (error !== 1'b0 || groups !== '0) begin
+          fail($sformatf("block plant %s, cycle b + %0d: error %b groups %b, expected none",
+                         plant.name(), offset + 1, error, groups));
+        end
+      end else if (error !== 1'b1 || groups !== GROUPS'(1) << group) begin
+        fail($sformatf("block plant %s, cycle b + %0d: error %b groups %b, expected group %0d",
+                       plant.name(), offset + 1, error, groups, group));
+      end
+    end
+    quiet = 1'b0;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Main sequence
@@ -688,6 +886,7 @@ module tb_lockstep;
     #1ns;
     rst_n = 1'b0;
     hart_rst_n = 1'b0;
+    hart_block = 1'b1;
     clear = 1'b0;
     test = 1'b0;
     main_out = 'x;
@@ -695,14 +894,18 @@ module tb_lockstep;
     main_in = '0;
     flip_request = 1'b0;
     flip_handshake = 1'b0;
+    main_flip_request = 1'b0;
+    main_flip_handshake = 1'b0;
     clear_request = 1'b0;
     quiet = 1'b1;
     released_cycles = -1;
-    core_reset_left = 0;
     foreach (main_driven[index]) main_driven[index] = 'x;
+    foreach (block_driven[index]) block_driven[index] = 1'b1;
 
+    repeat (4) core_plan.push_back('{block: 1'b1, hart_reset_n: 1'b0, main_blocked: 1'b1});
     system_reset(4, 1'b0);
     hart_rst_n = 1'b1;
+    hart_block = 1'b0;
     repeat (10) drive_cycle(1'b0);
 
     // Directed: the four cycles, a clear at the edge of a new difference,
@@ -717,6 +920,16 @@ module tb_lockstep;
     end
     safety_procedure();
     walk_edges();
+
+    // Directed: core resets with the block, and a self-test across one
+    for (int round = 0; round < 30; round++) begin
+      directed_block(plant_t'(round % 5), 1 + random_below(8));
+    end
+    directed_block(PLANT_AFTER, 1);
+    directed_block(PLANT_BEFORE, 1);
+    safety_procedure(0);
+    safety_procedure(1 + random_below(WALK_LENGTH));
+    safety_procedure(WALK_LENGTH + 1);
     quiet = 1'b0;
 
     // Random traffic
@@ -759,11 +972,18 @@ module tb_lockstep;
     $display("tests failed %0d, clears during tests %0d", tests_failed, clears_in_test);
     $display("core resets %0d, system resets %0d, checker cycles unmatched %0d", core_resets, system_resets,
              cycles_unmatched);
+    $display("blocks alone %0d, resets alone %0d, skewed %0d, main flips in a block %0d",
+             blocks_alone, resets_alone, resets_skewed, window_main_flips);
+    $display("checker cycles behind a block %0d, compares the block hid %0d, flagged %0d",
+             window_checker_cycles, block_hidden, block_flagged);
+    $display("compares blocked by a checker hart reset outside the block %0d", reset_outside_block);
 
     coverage_ok = flips_counted >= 200 && flips_masked >= 50 && clears_with_difference >= 50
                   && tests_full >= 10 && tests_short >= 10 && tests_failed >= 10
                   && clears_in_test >= 10 && core_resets >= 50 && system_resets >= 5
-                  && flips_in_test >= 5;
+                  && flips_in_test >= 5 && blocks_alone >= 20 && resets_alone >= 20
+                  && resets_skewed >= 20 && window_main_flips >= 20 && block_hidden >= 200
+                  && block_flagged >= 50;
     if (!coverage_ok) fail("random run did not reach its coverage minimum");
 
     if (errors == 0) begin
