@@ -89,7 +89,7 @@ FORMAL_SVA_CYCLES := 20000
 
 # Faults planted in a copy of the lockstep unit: each must fail its proof
 # task and the simulator run of the same properties
-LOCKSTEP_FAULTS := late pairing unmasked clear_wins inputs_early reset_early test_pass
+LOCKSTEP_FAULTS := late pairing unmasked clear_wins inputs_early reset_early block_late test_pass
 
 # Faults planted in a copy of the hart by formal/fpu/plant_fault.sh: each must
 # fail the float latency proof and its simulator form

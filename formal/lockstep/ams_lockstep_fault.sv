@@ -11,7 +11,8 @@ package ams_lockstep_fault_pkg;
     FAULT_CLEAR_WINS,
     FAULT_TEST_PASS,
     FAULT_INPUTS_EARLY,
-    FAULT_RESET_EARLY
+    FAULT_RESET_EARLY,
+    FAULT_BLOCK_LATE
   } fault_e;
 
 endpackage
@@ -25,6 +26,7 @@ module ams_lockstep
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   hart_rst_ni,
+    input  logic                   hart_block_i,
     output logic                   checker_rst_no,
     input  core_in_t               main_in_i,
     output core_in_t               checker_in_o,
@@ -37,6 +39,7 @@ module ams_lockstep
     output logic                   test_fail_o
 );
 
+  logic                   unit_hart_block;
   logic                   unit_checker_rst_n;
   core_in_t               unit_checker_in;
   core_out_t              unit_main_out;
@@ -49,6 +52,7 @@ module ams_lockstep
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .hart_rst_ni   (hart_rst_ni),
+      .hart_block_i  (unit_hart_block),
       .checker_rst_no(unit_checker_rst_n),
       .main_in_i     (main_in_i),
       .checker_in_o  (unit_checker_in),
@@ -64,6 +68,7 @@ module ams_lockstep
   // One extra flop on each path that a fault may take
   core_in_t               main_in_q;
   logic                   hart_rst_q;
+  logic                   hart_block_q;
   core_out_t              checker_out_q;
   logic                   error_q;
   logic      [GROUPS-1:0] groups_q;
@@ -73,6 +78,7 @@ module ams_lockstep
     if (!rst_ni) begin
       main_in_q     <= '0;
       hart_rst_q    <= 1'b0;
+      hart_block_q  <= 1'b1;
       checker_out_q <= '0;
       error_q       <= 1'b0;
       groups_q      <= '0;
@@ -80,6 +86,7 @@ module ams_lockstep
     end else begin
       main_in_q     <= main_in_i;
       hart_rst_q    <= hart_rst_ni;
+      hart_block_q  <= hart_block_i;
       checker_out_q <= checker_out_i;
       error_q       <= unit_error;
       groups_q      <= unit_groups;
@@ -88,6 +95,7 @@ module ams_lockstep
   end
 
   always_comb begin
+    unit_hart_block  = hart_block_i;
     unit_main_out    = main_out_i;
     unit_checker_out = checker_out_i;
     checker_rst_no   = unit_checker_rst_n;
@@ -119,6 +127,8 @@ module ams_lockstep
       // Delay lines one flop short
       FAULT_INPUTS_EARLY: checker_in_o = main_in_q;
       FAULT_RESET_EARLY: checker_rst_no = hart_rst_q;
+      // Checker side blocked one cycle late
+      FAULT_BLOCK_LATE: unit_hart_block = hart_block_q;
       default: ;
     endcase
   end

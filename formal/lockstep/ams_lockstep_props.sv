@@ -15,6 +15,7 @@ module ams_lockstep_props
     input logic                   clk_i,
     input logic                   rst_ni,
     input logic                   hart_rst_ni,
+    input logic                   hart_block_i,
     input logic                   checker_rst_no,
     input core_in_t               main_in_i,
     input core_in_t               checker_in_o,
@@ -52,6 +53,8 @@ module ams_lockstep_props
   ams_lockstep_shadow u_shadow (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .hart_rst_ni        (hart_rst_ni),
+      .hart_block_i       (hart_block_i),
       .main_out_i         (main_out_i),
       .checker_out_i      (checker_out_i),
       .clear_i            (clear_i),

@@ -92,6 +92,14 @@ package ams_lockstep_ref_pkg;
     return bits;
   endfunction
 
+  // Outputs of a blocked hart: every bit low but havereset
+  function automatic core_out_t blocked_outputs();
+    core_out_t bits;
+    bits = '0;
+    bits.debug.havereset = 1'b1;
+    return bits;
+  endfunction
+
   // Self-test inversion: bit pos[g] of every group g
   function automatic core_out_t walk_bits(walk_pos_t pos);
     core_out_t bits;

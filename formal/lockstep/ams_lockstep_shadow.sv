@@ -1,5 +1,5 @@
 // Reference compare of the lockstep unit: pairs each main output with the
-// checker output two cycles later and predicts the flags, the error and the
+// checker side two cycles later and predicts the flags, the error and the
 // self-test result
 module ams_lockstep_shadow
   import ams_lockstep_pkg::*;
@@ -7,11 +7,13 @@ module ams_lockstep_shadow
 (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic                   hart_rst_ni,
+    input  logic                   hart_block_i,
     input  core_out_t              main_out_i,
     input  core_out_t              checker_out_i,
     input  logic                   clear_i,
     input  logic                   test_i,
-    // Pair of this cycle: main output two cycles back, checker output now
+    // Pair of this cycle: main output two cycles back, checker side now
     output logic                   pair_armed_o,
     output logic      [GROUPS-1:0] pair_diff_o,
     output logic      [GROUPS-1:0] pair_result_o,
@@ -44,6 +46,28 @@ module ams_lockstep_shadow
       armed_q <= {armed_q[0], 1'b1};
     end
   end
+
+  // Checker side. The checker hart's reset and block are the main hart's of
+  // two cycles back. Its outputs count as blocked when the block was high
+  // then, and also while its reset clears the compare register, which is in
+  // this cycle or the next.
+  logic      [1:0] hart_rst_q;
+  logic      [1:0] hart_block_q;
+  logic            checker_blocked;
+  core_out_t       checker_side;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hart_rst_q   <= '0;
+      hart_block_q <= '1;
+    end else begin
+      hart_rst_q   <= {hart_rst_q[0], hart_rst_ni};
+      hart_block_q <= {hart_block_q[0], hart_block_i};
+    end
+  end
+
+  assign checker_blocked = hart_block_q[1] || !hart_rst_q[1] || !hart_rst_q[0];
+  assign checker_side    = checker_blocked ? blocked_outputs() : checker_out_i;
 
   // Walk state: position in each group and test compares made so far
   logic                  test_q;
@@ -89,7 +113,7 @@ module ams_lockstep_shadow
   core_out_t pair_inverted;
 
   assign pair_armed_o  = armed_q[1];
-  assign pair_delta    = (main_q2 ^ checker_out_i) & compared_bits(main_q2);
+  assign pair_delta    = (main_q2 ^ checker_side) & compared_bits(main_q2);
   assign pair_diff_o   = group_any(pair_delta);
   assign pair_inverted = (pair_armed_o ? pair_delta : '0) ^ (test_i ? walk_bits(pos_next) : '0);
   assign pair_result_o = group_any(pair_inverted);

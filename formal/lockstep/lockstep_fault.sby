@@ -7,6 +7,7 @@ unmasked detect
 clear_wins detect
 inputs_early detect
 reset_early detect
+block_late detect
 test_pass selftest
 
 [options]
@@ -24,6 +25,7 @@ unmasked: ! bash formal/lockstep/plant_fault.sh unmasked
 clear_wins: ! bash formal/lockstep/plant_fault.sh clear_wins
 inputs_early: ! bash formal/lockstep/plant_fault.sh inputs_early
 reset_early: ! bash formal/lockstep/plant_fault.sh reset_early
+block_late: ! bash formal/lockstep/plant_fault.sh block_late
 test_pass: ! bash formal/lockstep/plant_fault.sh test_pass
 detect: read_slang -f formal/lockstep/lockstep_fault.f -DLOCKSTEP_SELF_TEST=0 -DLOCKSTEP_WALK_RESULT=1 -DLOCKSTEP_TEST_CYCLES=0 --top ams_lockstep
 detect: prep -top ams_lockstep

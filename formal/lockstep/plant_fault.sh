@@ -19,4 +19,14 @@ fi
 
 sed -i -E 's/^module ams_lockstep([^_A-Za-z0-9]|$)/module ams_lockstep_unfaulted\1/' "$unit"
 sed -i -E "s/FAULT = FAULT_NONE/FAULT = $name/" "$wrapper"
-grep -qF "FAULT = $name" "$wrapper"
+
+# Both edits must have landed, or the run would test the unfaulted unit
+if ! grep -qE '^module ams_lockstep_unfaulted([^_A-Za-z0-9]|$)' "$unit" \
+    || grep -qE '^module ams_lockstep([^_A-Za-z0-9]|$)' "$unit"; then
+  echo "plant_fault: renaming the unit in $unit failed" >&2
+  exit 1
+fi
+if ! grep -qF "FAULT = $name" "$wrapper"; then
+  echo "plant_fault: fault $fault not selected in $wrapper" >&2
+  exit 1
+fi

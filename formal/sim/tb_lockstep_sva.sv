@@ -1,6 +1,6 @@
 // Random stimulus for the lockstep compare checker: equal streams two cycles
 // apart with single-bit differences, payload noise under a low valid, clears,
-// self-tests and both resets
+// self-tests, both resets and the core reset's block
 module tb_lockstep_sva;
   import ams_lockstep_pkg::*;
   import ams_lockstep_ref_pkg::*;
@@ -12,6 +12,7 @@ module tb_lockstep_sva;
   logic                   clk;
   logic                   rst_n;
   logic                   hart_rst_n;
+  logic                   hart_block;
   logic                   checker_rst_n;
   core_in_t               main_in;
   core_in_t               checker_in;
@@ -27,6 +28,7 @@ module tb_lockstep_sva;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .hart_rst_ni   (hart_rst_n),
+      .hart_block_i  (hart_block),
       .checker_rst_no(checker_rst_n),
       .main_in_i     (main_in),
       .checker_in_o  (checker_in),
@@ -96,13 +98,21 @@ module tb_lockstep_sva;
   int unsigned passed_tests;
   int unsigned system_resets;
   int unsigned hart_resets;
+  int unsigned unblocked_resets;
+  int unsigned block_pulses;
+  int unsigned blocked_pairs;
   int unsigned error_rises;
 
   // One cycle of stimulus, applied after the falling edge
   core_out_t   main_q1;
   core_out_t   main_q2;
+  logic        block_q1;
+  logic        block_q2;
   int unsigned test_left;
   int unsigned hart_reset_left;
+  logic        hart_reset_ahead;
+  logic        hart_reset_blocked;
+  int unsigned block_left;
   int unsigned clear_after;
   int unsigned mode;
 
@@ -111,15 +121,49 @@ module tb_lockstep_sva;
     core_out_t   noise;
     int unsigned pick;
 
+    // Core reset. Most come with the block, which rises a cycle ahead and
+    // falls with the release as in the chip. The rest leave it low, so that
+    // only the checker hart's reset clears its side.
+    if (hart_reset_left != 0) begin
+      hart_reset_left--;
+    end else if (hart_reset_ahead) begin
+      hart_reset_ahead = 1'b0;
+      hart_reset_left  = 1 + next_random(6);
+    end else if (next_random(400) == 0) begin
+      hart_reset_blocked = next_random(4) != 0;
+      if (hart_reset_blocked) begin
+        hart_reset_ahead = 1'b1;
+        hart_resets++;
+      end else begin
+        hart_reset_left = 1 + next_random(6);
+        unblocked_resets++;
+      end
+    end
+    hart_rst_n = hart_reset_left == 0;
+
+    // Block pulses without a reset
+    if (block_left != 0) begin
+      block_left--;
+    end else if (next_random(300) == 0) begin
+      block_left = 1 + next_random(4);
+      block_pulses++;
+    end
+    hart_block = block_left != 0 || hart_reset_ahead
+              || (hart_reset_left != 0 && hart_reset_blocked);
+
     main_in = random_in();
-    main_out = random_out();
+    main_out = hart_block ? blocked_outputs() : random_out();
 
     // Checker side: the main output of two cycles before, its payloads
-    // under a low valid replaced, and now and then one bit flipped
+    // under a low valid replaced, and now and then one bit flipped. Behind
+    // the block the checker hart's outputs are anything at all.
     noise = random_out() & ~compared_bits(main_q2);
     flip = '0;
     pick = next_random(100);
-    if (pick < 3) begin
+    if (block_q2) begin
+      noise = random_out();
+      if (|((noise ^ blocked_outputs()) & compared_bits(main_q2))) blocked_pairs++;
+    end else if (pick < 3) begin
       flip[handshake_index[next_random(handshake_index.size())]] = 1'b1;
       handshake_flips++;
     end else if (pick < 8) begin
@@ -130,11 +174,13 @@ module tb_lockstep_sva;
         masked_flips++;
       end
     end
-    checker_out = (main_q2 & compared_bits(main_q2) | noise) ^ flip;
+    checker_out = block_q2 ? noise : (main_q2 & compared_bits(main_q2) | noise) ^ flip;
     if (|(flip & compared_bits(main_q2)) && next_random(3) == 0) clear_after = 2;
 
-    main_q2 = main_q1;
-    main_q1 = main_out;
+    main_q2  = main_q1;
+    main_q1  = main_out;
+    block_q2 = block_q1;
+    block_q1 = hart_block;
 
     // Clear: random, or at the edge that takes a difference into its flags
     clear   = next_random(100) < 2;
@@ -165,14 +211,6 @@ module tb_lockstep_sva;
     end
     test = test_left != 0;
 
-    // Core reset
-    if (hart_reset_left != 0) begin
-      hart_reset_left--;
-    end else if (next_random(400) == 0) begin
-      hart_reset_left = 1 + next_random(6);
-      hart_resets++;
-    end
-    hart_rst_n = hart_reset_left == 0;
   endtask
 
   always @(posedge clk) begin
@@ -199,18 +237,24 @@ module tb_lockstep_sva;
     if (rng == 0) rng = 1;
     $display("lockstep compare checker: seed %0d, %0d cycles", seed, cycles);
 
-    rst_n           = 1'b0;
-    hart_rst_n      = 1'b0;
-    main_in         = '0;
-    main_out        = '0;
-    checker_out     = '0;
-    main_q1         = '0;
-    main_q2         = '0;
-    clear           = 1'b0;
-    test            = 1'b0;
-    test_left       = 0;
-    hart_reset_left = 0;
-    clear_after     = 0;
+    rst_n              = 1'b0;
+    hart_rst_n         = 1'b0;
+    hart_block         = 1'b1;
+    main_in            = '0;
+    main_out           = '0;
+    checker_out        = '0;
+    main_q1            = '0;
+    main_q2            = '0;
+    block_q1           = 1'b1;
+    block_q2           = 1'b1;
+    clear              = 1'b0;
+    test               = 1'b0;
+    test_left          = 0;
+    hart_reset_left    = 0;
+    hart_reset_ahead   = 1'b0;
+    hart_reset_blocked = 1'b1;
+    block_left         = 0;
+    clear_after        = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -236,8 +280,10 @@ module tb_lockstep_sva;
     $display("clears at a difference %0d, tests %0d full, %0d at the walk's end, %0d short",
              clears_at_difference, full_tests, edge_tests, short_tests);
     $display("tests failed %0d, passed %0d", failed_tests, passed_tests);
-    $display("system resets %0d, core resets %0d, error rises %0d", system_resets, hart_resets,
-             error_rises);
+    $display("system resets %0d, core resets %0d with the block and %0d without, error rises %0d",
+             system_resets, hart_resets, unblocked_resets, error_rises);
+    $display("block pulses %0d, blocked pairs with a differing checker side %0d", block_pulses,
+             blocked_pairs);
 
     // Every kind of stimulus must have occurred for the run to count
     wanted = cycles / 20000;
@@ -246,7 +292,8 @@ module tb_lockstep_sva;
           && clears_at_difference >= wanted && full_tests >= wanted && edge_tests >= wanted
           && short_tests >= wanted
           && failed_tests >= wanted && passed_tests >= wanted && system_resets >= wanted
-          && hart_resets >= wanted;
+          && hart_resets >= wanted && unblocked_resets >= wanted && block_pulses >= wanted
+          && blocked_pairs >= wanted;
     if (enough) begin
       $display("1 passed, 0 failed");
     end else begin
