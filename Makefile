@@ -99,8 +99,9 @@ synth:
 # Hart reset paths through set and clear arcs (pnr/reset_paths.tcl), on a
 # synthesis of its own that keeps the block nets under their names, because
 # the check sets them to a constant. Naming them costs the timing estimate
-# tens of ps, so make synth and make pnr leave them unnamed.
-RESET_BLOCK_NETS := hart_block gen_lockstep.checker_block_q[1]
+# far more than the chip's margin, so make synth and make pnr leave them
+# unnamed.
+RESET_BLOCK_NETS := hart_block gen_lockstep.u_lockstep.u_out_line.checker_block_cmp_q
 RESET_PATHS_NETLIST ?= $(BUILD_DIR)/synth_reset_paths/$(TOP).v
 RESET_PATHS_REPORT = $(BUILD_DIR)/reset_paths.rpt
 

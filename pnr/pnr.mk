@@ -63,8 +63,11 @@ $(PNR_BUILD)/layout.done: $(PNR_BUILD)/synth.done $(PNR_FLOW_DEPS)
 # flat netlist against the routed one. Each link has a wall budget of its
 # own, and the exit code of each is kept for the summary, which fails on
 # anything but three proofs.
+# The lockstep unit's output line is kept as well, because its checker-side
+# register is cleared by the checker hart's reset, which the unit makes in a
+# flop, and the proof takes a clear from a flop only at a module's input.
 PNR_EQUIV_UNITS = ams_core ams_fetch ams_backend ams_irq ams_pmp ams_fpu ams_itcm ams_dtcm \
-  ams_axi_slave ams_axi_master ams_reset_ctrl ams_slot_counter ams_lockstep
+  ams_axi_slave ams_axi_master ams_reset_ctrl ams_slot_counter ams_lockstep ams_lockstep_out_line
 PNR_EQUIV_UNIT_WALL_S ?= 1800
 PNR_EQUIV_FLAT_WALL_S ?= 3600
 PNR_EQUIV_ROUTED_WALL_S ?= 1800

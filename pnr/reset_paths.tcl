@@ -2,10 +2,14 @@
 # Sourced on a linked design with its constraints. Reads reset_paths_report
 # (the report file) and writes the verdict to ::reset_paths_result.
 
-# Each hart, by the prefix of its registers, and the net that blocks its outputs
+# Each hart with its registers and the net that blocks its outputs. The first
+# prefix is the hart itself, and any further one names a register outside it
+# that its reset clears. The checker hart's outputs are taken raw into the
+# lockstep unit's compare register, and the block selects constants after it.
 set reset_paths_harts {
-  u_core hart_block
-  gen_lockstep.u_checker_core gen_lockstep.checker_block_q[1]
+  {u_core} hart_block
+  {gen_lockstep.u_checker_core gen_lockstep.u_lockstep.u_out_line.checker_out_cmp_q}
+  gen_lockstep.u_lockstep.u_out_line.checker_block_cmp_q
 }
 
 # Instance of a pin name, or the name itself for a port
@@ -17,10 +21,19 @@ proc reset_paths_instance {pin} {
   return [string range $pin 0 [expr {$slash - 1}]]
 }
 
+# Instance or pin under a hierarchy prefix, or a bit of a register prefix
+proc reset_paths_match {prefix name} {
+  set rest [string range $name [string length $prefix] end]
+  return [expr {[string equal -length [string length $prefix] $prefix $name]
+                && ($rest eq "" || [string index $rest 0] in {. [ /})}]
+}
+
 proc reset_paths_in_hart {name harts} {
-  foreach {prefix net} $harts {
-    if {[string match $prefix.* $name]} {
-      return 1
+  foreach {prefixes net} $harts {
+    foreach prefix $prefixes {
+      if {[reset_paths_match $prefix $name]} {
+        return 1
+      }
     }
   }
   return 0
@@ -45,19 +58,32 @@ foreach pin [all_registers -async_pins] {
 puts $report "section harts"
 set hart_async_pins {}
 set cased_pins {}
-foreach {prefix net_name} $reset_paths_harts {
+set main_hart [lindex $reset_paths_harts 0 0]
+foreach {prefixes net_name} $reset_paths_harts {
+  set hart [lindex $prefixes 0]
+  set counts [dict create]
   set pins {}
-  dict for {name pin} $async_pins {
-    if {[string match $prefix.* $name]} {
-      lappend pins $pin
+  foreach prefix $prefixes {
+    dict set counts $prefix 0
+    dict for {name pin} $async_pins {
+      if {[reset_paths_match $prefix $name]} {
+        lappend pins $pin
+        dict incr counts $prefix
+      }
     }
   }
-  if {[llength $pins] == 0} {
-    if {$prefix eq [lindex $reset_paths_harts 0]} {
+  if {[dict get $counts $hart] == 0} {
+    if {$hart eq $main_hart} {
+      lappend failures "no set or clear pin in $hart"
+    }
+    puts $report "hart $hart absent"
+    continue
+  }
+  foreach prefix [lrange $prefixes 1 end] {
+    puts $report "hart $hart register $prefix set_clear_pins [dict get $counts $prefix]"
+    if {[dict get $counts $prefix] == 0} {
       lappend failures "no set or clear pin in $prefix"
     }
-    puts $report "hart $prefix absent"
-    continue
   }
   lappend hart_async_pins {*}$pins
   set net [get_nets -quiet $net_name]
@@ -66,13 +92,13 @@ foreach {prefix net_name} $reset_paths_harts {
     set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
   }
   if {[llength $driver] != 1} {
-    lappend failures "block net $net_name of $prefix missing"
-    puts $report "hart $prefix set_clear_pins [llength $pins] block $net_name missing"
+    lappend failures "block net $net_name of $hart missing"
+    puts $report "hart $hart set_clear_pins [llength $pins] block $net_name missing"
     continue
   }
   set_case_analysis 1 $driver
   lappend cased_pins $driver
-  puts $report "hart $prefix set_clear_pins [llength $pins] block $net_name driver [get_full_name $driver]"
+  puts $report "hart $hart set_clear_pins [llength $pins] block $net_name driver [get_full_name $driver]"
 }
 
 # Hart reset flops, and every set and clear pin that each one drives
