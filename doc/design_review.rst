@@ -288,7 +288,8 @@ ITCM while the hart runs, made from the requirements, the plan and the
 specification pages alone. DR-26 to DR-31 come from a review of the
 interface page made from the documents alone, and from random programs with
 traffic run over several hundred seeds. DR-32 to DR-35 come from reading
-release 1.3's RTL, constraints and make flow against the specification.
+release 1.3's RTL, constraints and make flow against the specification, and
+DR-36 from the synthesis estimate of release 1.4.
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +497,21 @@ release 1.3's RTL, constraints and make flow against the specification.
        in ``make test-top``.
      - ``make ipc`` with the target raised above the measured figure fails;
        ``foc_ipc`` in ``make test-top``; ``make synth``
+   * - DR-36
+     - The checker hart's block (DR-34) gated each compared output in front
+       of the lockstep unit's checker-side compare register. Those gates lay
+       at the end of the checker hart's longest output paths, from its WB
+       register into that register, and the whole chip's synthesis estimate
+       missed 2.5 ns at the slow corner.
+     - medium
+     - The checker hart's outputs enter the compare register unblocked. The
+       checker hart's reset clears that register to the blocked values, and
+       a flop of the block selects the blocked values for the compare, so
+       the compare sees what it saw before in every cycle and the clear arc
+       ends behind the block.
+     - ``make synth``; ``lockstep_core_reset_block_*.S``, the core reset
+       and lockstep programs; the unit test and proofs of the lockstep unit;
+       ``ams_lockstep_checker`` in every run
 
 Delayed lockstep
 ----------------

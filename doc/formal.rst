@@ -1397,7 +1397,12 @@ before, pairs it with the checker hart's output of the current cycle, masks
 both with the main side's valid conditions and registers one bit per group.
 That is the compare of the next cycle, which sets the flags one cycle later, so
 a difference between the main output of cycle ``t`` and the checker output of
-cycle ``t + 2`` is expected in the flags from cycle ``t + 4``. A clear empties
+cycle ``t + 2`` is expected in the flags from cycle ``t + 4``. The checker
+side of that pair is the blocked value (every bit zero but ``havereset``)
+when ``hart_block_i`` was high in cycle ``t``, or when ``hart_rst_ni`` was
+low in cycle ``t`` or ``t + 1``, since the checker hart's reset then clears the
+checker-side register. ``hart_block_i`` is free in the proofs, so the block
+and the reset each act alone. A clear empties
 the expected flags except for the groups of the compare at its own edge. The
 shadow also walks the inverted bit of the self-test through every group and
 predicts ``test_fail_o``.
@@ -1521,10 +1526,16 @@ side's valid may or may not mask. A third of the compared flips get a clear
 at the edge that takes them into the flags. A test starts about once in 1500
 cycles. It lasts at least 352 cycles, or 347, 348 or 349 in turn (around the
 end of the walk), or a random shorter time, each in a third of the tests. A
-core reset comes about once in 400 cycles and a system reset, asserted inside
-a cycle, about once in 3000. The run fails
+core reset comes about once in 400 cycles, most of them with the block as the
+chip drives it and a quarter without, the block also comes alone, and behind
+the block the checker side is random. A system reset, asserted inside a cycle,
+comes about once in 3000. The run fails
 if any assertion fails or if any kind of event, a full test that passes
 included, did not happen at least once in 20000 cycles.
+
+The counts below were taken before the block input was added; the runs
+with it pass with the same seeds and also count core resets without the
+block, blocks alone and blocked pairs against minimums of their own.
 
 =====================================  ==========  ==========  ==========
 count in 20000 cycles                  seed 1      seed 2      seed 3
@@ -1551,7 +1562,7 @@ fault it copies the tree into the build folder, where
 the unit at its ports. Each fault must end the matching task of
 ``formal/lockstep/lockstep_fault.sby`` (a bounded check to 8 cycles) in a
 failed assertion and stop the simulator run on an assertion of the checker.
-All seven are caught by both, in 68 seconds for the whole target.
+All eight are caught by both, in 35 seconds for the whole target.
 
 .. list-table::
    :header-rows: 1
@@ -1593,6 +1604,10 @@ All seven are caught by both, in 68 seconds for the whole target.
      - checker hart reset one flop short
      - ``checker_reset_two_late``
      - ``checker_reset_two_late``
+   * - ``block_late``
+     - the unit sees ``hart_block_i`` one flop late
+     - ``error_exact``, ``*_four_after_difference``
+     - ``outputs_exact``
 
 The faults sit outside the unit because the properties are written from the
 specification without reading the unit's body. A wrapper cannot make the

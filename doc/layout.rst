@@ -103,7 +103,10 @@ from them into that logic passes ``ams_hart_isolate``, or the block inside the
 TCM arbiters for the TCM requests. The isolation shows the hart's reset values
 from the cycle before its reset asserts, and across the edge at which the
 reset asserts the block is held high by a synchronizer flop that stays low, so
-it carries no hazard. Before placement the reset nets
+it carries no hazard. The checker hart's outputs reach only the lockstep
+unit's checker-side compare register, which the checker hart's reset clears
+with it, and the block of the compare sits behind that register
+(*Delayed lockstep*, section *Resets*). Before placement the reset nets
 are not buffered yet, so the floorplan step times data pins only
 (``pnr/before_place.tcl``).
 The floorplan's constraints, as written for the later steps, carry that
@@ -119,8 +122,10 @@ hart reset flop through the clear arc of a hart flop into logic that keeps
 running through a core reset has no setup check. Such paths are blocked
 instead of timed. Every hart output into that logic is blocked by
 ``hart_block`` from one cycle before the hart reset asserts (see *Core
-reset* in the interface specification), and every output of the checker hart
-by the block delayed as its reset is.
+reset* in the interface specification). The checker hart's outputs end at
+its compare register, which its own reset clears, and the paths out of that
+register's clear arcs are blocked by the flop that holds the block delayed as
+that reset is.
 
 ``make reset-paths`` checks this on a synthesis of its own, in which the two
 block nets keep their names. ``pnr/reset_paths.tcl`` turns the set and clear
@@ -131,23 +136,30 @@ macro pin or a chip output that the hart reset does not itself clear. Any such
 path fails the check, and so does a missing block net, a missing hart reset
 flop or a search that finds no path through a set or clear arc at all. The
 report lists every path with its start, the flop whose arc it passes and its
-end. Naming the block nets costs the timing estimate tens of ps, so ``make
-synth`` and ``make pnr`` leave them unnamed and do not run the check.
+end. Naming the block nets costs the timing estimate far more than the
+chip's margin (the check's synthesis of the release RTL reports -287.5 ps,
+against +80.3 ps from ``make synth``), so ``make synth`` and ``make pnr``
+leave them unnamed and do not run the check.
 
-=================================  =====================================
-hart instance                      block net
-=================================  =====================================
-``u_core``                         ``hart_block``
-``gen_lockstep.u_checker_core``    ``gen_lockstep.checker_block_q[1]``
-=================================  =====================================
+=========================================================  ===========================================================
+hart registers                                             block net
+=========================================================  ===========================================================
+``u_core``                                                 ``hart_block``
+``gen_lockstep.u_checker_core`` and                        ``gen_lockstep.u_lockstep.u_out_line.checker_block_cmp_q``
+``gen_lockstep.u_lockstep.u_out_line.checker_out_cmp_q``
+=========================================================  ===========================================================
 
 The constants propagate one gate at a time, so a blocking gate that
 synthesis merges into deeper logic can leave a blocked path looking open,
 while an open path is never taken for a blocked one. On the RTL of release
-1.4 the check fails with 1,094 paths, all from the main hart: into the pins
-of the ITCM and DTCM macros (584), the lockstep unit's input line (171), the
-slave port's write and read channels (about 150), the scrubbers (178) and
-three bits of ``m_axi_wdata_o``. All but the last run from the hart's TCM
+1.4.1 the check fails with 681 paths, all from the main hart: into the pins
+of the ITCM and DTCM macros (204), the lockstep unit's input line (171), the
+scrubbers (178), the slave port's write and read channels (121) and the TCMs'
+``read_row_q`` (3). None comes from the checker hart. Without the case
+analysis on ``checker_block_cmp_q`` the same netlist shows 10 paths through
+the clear arcs of ``checker_out_cmp_q`` into the compare's flags, so the
+check does see that side. An earlier synthesis (release 1.4) also found
+three bits of ``m_axi_wdata_o``. All but those three run from the hart's TCM
 requests, which the TCM arbiters block (``fetch_valid`` and ``data_valid``
 of ``ams_tcm_arb``), and whose payloads reach these ends only through muxes
 selected by the hart's grants, which the block holds low. The three bits of
@@ -156,7 +168,7 @@ peripheral request during the block. In the flat netlist synthesis merges
 the arbiters' block into the grant and select logic, and the isolation gates
 into the master port's data path, where the constant does not reach the
 paths gate by gate, so the check cannot show that they are blocked. The count depends on how synthesis
-falls: a synthesis of nearly the same RTL gave 240. Gating the payloads in
+falls: syntheses of nearly the same RTL gave 240 and 1,094. Gating the payloads in
 ``ams_hart_isolate`` as well was tried and left such paths open, most likely
 because synthesis drops that gate as redundant behind the grant, so it was
 taken back. *Known issues* in the README lists this.
@@ -183,7 +195,8 @@ The netlist with the units kept comes from a second synthesis of the chip,
 with the same constraints and effort, in which ``ams_core`` and the units
 ``ams_fetch``, ``ams_backend``, ``ams_irq``, ``ams_pmp``, ``ams_fpu``,
 ``ams_itcm``, ``ams_dtcm``, ``ams_axi_slave``, ``ams_axi_master``,
-``ams_reset_ctrl``, ``ams_slot_counter`` and ``ams_lockstep`` keep the ports
+``ams_reset_ctrl``, ``ams_slot_counter``, ``ams_lockstep`` and
+``ams_lockstep_out_line`` keep the ports
 of their RTL and nothing is optimized across them. It serves the proof alone
 and is never laid out, since keeping the units costs far more than the
 timing allows (see *Synthesis*). Both harts share one ``ams_core`` module,
@@ -197,7 +210,12 @@ the boxes compared at their pins. Each variant is proved on its own, and in
 the module above it the variant is then taken as its base module. The reset
 control clears some flops from its own synchronizer, so it is compared
 register by register instead, and every clear must come from an input or a
-synchronizer.
+synchronizer. The lockstep unit's output line is kept apart from the rest of
+the unit for the same reason. Its checker-side register is cleared by the
+checker hart's reset, which the unit's input line makes in a flop that also
+takes the core reset, so inside the unit that clear comes from neither an
+input nor a synchronizer. Kept on its own, the output line takes that reset
+at an input, as the checker hart does.
 
 Both syntheses keep every register that is constant or equal to another, so
 the two netlists hold the same registers under the same names, and link 2

@@ -17,8 +17,9 @@ them.
 module                     contents
 =========================  ======================================================
 ``ams_lockstep``           the unit, with the ports that ``ams_top`` connects
-``ams_lockstep_in_line``   input delay line and the checker hart's reset
-``ams_lockstep_out_line``  output delay lines and the compare arm
+``ams_lockstep_in_line``   input delay line, the checker hart's reset and block
+``ams_lockstep_out_line``  output delay lines, the checker side's block and the
+                           compare arm
 ``ams_lockstep_compare``   masks, XOR and OR per group, flags and error
 ``ams_lockstep_selftest``  test request, walk counters and the fail flag
 ``ams_lockstep_pkg``       ``core_in_t``, ``core_out_t`` by group, group widths
@@ -91,6 +92,20 @@ reaches the checker hart two cycles late, exactly like its inputs. The two
 harts stay in step through a core reset, and it does not touch the flags, the
 error or a running self-test.
 
+The main hart's outputs reach the unit already blocked by
+``ams_hart_isolate`` (*Interface*, section *Core reset*). The checker hart's
+block is ``hart_block_i`` passed through two flops beside its reset, so it
+rises a cycle before the checker hart's reset asserts and falls with its
+release. The checker hart's outputs enter their compare register unblocked.
+The checker hart's reset clears that register to the blocked values (every
+bit zero but ``havereset``), and while the block was high in the cycle before,
+the compare takes the blocked values on the checker side instead of the
+register. The compare therefore sees exactly what a block at the checker
+hart's outputs would give, two cycles after the main hart's. The block sits
+behind the register because a gate in front of it would lengthen the checker
+hart's longest output paths, which end there. It also covers the cycle in
+which the register's clear lands through an arc that no timing check covers.
+
 The data flops of both delay lines have no reset. While ``rst_ni`` is low
 they keep shifting and may hold anything. To avoid comparing such values,
 three arm flops reset by ``rst_ni`` run beside the main side's three flops,
@@ -108,17 +123,18 @@ flops                              reset               count
 =================================  ==================  =====
 input delay line, 2 x 666          none                1,332
 main output line, 3 x 741          none                2,223
-checker output register, 741       none                  741
-checker hart reset, 2              ``rst_ni``              2
+checker output register, 741       checker hart reset    741
+checker hart reset and block, 4    ``rst_ni``              4
+checker side block, 1              ``rst_ni``              1
 compare arm, 3                     ``rst_ni``              3
 group flags and error              ``rst_ni``              9
 test request and walk done         ``rst_ni``              2
 walk counters, one per group       ``rst_ni``             51
 test fail                          ``rst_ni``              1
-total                                                  4,364
+total                                                  4,367
 =================================  ==================  =====
 
-Synthesis of ``ams_lockstep`` alone reports the same 4,364 registers, 68 of
+Synthesis of ``ams_lockstep`` alone reports the same 4,367 registers, 812 of
 them with a reset. The unit is meant to be laid out on its own, which has not
 been done yet.
 
@@ -182,9 +198,17 @@ differences laid on top, in valid and handshake bits and in payloads both
 inside and outside their condition. The run adds clears, also at the edge
 where a difference sets its flag, self-tests of full and short length,
 differences during tests, core resets, and ``rst_ni`` at random phases with
-and without a test request held through it. Directed parts check the error
+and without a test request held through it. Most core resets come with the
+block as the chip drives it, a cycle ahead of the hart reset. Blocks alone,
+hart resets alone and the two at skewed offsets are mixed in, so that the
+block and the register's clear each act on their own, and behind either the
+checker stream is random or X. Directed parts check the error
 low in ``t + 3`` and high in ``t + 4``, a clear at a new difference's edge,
-the procedure above, and the test lengths 347 and 348.
+the procedure above with a core reset at its start, in its middle and near
+its end, the test lengths 347 and 348, and the edges of the block window
+(a checker difference just before it and two cycles after it flagged, none
+inside it, and a main difference inside it flagged unless its valid masks
+it).
 
 ===========================================  =========================================
 run                                          result
@@ -196,10 +220,11 @@ Verilator build, seeds 1 and 11              pass, all 55 line points of the uni
 elaboration check of ``ams_lockstep``        pass
 ===========================================  =========================================
 
-Each seed injects about 1,200 differences that the compare counts and 500
-that it must ignore, runs about 50 full and 350 short tests, and has about
-1,100 core resets and 180 system resets. The bench fails when it reaches less
-than its minimum of these.
+Each seed injects about 2,000 differences that the compare counts and 500
+that it must ignore, runs about 60 full and 350 short tests, and has about
+730 core resets with the block, 160 blocks alone, 125 hart resets alone, 155
+at skewed offsets and 170 system resets. The block hides about 3,000
+compares. The bench fails when it reaches less than its minimum of these.
 
 The bench was checked against planted faults on a copy of the RTL: a
 peripheral address masked always, the ECC reports' payloads masked always,
@@ -207,7 +232,11 @@ the arm one cycle early, no arm at all, a clear that wins over a new
 difference, a fail flag that a new test does not clear, a short test that
 passes, a walk that does not wrap, a main line of two flops and a checker
 reset of one flop. Every one failed both the testbench's model and the bound
-checker.
+checker. Four more faults on the block, run against the testbench's model
+alone, failed it too: a compare that takes the checker register whatever the
+block, the block a cycle early, the block held a cycle too long, and a blocked
+value without ``havereset``. The first shows only where the block acts
+without the clear, which never happens in the chip.
 
 The unit's proofs and their simulator forms are described in *Formal
 proofs*, the top-level fault runs and self-test programs in *Verification*,

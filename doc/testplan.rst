@@ -665,6 +665,12 @@ the first difference with the groups our compare found.
    * - a core reset leaves the error, ``rst_ni`` clears it
      - ``lockstep_core_reset_clear``, ``lockstep_system_reset``
      - covered
+   * - the checker side's block starts exactly with the checker hart's
+       block window around a core reset
+     - ``lockstep_core_reset_block_edge_before``,
+       ``lockstep_core_reset_block_edge_first``, the unit test's block
+       plants, ``ams_lockstep_checker`` in every run
+     - covered at the window's start; its end only in the unit test
    * - the checks can fail
      - ``tb_catches_lockstep_group``, ``tb_catches_lockstep_late_error``,
        ``tb_catches_lockstep_early_error``,
@@ -677,6 +683,10 @@ Cover points, in ``dv/cov/ams_lockstep_cover.sv``:
 * a self-test held for the whole walk and passed;
 * a clear with the error set, and a clear at the edge of a new difference;
 * a core reset and ``rst_ni`` with the error set.
+
+In ``dv/cov/ams_lockstep_block_cover.sv``, bound into the output line: the
+checker side's block window opening and closing, and the checker hart's reset
+clearing a compare register that held a live value.
 
 The design review's lockstep cases trace to these programs:
 
@@ -828,7 +838,10 @@ written. Programs are those of ``dv/tests/cases/`` under their group, and
        ``periph_core_reset_store.S``, ``irq_core_reset.S`` (nested handlers,
        a level line high and an edge pending), ``irq_core_reset_entry.S``
        (inside an entry), ``debug_core_reset.S`` (hart halted, step set, a
-       comparator armed), ``debug_havereset.S``, ``hart_id.S``
+       comparator armed), ``debug_havereset.S``, ``hart_id.S``, and at the
+       lockstep compare ``lockstep_core_reset_block_edge_before.S`` and
+       ``lockstep_core_reset_block_edge_first.S`` (a checker hart difference
+       in the last compared cycle and in the first blocked one)
    * - a halt request, a register read and interrupt lines held through a
        core reset, and a read caught by it
      - ``debug_halt_from_reset.S`` (halted in cycle 0, ``dpc`` at the boot

@@ -399,8 +399,10 @@ plusarg                             effect
                                     ``C`` differ in groups ``G``
 ``+lockstep_latency=N``             detection latency of our model (4), changed only
                                     by the checks that must fail
-``+lockstep_ignore=G``              groups left out of our compare, only for the
-                                    checks that must fail
+``+lockstep_ignore=G``              groups left out of our compare, for the checks
+                                    that must fail and for a difference that the
+                                    checker side's block hides, which our compare
+                                    does not model
 ==================================  ===================================================
 
 A program's source can carry its own options. A line containing
@@ -987,6 +989,12 @@ program                            what it shows
 ``lockstep_system_reset``          ``rst_ni`` with the error set clears it, and the rerun stays clean
 ``lockstep_clear_meets``           a clear at the edge at which a new difference sets its group: the
                                    older DTCM group is cleared and the register-file group stays
+``lockstep_core_reset_block_``     a WB flip of the checker hart in cycle 300 with a core reset at
+``edge_before``                    cycle 300: the last checker cycle before its block is compared, so
+                                   the register-file group and the error rise in cycle 302
+``lockstep_core_reset_block_``     the same flip in cycle 301, the first cycle of the checker hart's
+``edge_first``                     block: the error stays low (the register-file group is left out of
+                                   our compare, which does not model the block)
 =================================  ==================================================================
 
 The resets without a fault are covered by the reset programs, which reach

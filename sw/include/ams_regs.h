@@ -5,6 +5,7 @@
 /* Release of the block that this header describes */
 #define AMS_VERSION_MAJOR      1u
 #define AMS_VERSION_MINOR      4u
+#define AMS_VERSION_PATCH      1u
 
 /* Address map */
 #define AMS_ITCM_BASE          0x80000000u

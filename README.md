@@ -48,7 +48,7 @@ the split, so both harts see the same synchronized lines.
 
 ## Features
 
-Version 1.4. Every feature below is built, wired into the top level and
+Version 1.4.1. Every feature below is built, wired into the top level and
 tested there by programs checked commit by commit and cycle by cycle against
 the reference model. The programs named are examples, and the test plan
 (*Test plan*, section *Release traceability*) lists them all.
@@ -154,10 +154,10 @@ pnr` and `make ipc` were run on the release RTL. The register header is
 | stacked `mret`, from its first WB cycle to the first returning instruction's issue | 12 cycles (a plain `mret` 4) | equal to the model in `stack_entry`, `stack_mret_sweep`, `stack_nested_c` and `stack_context_switch`; a chain during the reads enters in 10 cycles (`stack_chain_arrival`, `stack_chain_ecc`). With stacked takes and every PMP entry held off, the reads, the restored registers and CSRs, the read faults, the commit in `m+11` and the return's issue are proved on the whole hart by induction, and `ams_stack_restore_checker` holds the same rules in every run | `make test-top`, `make formal-stack_restore-prove_pmp_off`, `make formal-stack_restore-return_issue_pmp_off` |
 | the FOC step in a C interrupt handler behind a call and an `mret`, with stacking | no target; the model predicts its cycles | 278.9 cycles a step in the handler; 13 cycles from the request to the handler's first read of `mcycle` and 26 from its last read to the thread's, against 44 and 34 with stacking off and a handler that saves its registers itself | `make ipc` |
 | lockstep detection, from a differing compared output to `lockstep_error_o` | 4 cycles | 4 cycles with the expected groups in each of the fault runs (`lockstep_*.S`, register file, fetch address, a pipeline register of every stage, `mstatus`, `mepc`, BTIC fill and locked entry, interrupt level, both delay lines), and proved on the lockstep unit at full width by k-induction | `make test-top`, `make formal-lockstep-detect` |
-| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | −38.2 ps (missed, see *Known issues*) with both harts, their FPUs, their stacking sequencers and the lockstep unit (198,699 cells, area 69,025 µm²), at high synthesis effort, worst path from the checker hart's WB register through its isolation into the lockstep unit's compare register. Release 1.3 had +193.0 ps. `make synth` fails on a figure below 0 ps or on a log it cannot read one from | `make synth` |
+| worst slack at 2.5 ns, ASAP7 slow corner, whole chip before layout | at least 0 | +80.3 ps (TNS 0) on the release 1.4.1 RTL with both harts, their FPUs, their stacking sequencers and the lockstep unit (197,384 cells, area 68,992 µm²), at high synthesis effort, worst path in the checker hart's FPU (`ex_q` to `ex_mem_q`). `make synth` fails on a figure below 0 ps or on a log it cannot read one from | `make synth` |
 | size of the stacking sequencer of one hart, synthesized alone | no target | `ams_stack` with its frame data path 10,231 cells (330 flops, 1,192.5 µm²) and `mstack` 38 cells, so about 20,500 cells for both harts before the whole chip is optimized together | `make synth-unit UNIT=ams_stack`, `UNIT=ams_csr_stack` |
-| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.4: every net routed, no DRC violation, setup met (+4.8 ps WC, +512.8 ps BC) and hold met (+48.3 ps WC, +14.7 ps BC), with 227,228 cells and the 12 macros on a die of 420.9 µm by 420.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (26 modules against their RTL in 296 s, the netlist with the units kept against the flat one in 242 s, the flat one against the routed one in 15 s) | `make pnr` |
-| routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.4 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
+| layout of the whole chip in one piece at 2.5 ns, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, setup and hold slack at least 0, routed netlist equal to its RTL | release 1.4.1: every net routed, no DRC violation, setup met (+52.5 ps WC, +469.6 ps BC) and hold met (+45.5 ps WC, +14.4 ps BC), with 232,827 cells and the 12 macros on a die of 421.9 µm by 421.9 µm. The routed netlist is proved equal to the RTL by a chain of three proofs (27 modules against their RTL in 275 s, the netlist with the units kept against the flat one in 265 s, the flat one against the routed one in 23 s) | `make pnr` |
+| routed chip in the simulator from unknown state | `muldiv.S`, a float program and a stacking program pass, every control output known from reset on, `lockstep_error_o` known and low | on the release 1.4.1 layout `muldiv.S` (`tohost` in cycle 7959) and `fpu_csr.S` (cycle 8503) and the stacking program `stack_frame_pmp.S` (cycle 7747) pass, no unknown control output, `lockstep_error_o` low in every cycle | `make pnr` |
 | formal proofs | all pass | 25 of the 26 tasks of `make formal` passed in the CI run, and the 26th (`stack_restore` `return_issue_pmp_off`), which had no answer there from yices, passed alone on bitwuzla; the 9 simulations of their checkers, the 7 faults planted in a copy of the lockstep unit and the 2 planted in a copy of the hart's float path (each caught by its proof and its simulation) pass. The interrupt entry on the whole hart, with the FPU and with stacking held off, closes by induction at depth 9, the float latency rule by induction at depth 6, and the lockstep detection rules by induction at full width. Fetch ordering is bounded at 7 to 9 cycles from reset and at 7 cycles from a warm BTIC start (*Formal proofs* gives every depth). The two whole-walk runs of the lockstep self-test, now outside `make formal`, passed on commit 39001e3 (about 4 minutes each). The stacked `mret` closes by induction at depth 5, and the return's issue at depth 12, with stacked takes and the PMP held off; the stacked take's proofs have no answer (*Known issues*) | `make formal`, `make formal-lockstep-walk` |
 | mutants (one-line faults drawn across the units, four of them in the lockstep unit, six in the FPU and six in the stacking sequencer) | every one killed, at most two waived | 43 killed, M005 (`make formal-mutant-m005`, with stacking held off), M039 (eqy) and M046 (`make formal-mutant-m046`) proved equivalent over 46 rows, none waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% | 100.0% of lines (3712 of 3712) and 99.9% of branches (1593 of 1594) over 408 runs, one exclusion with its reason | `make coverage` |
@@ -304,19 +304,9 @@ synthesis and placement fall.
 - No top-level program distinguishes the cycle in which an interrupt line
   held through a core reset reaches the controller (the first read comes in
   cycle 6).
-- `make synth` misses its target by 38.2 ps (the same with 4 and 8
-  threads). The worst path runs from the checker hart's WB register through
-  the gates of `ams_hart_isolate` that hold its compared outputs during a
-  core reset into the lockstep unit's compare register, and the next ones
-  through the checker hart's FPU. The layout of the same RTL meets the slow
-  corner (+4.8 ps), because its repair of setup closes such paths, so the
-  requirement's 400 MHz at the slow corner holds after layout, but the
-  estimate before layout does not show it. One synthesis of the release RTL
-  was made. Moving the checker side's block behind the compare register
-  would shorten the path; it was not tried.
 - `make reset-paths` fails. It times the hart reset's paths through the
   flops' clear and preset arcs with the hart block held at 1, and on the
-  release RTL finds 1,094 paths from the main hart: into the TCM macros'
+  release 1.4.1 RTL finds 681 paths, all from the main hart and none from the checker hart: into the TCM macros'
   pins, the lockstep unit's input line, the slave port's channels and the
   scrubbers, from the hart's TCM requests, and three into `m_axi_wdata_o`
   through `ams_hart_isolate`. The RTL blocks all of them (the arbiters by
@@ -325,9 +315,20 @@ synthesis and placement fall.
   do not reach the paths, so the check cannot show it (*Layout*, section
   *Hart reset paths*). The check is not part of CI, `make synth` or `make
   pnr`.
-- The assertion that nothing behind `ams_hart_isolate` changes at the edge
-  at which the hart reset asserts covers the main hart. For the checker hart
-  only the reset values during its block are asserted.
+- The release 1.4.1 RTL (the checker side's block behind the lockstep
+  compare register) was checked by `make synth`, `make pnr`, `make lint`,
+  the lockstep unit test, the lockstep proofs, planted faults and walks,
+  `make formal-sva`, and the core reset and lockstep top-level programs.
+  `.ci/run` was not run on it, and `make coverage`, `make mutants` and the
+  full `make test-top` were not run either. The layout table below the
+  results still gives release 1.4's figures beside 1.3's.
+- The block of the checker side of the lockstep compare matters only in the
+  cycle in which the checker hart's reset clears the compare register through
+  an arc that no timing check covers. The simulators clear that register at
+  the edge itself, so no test can show the block at work, and
+  `ams_lockstep_checker` holds the compare to the blocked values in every
+  blocked cycle instead. A fault that dropped the block would pass every
+  simulation.
 - At the proof sizes (a fetch queue of two packets) the timing rules do not
   hold, as *Interface*, section *Parameters*, says. The proof-size runs of
   the short-queue programs compare every commit's values with the model but
