@@ -1533,24 +1533,26 @@ comes about once in 3000. The run fails
 if any assertion fails or if any kind of event, a full test that passes
 included, did not happen at least once in 20000 cycles.
 
-The counts below were taken before the block input was added; the runs
-with it pass with the same seeds and also count core resets without the
-block, blocks alone and blocked pairs against minimums of their own.
+The counts of the three seeds of ``make formal-sva``:
 
-=====================================  ==========  ==========  ==========
-count in 20000 cycles                  seed 1      seed 2      seed 3
-=====================================  ==========  ==========  ==========
-always-compared bits flipped           613         612         573
-payload flips compared                 394         431         435
-payload flips masked by a low valid    542         541         591
-clears at a difference's edge          341         348         321
-tests full, at the walk's end, short   7, 3, 3     3, 6, 4     1, 7, 3
-tests failed, tests passed             9, 4        8, 2        7, 3
-system and core resets                 6, 55       6, 52       3, 63
-rises of the error                     226         248         233
-=====================================  ==========  ==========  ==========
+=========================================================  ==========  ==========  ==========
+count in 20000 cycles                                      seed 1      seed 2      seed 3
+=========================================================  ==========  ==========  ==========
+always-compared bits flipped                               601         575         599
+payload flips compared                                     429         425         415
+payload flips masked by a low valid                        563         578         545
+cycles of an armed compare with a difference               1093        1039        1063
+clears at a difference's edge                              316         353         327
+tests full, at the walk's end, short                       7, 2, 4     3, 4, 6     3, 4, 2
+tests failed, tests passed                                 9, 4        10, 2       7, 2
+system resets                                              5           12          5
+core resets with the block, without                        27, 13      42, 9       38, 11
+blocks without a reset                                     61          49          54
+blocked cycles with a checker side off the blocked values  268         289         305
+rises of the error                                         241         256         244
+=========================================================  ==========  ==========  ==========
 
-Each seed runs in about a second, and all three pass.
+Each seed runs in under a second, and all three pass.
 
 Planted faults
 ~~~~~~~~~~~~~~

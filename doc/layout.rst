@@ -151,27 +151,31 @@ hart registers                                             block net
 
 The constants propagate one gate at a time, so a blocking gate that
 synthesis merges into deeper logic can leave a blocked path looking open,
-while an open path is never taken for a blocked one. On the RTL of release
-1.4.1 the check fails with 681 paths, all from the main hart: into the pins
-of the ITCM and DTCM macros (204), the lockstep unit's input line (171), the
-scrubbers (178), the slave port's write and read channels (121) and the TCMs'
-``read_row_q`` (3). None comes from the checker hart. Without the case
-analysis on ``checker_block_cmp_q`` the same netlist shows 10 paths through
-the clear arcs of ``checker_out_cmp_q`` into the compare's flags, so the
-check does see that side. An earlier synthesis (release 1.4) also found
-three bits of ``m_axi_wdata_o``. All but those three run from the hart's TCM
+while an open path is never taken for a blocked one. The count of such paths
+depends on how synthesis falls. On the RTL of release 1.4.1 the check fails
+with 681 paths, all from the main hart and none from the checker hart:
+
+===========================================================================  =====
+end                                                                          paths
+===========================================================================  =====
+pins of the TCM macros (DTCM 196, ITCM 8)                                    204
+the lockstep unit's input line (``main_checker_in_d1_q``)                    171
+the scrubbers (ITCM 92, DTCM 90)                                             182
+the slave port's read (42) and write (78) channels and ``write_turn_q`` (1)  121
+the TCMs' ``read_row_q`` (DTCM 1, ITCM 2)                                    3
+all                                                                          681
+===========================================================================  =====
+
+Without the case analysis on ``checker_block_cmp_q`` the same netlist shows
+10 paths through the clear arcs of ``checker_out_cmp_q`` into the compare's
+flags, so the check does see that side. The 681 run from the hart's TCM
 requests, which the TCM arbiters block (``fetch_valid`` and ``data_valid``
 of ``ams_tcm_arb``), and whose payloads reach these ends only through muxes
-selected by the hart's grants, which the block holds low. The three bits of
-``m_axi_wdata_o`` pass ``ams_hart_isolate``, which zeroes the whole
-peripheral request during the block. In the flat netlist synthesis merges
-the arbiters' block into the grant and select logic, and the isolation gates
-into the master port's data path, where the constant does not reach the
-paths gate by gate, so the check cannot show that they are blocked. The count depends on how synthesis
-falls: syntheses of nearly the same RTL gave 240 and 1,094. Gating the payloads in
-``ams_hart_isolate`` as well was tried and left such paths open, most likely
-because synthesis drops that gate as redundant behind the grant, so it was
-taken back. *Known issues* in the README lists this.
+selected by the hart's grants, which the block holds low. In the flat
+netlist synthesis merges the arbiters' block into the grant and select
+logic, where the constant does not reach the paths gate by gate, so the
+check cannot show that they are blocked. *Known issues* in the README lists
+this.
 
 Equivalence
 -----------
@@ -292,28 +296,28 @@ on.
 Results
 -------
 
-The figures below come from ``make pnr`` on the RTL of release 1.4, with
+The figures below come from ``make pnr`` on the RTL of release 1.4.1, with
 both syntheses keeping constant and equal registers. The column *1.3* gives
 the layout of release 1.3 from the same flow. Slack is in picoseconds at
 2.5 ns and includes the recovery and removal checks of the reset pins.
 
 ==============================  ================  ================
-figure                          release 1.4       1.3
+figure                          release 1.4.1     1.3
 ==============================  ================  ================
-WC setup slack                             +4.8            -65.2
-BC setup slack                           +512.8           +475.7
-WC hold slack                             +48.3            +51.9
-BC hold slack                             +14.7            +16.6
-die (um)                          420.9 x 420.9    423.9 x 423.9
-core (um2)                              173,654          176,138
-utilization                              41.5 %           41.4 %
-standard cells                          227,228          237,779
-standard cell area (um2)                 31,443           32,363
-hold buffers                             16,416           15,078
+WC setup slack                            +52.5            -65.2
+BC setup slack                           +469.6           +475.7
+WC hold slack                             +45.5            +51.9
+BC hold slack                             +14.4            +16.6
+die (um)                          421.9 x 421.9    423.9 x 423.9
+core (um2)                              174,510          176,138
+utilization                              41.6 %           41.4 %
+standard cells                          232,827          237,779
+standard cell area (um2)                 31,905           32,363
+hold buffers                             18,778           15,078
 macros                           12, 40,644 um2   12, 40,644 um2
-nets routed, unrouted                230,944, 0       241,194, 0
+nets routed, unrouted                236,435, 0       241,194, 0
 router DRC violations                         0                0
-wall time of the layout (s)                 671            1,301
+wall time of the layout (s)                 572            1,301
 ==============================  ================  ================
 
 Every link of the chain ended in a proof. The times are those of ``make
@@ -323,15 +327,14 @@ machine that other jobs shared.
 ====  =========================================================  ===========
 link  result                                                     wall time
 ====  =========================================================  ===========
-1     26 modules proved (the top, ``ams_core``, twelve units      296 s
-      and twelve more variants of ``ams_pmp``); the longest
-      were ``ams_fetch`` (107 s) and ``ams_backend`` (50 s)
-2     proved, 30,761 registers and the 12 macros paired by        242 s
+1     27 modules proved (the top, ``ams_core``, thirteen units    275 s
+      and twelve more variants of ``ams_pmp``)
+2     proved, 30,762 registers and the 12 macros paired by        265 s
       name; the netlist with the units kept has 134 more
       registers, every one of them listed as unused in the
       record of the flat synthesis, and nothing compared
       reads them
-3     proved, all 30,761 registers and the 12 macros paired       15 s
+3     proved, all 30,762 registers and the 12 macros paired       23 s
       by name
 ====  =========================================================  ===========
 
@@ -340,12 +343,11 @@ The gate-level runs pass on this layout, with no unknown control output and
 ``fpu_csr.S`` in cycle 8503 and ``stack_frame_pmp.S`` in cycle 7747, the
 same cycles as on release 1.3.
 
-The tightest path at the slow corner runs from the chip input
-``s_axi_awvalid_i`` into the slave port's ``burst_q`` (+4.8 ps). The input
-has 1.5 ns of outside delay, and hold repair pads the same path with buffers
-for its minimum delay of 5 % of the period. On release 1.3 the same kind of
-path missed by 65.2 ps, so the margin of this path depends on how synthesis
-and placement fall, not on the RTL behind it.
+The tightest path at the slow corner runs from the slave port's write queue
+(``queue_q`` of the write channel) to the chip output ``sleep_o``
+(+52.5 ps). Chip outputs must be valid 1.5 ns before the clock at the chip
+pin, while the clock reaches the launching flop about 400 ps after the pin,
+so such a path has about 550 ps for the flop and its logic.
 
 The same flow on the RTL of release 1.2 met at both corners. Synthesis then
 used the constraints of release 1.2, which give the whole chip the same

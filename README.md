@@ -168,35 +168,33 @@ FPUs and stacking sequencers, the lockstep unit and the 12 TCM macros, from
 one netlist of the whole chip and its own constraints. The specification lets
 a block of more than 40,000 cells be laid out at reduced sizes or unit by
 unit, but it does not forbid one layout of the whole, and the router takes
-the chip from netlist to GDS in about 11 to 22 minutes on 3 cores. Slack is
+the chip from netlist to GDS in about 10 minutes on 3 cores. Slack is
 in ps at 2.5 ns, with the recovery and removal checks of the reset pins, and
 cells are standard cells after layout, hold buffers included (*Layout*). The
-figures are those of `make pnr` on the release 1.4 RTL, in which both
+figures are those of `make pnr` on the release 1.4.1 RTL, in which both
 syntheses keep constant and equal registers so that the chain of
 equivalence proofs can pair them. The column *1.3* is the layout of release
 1.3 from the same flow.
 
 | figure | WC | BC | WC 1.3 | BC 1.3 |
 |---|---|---|---|---|
-| setup slack | +4.8 | +512.8 | −65.2 | +475.7 |
-| hold slack | +48.3 | +14.7 | +51.9 | +16.6 |
+| setup slack | +52.5 | +469.6 | −65.2 | +475.7 |
+| hold slack | +45.5 | +14.4 | +51.9 | +16.6 |
 
 | figure | value | 1.3 |
 |---|---|---|
-| standard cells | 227,228 (16,416 hold buffers), 31,443 µm² | 237,779 (15,078 hold buffers), 32,363 µm² |
+| standard cells | 232,827 (18,778 hold buffers), 31,905 µm² | 237,779 (15,078 hold buffers), 32,363 µm² |
 | macros | 12, 40,644 µm² | the same |
-| die | 420.9 µm by 420.9 µm, utilization 41.5 % | 423.9 µm by 423.9 µm, 41.4 % |
-| routed nets | 230,944, none unrouted, no router DRC violation | 241,194, none unrouted, none |
-| wall time of the layout | 671 s on 3 cores | 1,301 s |
-| equivalence with the RTL | proved by the chain of three links (296 s, 242 s, 15 s) | proved (294 s, 214 s, 35 s) |
+| die | 421.9 µm by 421.9 µm, utilization 41.6 % | 423.9 µm by 423.9 µm, 41.4 % |
+| routed nets | 236,435, none unrouted, no router DRC violation | 241,194, none unrouted, none |
+| wall time of the layout | 572 s on 3 cores | 1,301 s |
+| equivalence with the RTL | proved by the chain of three links (275 s, 265 s, 23 s) | proved (294 s, 214 s, 35 s) |
 
-The tightest path at the slow corner runs from the slave port's input
-`s_axi_awvalid_i` into the write channel's `burst_q` (+4.8 ps). Those inputs
-have 1.5 ns of outside delay and a minimum delay of 5 % of the period,
-measured from the clock at the chip pin, while the clock reaches the flops
-about 340 ps later, so hold repair pads such a path with buffers. The same
-kind of path missed by 65.2 ps on release 1.3, so its margin depends on how
-synthesis and placement fall.
+The tightest path at the slow corner runs from the slave port's write queue
+(`queue_q` of `ams_axi_slave`'s write channel) to the chip output `sleep_o`
+(+52.5 ps). Chip outputs must be valid 1.5 ns before the clock at the chip
+pin, while the clock reaches the launching flop about 400 ps after the pin,
+so such a path has about 550 ps for the flop and its logic.
 
 ## Known issues
 
@@ -306,22 +304,19 @@ synthesis and placement fall.
   cycle 6).
 - `make reset-paths` fails. It times the hart reset's paths through the
   flops' clear and preset arcs with the hart block held at 1, and on the
-  release 1.4.1 RTL finds 681 paths, all from the main hart and none from the checker hart: into the TCM macros'
-  pins, the lockstep unit's input line, the slave port's channels and the
-  scrubbers, from the hart's TCM requests, and three into `m_axi_wdata_o`
-  through `ams_hart_isolate`. The RTL blocks all of them (the arbiters by
-  their grants, the isolation by zeroing the request), but in the flat
-  netlist the block is merged into deeper logic, where the timer's constants
-  do not reach the paths, so the check cannot show it (*Layout*, section
-  *Hart reset paths*). The check is not part of CI, `make synth` or `make
-  pnr`.
+  release 1.4.1 RTL finds 681 paths, all from the main hart and none from
+  the checker hart (*Layout*, section *Hart reset paths*, gives where they
+  end). The RTL blocks all of them, the TCM arbiters by their grants, but in
+  the flat netlist the block is merged into deeper logic, where the timer's
+  constants do not reach the paths, so the check cannot show it. The count
+  depends on how synthesis falls. The check is not part of CI, `make synth`
+  or `make pnr`.
 - The release 1.4.1 RTL (the checker side's block behind the lockstep
   compare register) was checked by `make synth`, `make pnr`, `make lint`,
   the lockstep unit test, the lockstep proofs, planted faults and walks,
   `make formal-sva`, and the core reset and lockstep top-level programs.
   `.ci/run` was not run on it, and `make coverage`, `make mutants` and the
-  full `make test-top` were not run either. The layout table below the
-  results still gives release 1.4's figures beside 1.3's.
+  full `make test-top` were not run either.
 - The block of the checker side of the lockstep compare matters only in the
   cycle in which the checker hart's reset clears the compare register through
   an arc that no timing check covers. The simulators clear that register at
